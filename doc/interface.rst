@@ -1,0 +1,635 @@
+Askeaton-DBA interface
+======================
+
+This note specifies what is seen at the ports and registers of ``ask_top``.
+It is written so that a reference model and a testbench can be built from it
+alone. Internal structure is in the block specification.
+
+Clock, reset and time
+---------------------
+
+The block has one clock, ``clk``, at 311.04 MHz, and one active-low
+asynchronous reset, ``rst_n``, whose release the integrator synchronizes to
+``clk``. There is no other clock or reset domain, so a reset always resets the
+whole block.
+
+While ``rst_n`` is low the block accepts no transfer on any port:
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``tl_framer_grant_valid``, ``m_axis_tvalid``, ``s_axil_bvalid`` and
+``s_axil_rvalid`` are low, and framer words are ignored. A reset in the middle
+of traffic discards every frame, descriptor, queue, map and pending AXI4-Lite
+transaction. The master must not expect a response to a transaction that was
+in flight when reset was asserted.
+
+We number cycles from reset. Cycle 0 is the first cycle after ``rst_n`` has
+been sampled high, and an input presented in cycle ``c`` is sampled at the
+rising edge that ends cycle ``c``. The internal cycle count ``now`` equals
+``c`` during cycle ``c`` and wraps at 2^32.
+
+A frame is 38,880 cycles. Frame ``n`` starts in cycle ``38,880 * n``, and
+``frame_start`` is high during the first cycle of every frame, starting with
+cycle 0. The frame cycle is ``c mod 38,880`` and the frame number is
+``floor(c / 38,880)``.
+
+Tables held in RAM are cleared after every reset. The clear takes at most
+8,192 cycles, and ``STATUS.init_done`` rises when it is complete. Register
+accesses work from cycle 0. A table command issued before ``init_done`` waits
+until the clear has finished, so it stays busy longer. Frames received before
+``init_done`` are dropped as invalid VLAN, because every VLAN row is invalid
+until written.
+
+Ports
+-----
+
+Framer upstream
+~~~~~~~~~~~~~~~
+
+One group per port ``p`` (``NUM_PORTS`` of them). There is no ready signal, and
+the block never needs one.
+
+=========================== ===== ===================================================
+signal                      width meaning
+=========================== ===== ===================================================
+``framer_ing_valid[p]``     1     a word is present this cycle
+``framer_ing_kind[p]``      2     0 frame word, 1 queue report, 2 delimiter report
+``framer_ing_sof[p]``       1     first word of an Ethernet frame (kind 0)
+``framer_ing_eof[p]``       1     last word of an Ethernet frame (kind 0)
+``framer_ing_last_bytes[p]`` 2    valid bytes in the last word, less one (kind 0 with eof)
+``framer_ing_fcs_error[p]`` 1     FCS check failed (kind 0 with eof)
+``framer_ing_terminal[p]``  7     terminal that sent the word
+``framer_ing_alloc[p]``     9     allocation index within the port
+``framer_ing_frame_tag[p]`` 2     upstream frame in which the word was sent, mod 4
+``framer_ing_data[p]``      32    frame bytes, report words or delimiter word
+=========================== ===== ===================================================
+
+Frame words carry four bytes, the first byte on the wire in bits 31:24. An end
+word with ``last_bytes = k`` carries ``k + 1`` valid bytes in its upper bytes.
+Frames include their FCS, and every length in this note counts it. A frame of
+``w`` words has length ``4 * (w - 1) + last_bytes + 1`` bytes.
+
+A queue report (kind 1) gives in ``data`` the words queued for allocation index
+``alloc`` when the report was sent, and ``frame_tag`` names the upstream frame
+in which it was sent. A delimiter report (kind 2) gives in ``data[15:0]`` the
+word position at which a burst delimiter was found, in words of the port's
+rate for that frame, and ``frame_tag`` names that frame. The sender resolves a
+tag to the latest frame number not after the current one with that value mod
+4, so a report may trail its frame by at most three frames.
+
+At 9.95328 Gb/s the framer presents at most one word per cycle, and at
+2.48832 Gb/s at most one in four cycles. Reports and delimiter words may
+appear between the words of a frame and do not disturb it.
+
+Grant records
+~~~~~~~~~~~~~
+
+One valid/ready stream per port carries the map for each frame. Fields are
+stable while ``valid`` is high and ``ready`` is low.
+
+================================= ===== ==============================================
+signal                            width meaning
+================================= ===== ==============================================
+``tl_framer_grant_valid[p]``      1     record present
+``tl_framer_grant_ready[p]``      1     framer accepts the record
+``tl_framer_grant_alloc[p]``      9     allocation index
+``tl_framer_grant_start[p]``      16    first word of the grant
+``tl_framer_grant_size[p]``       16    words granted
+``tl_framer_grant_report_req[p]`` 1     the terminal must send a queue report
+``tl_framer_grant_quiet[p]``      1     this record is the quiet window
+``tl_framer_grant_last[p]``       1     last record of the map
+``tl_framer_grant_fallback[p]``   1     the map is the fallback map
+================================= ===== ==============================================
+
+Burst control and timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================ ===== ==================================================
+signal                           width meaning
+================================ ===== ==================================================
+``tl_framer_burst_reset[p]``     1     burst-receiver reset strobe, one cycle
+``tl_framer_burst_window[p]``    1     expected-burst window is open
+``tl_framer_burst_terminal[p]``  7     terminal whose window is open
+``tl_framer_rate_low[p]``        1     the current frame runs at 2.48832 Gb/s
+``frame_start``                  1     first cycle of a frame
+================================ ===== ==================================================
+
+Uplink
+~~~~~~
+
+An AXI4-Stream master, ``m_axis_tdata`` (128 bits), ``m_axis_tkeep`` (16),
+``m_axis_tlast``, ``m_axis_tvalid`` and ``m_axis_tready``. Beat ``b`` of a
+frame carries frame bytes ``16b`` to ``16b + 15``, byte ``16b + i`` in bits
+``8i + 7`` to ``8i``. ``tkeep`` is all ones except on the last beat, where it
+has ones in its low bits for the bytes present. ``tlast`` marks the last beat.
+The FCS is not forwarded, so a frame of length ``L`` leaves as ``L - 4``
+bytes. ``tvalid`` may fall between beats of a frame, and the block obeys
+``tready`` at every beat.
+
+Control
+~~~~~~~
+
+An AXI4-Lite slave with 16-bit byte addresses and 32-bit data on all five
+channels (``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``,
+``s_axil_r*``). ``awprot`` and ``arprot`` are ignored. ``irq`` is a level,
+high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+Write and read timing:
+
+- The write channels are accepted independently. A write takes effect in the
+  cycle ``W`` in which the later of its AW and W handshakes completes, and
+  ``bvalid`` rises in cycle ``W + 1``. The next write is accepted once the B
+  handshake has completed, which may be in the same cycle.
+- ``rvalid`` rises in the cycle after the AR handshake, with the value the
+  register held in the AR handshake cycle. A read and a write of the same
+  register in the same cycle return the old value.
+- Reads and writes proceed at the same time and never wait for each other.
+- ``wstrb`` enables bytes of read-write registers. A write to a command
+  register acts whatever its strobes.
+- An unmapped address, a write to a read-only register, a write of a value
+  outside a field's legal range, and the table errors below return SLVERR and
+  change nothing. A read of an unmapped address returns zero with SLVERR.
+
+Frame path
+----------
+
+Parsing
+~~~~~~~
+
+Bytes 12 and 13 of a frame give its first tag protocol identifier.
+
+============================ ============== ===================================
+bytes 12-13 and 16-17        format         outer tag
+============================ ============== ===================================
+``0x8100``                   802.1Q         bytes 14-15
+``0x88A8`` then ``0x8100``   802.1ad S+C    bytes 14-15 (the S-tag)
+``0x88A8`` then other        802.1ad S only bytes 14-15
+anything else                untagged       none
+============================ ============== ===================================
+
+The outer tag control word gives PCP (bits 15-13), DEI (bit 12) and VID (bits
+11-0). An untagged frame takes its terminal's default VID and PCP from the
+membership row, with DEI 0.
+
+Checks
+~~~~~~
+
+A frame is dropped at its end, and counted once under the first status that
+applies in this order:
+
+#. malformed: a start word arrives while a frame is open (the open frame is
+   dropped and the new one proceeds), or a frame word arrives with no frame
+   open (the word is dropped and counted);
+#. runt: shorter than 64 bytes. A runt never uses buffer cells;
+#. oversize: longer than the port's ``MAX_LENGTH``. Storage stops at the word
+   that exceeds it;
+#. FCS error: ``fcs_error`` set on the end word;
+#. truncated: no buffer cell was free when the frame needed one;
+#. not a member: the VID (after the default for untagged frames) lies in none
+   of the terminal's four ranges. A range with ``lo > hi`` is empty.
+
+A port that is not enabled (``PORT_CTRL.enable`` low) ignores every framer
+word, reports included.
+
+Decision timing
+~~~~~~~~~~~~~~~
+
+Every decision is taken at a cycle fixed by the port events. For a frame on
+port ``p`` whose end word is presented in cycle ``E``:
+
+=================== ====================================================== ==========
+event               cycle                                                  name
+=================== ====================================================== ==========
+frame slot          smallest ``S >= E + 4`` with ``S mod 16 = 4p``          ``S``
+VLAN lookup         ``S``
+policer op          ``S + 2``                                              ``I``
+admission           ``S + 12``                                             ``A``
+visible to uplink   from ``A + 4``
+=================== ====================================================== ==========
+
+Each port has one slot every 16 cycles, and a frame of at least 64 bytes
+takes at least 16 cycles, so a slot is always free and no frame waits behind
+another. Frames are ordered per queue by ``A``.
+
+A VLAN row written by a table command in cycle ``W`` is seen by lookups with
+``S >= W + 3``. Writes to the queue and group admission rows, the scheduler
+rows and the membership rows take effect within eight cycles of ``W``. A
+decision in that window may see the old or the new row, and the order is free.
+
+Classification
+~~~~~~~~~~~~~~
+
+The VLAN table has one row per VID. A frame whose row is invalid is dropped
+and counted in ``VLAN_INVALID_DROPS``. Otherwise the row gives its policer,
+queue, congestion group, traffic class and re-mark rule.
+
+Policing
+~~~~~~~~
+
+Each policer is a two-rate three-color marker after RFC 2698. CIR and PIR are
+in bytes per cycle with 32 fractional bits, CBS and PBS in bytes. Buckets
+``Tc`` and ``Tp`` are kept in units of 2^-32 bytes, with the time ``last`` of
+their last update.
+
+Frame ops run at ``I``, which is 2 mod 4. Maintenance ops run at cycles that
+are 0 mod 4. An op at cycle ``t`` first refills the context::
+
+    d  = (t - last) mod 2^32, then d = 2^31 if d > 2^31
+    Tc = min(Tc + CIR * d, CBS * 2^32)
+    Tp = min(Tp + PIR * d, PBS * 2^32)
+    last = t
+
+All of this is exact integer arithmetic. A frame of ``L`` bytes, with
+``B = L * 2^32``, is then colored and debited:
+
+- color-blind, or color-aware with DEI 0: red if ``Tp < B``; else yellow if
+  ``Tc < B``, with ``Tp -= B``; else green, with ``Tp -= B`` and ``Tc -= B``;
+- color-aware with DEI 1: red if ``Tp < B``; else yellow, with ``Tp -= B``.
+
+A red frame is dropped when the policer's ``red_drop`` is set and counted in
+``RED_DROPS``. Otherwise it is re-marked: admission treats it as yellow, and it
+leaves with DEI set.
+
+A policer configuration row written by a table command in cycle ``W`` is
+applied by the maintenance op at the smallest ``M >= W + 2`` with
+``M mod 4 = 0``. That op refills the context to ``M`` at the old rates, then
+installs the new rates and sizes and clamps ``Tc`` to the new CBS and ``Tp`` to
+the new PBS. When the row's ``fill`` bit is set, both buckets are set full
+instead. Every later op on the context, including a frame op at ``M + 2``,
+sees the new row. After reset every context has zero rates, zero sizes, empty
+buckets and ``last = 0``.
+
+The block also refreshes idle contexts in free maintenance slots. A refresh is
+an op without a frame and never changes a later color, so the model need not
+follow it.
+
+Admission
+~~~~~~~~~
+
+Admission keeps, per queue and per congestion group, green and yellow byte
+depths, and the total ``cells`` of admitted frames still counted. A frame of
+``L`` bytes takes ``n = ceil(L / 128)`` cells. Free bytes are::
+
+    free = 128 * max(0, NUM_CELLS - RESERVE_CELLS - cells)
+
+A frame for queue ``q`` and group ``g`` with color ``c`` (green, or yellow for
+yellow and re-marked red) is admitted at ``A`` when all of these hold, with
+``Q = green(q) + yellow(q)`` and ``G = green(g) + yellow(g)``:
+
+- ``cells + n <= NUM_CELLS - RESERVE_CELLS``;
+- ``Q + L <= green_thresh(q)`` and ``G + L <= green_thresh(g)``;
+- ``Q + L <= floor(free * 2^alpha / 16)``, with the queue's ``green_alpha``
+  for green and ``yellow_alpha`` for yellow;
+- for yellow only, ``yellow(q) + L <= yellow_thresh(q)`` and
+  ``yellow(g) + L <= yellow_thresh(g)``.
+
+An admitted frame adds ``L`` to its color's depth in the queue and the group,
+and ``n`` to ``cells``. A refused frame is dropped and counted in
+``ADMIT_DROPS``. The depths and cells fall by the same amounts when the frame's
+first beat is accepted on the uplink in cycle ``U``. A decision at ``A`` sees
+every admission before ``A`` and every release with ``U <= A - 4``.
+
+Uplink order
+~~~~~~~~~~~~
+
+Each queue has a level (7 is served first) and a quantum in bytes, which must
+be at least ``MAX_LENGTH``. Each level keeps an ordered list of backlogged
+queues, and each queue a deficit. The scheduler selects one frame at a time:
+
+- A frame counts for its queue from cycle ``A + 4``. A queue that gains a
+  frame while it has none joins the tail of its level's list with deficit
+  equal to its quantum.
+- A selection takes the head queue ``q`` of the highest level whose list is
+  not empty, and takes the oldest frame of ``q``, of length ``L``.
+  ``deficit(q) -= L``. If ``q`` has no frame left it leaves the list and its
+  deficit becomes zero. Otherwise, if ``deficit(q) <= 0``, ``q`` moves to the
+  tail and its quantum is added to its deficit. Otherwise ``q`` stays at the
+  head.
+- Selections are made one frame ahead. The first selection is made in the
+  first cycle in which a frame counts. Each later selection is made in the
+  first cycle ``T >= U + 1`` in which a frame counts, where ``U`` is the cycle
+  in which the previously selected frame's first beat was accepted. Joins that
+  take effect in cycle ``T`` are applied before the selection in ``T``.
+
+Frames leave in selection order. A level or quantum change applies from the
+queue's next join.
+
+The pacer meters frame starts at the uplink rate: 10.046939 bytes per cycle
+at 25 Gb/s and 4.018776 at 10 Gb/s, held with 16 fractional bits
+(658,436 and 263,374). A credit, never above zero, gains the rate every cycle.
+A frame's first beat is presented only when the credit is zero, and its
+handshake subtracts ``L + 20`` bytes (preamble and inter-frame gap included).
+
+Egress re-marking
+~~~~~~~~~~~~~~~~~
+
+A tagged frame's outer tag control word (bytes 14-15) is rewritten on egress:
+
+- when the VLAN row's ``remark_pcp`` is set, PCP becomes the row's traffic
+  class;
+- when ``remark_dei`` is set, DEI becomes 0 for green and 1 for yellow;
+- a re-marked red frame leaves with DEI 1 whatever the rule.
+
+Untagged frames leave unchanged.
+
+Grant path
+----------
+
+During frame ``N`` the allocation pass computes the maps for frame ``N + 2``
+for every port. The pass starts at the frame's first cycle and reads the
+registers then. A map is built for the port rate at that time: 38,880 words
+at 9.95328 Gb/s, 9,720 at 2.48832 Gb/s.
+
+Map contents
+~~~~~~~~~~~~
+
+An allocation ID (port ``p``, index ``i``) takes part when its profile is
+enabled and its terminal is not suppressed. For the map frame ``M``, with
+``I = 2^interval_log`` and position ``pos = (M - phase) mod I``:
+
+- The fixed budget ``b`` opens to ``fixed`` when ``pos = 0``. It falls by the
+  fixed words in the selected map of each frame. Words clipped for lack of
+  room stay in ``b`` until the interval ends.
+- The guaranteed request is ``G = b``, plus one report word in the first frame
+  of the interval in status-reporting mode, which sets the grant's
+  ``report_req`` flag. The report word is taken first, so the fixed words in
+  a grant of ``g`` words are ``g - 1`` when it carries the flag.
+- ``frames_left = I - pos``.
+
+The frame's room is ``C = W - Qw - n_G * OH``, where ``W`` is the frame's
+words, ``Qw`` the quiet window's length when the map frame has one,
+``OH = guard + preamble + delimiter`` words, and ``n_G`` the number of
+terminals with a guaranteed request.
+
+- If the requests fit in ``C`` every ID receives ``g = G``.
+- Otherwise the map is clipped and ``IRQ_STATUS.clipped`` is set for the port.
+  Requests are served in order of increasing ``frames_left``: let ``f*`` be
+  the smallest ``frames_left`` at which the running sum exceeds ``C``. IDs
+  with ``frames_left < f*`` receive ``G``, IDs with ``frames_left > f*``
+  receive 0, and IDs with ``frames_left = f*`` are served in index order
+  from the rotating index ``r = M mod ALLOCS_PER_PORT``, wrapping, each
+  receiving the smaller of ``G`` and what is left.
+
+These sizes form the fallback map. The full map then gives what is left after
+releasing the reservations of terminals that received nothing to IDs whose
+request is not met, in index order from ``r``. An ID of a terminal already in
+the map receives up to its unmet words. An ID of a terminal not in the map
+opens it only when more than ``OH`` words are left, and ``OH`` is taken first.
+The non-assured and best-effort classes are not built yet, see the known
+issues.
+
+Placement
+~~~~~~~~~
+
+A map starts with its quiet window when the frame has one:
+``Qw = QUIET.length`` when ``QUIET.length > 0`` and
+``(M - QUIET.phase) mod 2^QUIET.period_log = 0``, else ``Qw = 0``. Each
+terminal with granted words gets one burst. Bursts follow in increasing
+terminal number from word ``Qw``, back to back. A burst starting at word ``B``
+is ``OH`` overhead words followed by its grants, in increasing allocation
+index, back to back from ``B + OH``. Its expected delimiter word is
+``D = B + guard + preamble``.
+
+Handover
+~~~~~~~~
+
+At cycle ``HANDOVER_CYCLE`` of frame ``N + 1`` each port starts handing over
+the map for frame ``N + 2``. The first record is the quiet-window record
+(``quiet`` set, ``start`` 0, ``size = Qw``, possibly zero, ``alloc`` 0). The
+grants follow in increasing start word. The last record has ``last`` set.
+Every record of a fallback map has ``fallback`` set. The framer should accept
+the whole map before frame ``N + 2`` starts. After reset, frames 0 and 1 have
+empty maps, and the map for frame 1 is handed over in frame 0 as one quiet
+record of size 0.
+
+Deadline and fallback
+~~~~~~~~~~~~~~~~~~~~~
+
+At cycle ``DEADLINE`` of frame ``N`` the port selects the map for ``N + 2``.
+When the full map is complete it is selected. Otherwise the fallback map is
+selected and handed over marked, and ``IRQ_STATUS.pass_late`` is set for the
+port. A map finished after the deadline is never handed over. If neither map
+is complete, the port hands over an empty map marked fallback.
+
+The selected map is what the demand tracker and the fixed budgets charge as
+granted.
+
+Strobes and windows
+~~~~~~~~~~~~~~~~~~~
+
+During frame ``N + 2`` each burst of its map drives:
+
+- ``tl_framer_burst_reset`` for one cycle at the first cycle of word
+  ``B + STROBE_OFFSET``;
+- ``tl_framer_burst_window`` during every cycle of words ``D - TOLERANCE``
+  to ``D + TOLERANCE``, with ``tl_framer_burst_terminal`` set to the burst's
+  terminal. Where the windows of neighbouring bursts overlap, the later burst's
+  window takes over from its first word.
+
+Word ``w`` of a frame starting in cycle ``F`` occupies cycle ``F + w`` at
+9.95328 Gb/s and cycles ``F + 4w`` to ``F + 4w + 3`` at 2.48832 Gb/s.
+``tl_framer_rate_low`` gives the rate of the map of the current frame, so a
+port switches rate at the first frame whose map was built at the new rate.
+The quiet window drives neither strobes nor windows.
+
+Demand
+~~~~~~
+
+In status-reporting mode the demand that the pass for frame ``N`` uses for an
+ID is ``max(0, R - S)``. ``R`` is the last report for the ID presented at the
+port before frame ``N`` started, ``t`` the frame in which it was sent, and
+``S`` the words of the ID in the selected maps of frames ``t + 1`` to
+``N + 1``. A report presented during frame ``N``, including in the cycle in
+which the pass reads the ID, is used from the pass of ``N + 1``. A report for a
+disabled ID is ignored and counted. The fixed class does not use demand.
+Traffic-monitoring estimates are not built yet.
+
+Delimiter checks
+~~~~~~~~~~~~~~~~
+
+Delimiter reports are attributed by word. The bursts of a map, with expected
+delimiter words ``D_0 < D_1 < ...``, divide the words after the quiet window
+at the midpoints: burst ``k`` owns the words from ``floor((D_(k-1) + D_k) / 2) + 1``
+(from ``Qw`` for the first burst) to ``floor((D_k + D_(k+1)) / 2)`` (to the
+end of the frame for the last). A report inside the quiet window goes to the
+ranging status bit. Each burst records exactly one outcome:
+
+- on time, when a report in its span lies within ``D +- TOLERANCE``;
+- out of window, when its span holds reports but none on time;
+- missing, when its span holds none.
+
+The outcome is recorded ``REPORT_LAG`` words after its span ends, and reports
+that arrive later are ignored. An on-time outcome clears the terminal's fault
+count and a fault adds one. When the count reaches ``FAULT_LIMIT`` (zero
+disables this) the terminal is suppressed from the next pass until firmware
+clears its terminal row, and ``IRQ_STATUS.delim_fault`` is set for the port.
+
+Registers
+---------
+
+All registers are 32 bits. Fields not listed read as zero and ignore writes.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+========== ==================== ====== ========= ==================================================
+address    name                 access reset     fields
+========== ==================== ====== ========= ==================================================
+``0x0000`` ``ID``               RO     0x41534B31 block identifier
+``0x0004`` ``STATUS``           RO     0         0 init_done, 1 table_busy, 2 table_error
+``0x0008`` ``FRAME_NUMBER``     RO     0         current frame number
+``0x000C`` ``PASS_CYCLES``      RO     0         cycles from frame start to the last full map of the latest pass
+``0x0010`` ``FREE_CELLS``       RO     NUM_CELLS cells on the free lists
+``0x0014`` ``IRQ_STATUS``       RW1C   0         see below
+``0x0018`` ``IRQ_ENABLE``       RW     0         same bits as ``IRQ_STATUS``
+``0x001C`` ``UPLINK``           RW     1         0 uplink_25g
+``0x0020`` ``HANDOVER_CYCLE``   RW     36000     15:0 cycle of the handover, below 38,880
+``0x0024`` ``RESERVE_CELLS``    RW     768       12:0 cells held back from admission
+``0x0040`` ``TBL_DATA0``        RW     0         row bits 31:0
+``0x0044`` ``TBL_DATA1``        RW     0         row bits 63:32
+``0x0048`` ``TBL_DATA2``        RW     0         row bits 95:64
+``0x004C`` ``TBL_DATA3``        RW     0         row bits 127:96
+``0x0050`` ``TBL_INDEX``        RW     0         15:0 row index
+``0x0054`` ``TBL_CMD``          command 0        3:0 table, 8 write; a read returns the last command
+``0x0080`` ``VLAN_INVALID_DROPS`` RO   0         frames dropped for an invalid VLAN row
+``0x0084`` ``ADMIT_DROPS``      RO     0         frames refused by admission
+``0x0088`` ``RED_DROPS``        RO     0         red frames dropped
+========== ==================== ====== ========= ==================================================
+
+``IRQ_STATUS`` bits 3:0 are pass_late per port, 7:4 clipped, 11:8 delim_fault,
+15:12 ranging, 16 vlan_invalid, 17 admit_drop, 18 red_drop and 19
+report_ignored. A bit is set by its event and cleared by writing one.
+Counters wrap at 2^32.
+
+Port registers
+~~~~~~~~~~~~~~
+
+Port ``p`` has its registers at ``0x1000 + 0x100 * p``. Ports at or above
+``NUM_PORTS`` are unmapped.
+
+======== ====================== ====== ======= ===============================================
+offset   name                   access reset   fields
+======== ====================== ====== ======= ===============================================
+``0x00`` ``PORT_CTRL``          RW     1       0 enable, 1 rate_low
+``0x04`` ``MAX_LENGTH``         RW     1522    13:0 bytes, 64 to 9,600
+``0x08`` ``OVERHEAD``           RW     0x010304 7:0 guard, 15:8 preamble, 23:16 delimiter words
+``0x0C`` ``WINDOW``             RW     0x0104  7:0 tolerance, 15:8 strobe offset in words
+``0x10`` ``QUIET``              RW     0       2:0 period_log, 14:8 phase, 31:16 length in words
+``0x14`` ``ENCAP_WORDS``        RW     0       7:0 encapsulation words per frame
+``0x18`` ``DEADLINE``           RW     34000   15:0 cycle of the pass frame, below 38,880
+``0x1C`` ``FAULT_LIMIT``        RW     3       7:0 consecutive faults, 0 never suppresses
+``0x20`` ``REPORT_LAG``         RW     64      15:0 words
+``0x40`` ``RUNT_DROPS``         RO     0       runts dropped
+``0x44`` ``FCS_DROPS``          RO     0       FCS errors dropped
+``0x48`` ``OVERSIZE_DROPS``     RO     0       oversize frames dropped
+``0x4C`` ``MEMBER_DROPS``       RO     0       frames from a non-member VID dropped
+``0x50`` ``MALFORMED_DROPS``    RO     0       malformed frames and stray words
+``0x54`` ``TRUNCATED_DROPS``    RO     0       frames truncated for lack of cells
+``0x58`` ``REPORTS_IGNORED``    RO     0       reports for disabled IDs
+======== ====================== ====== ======= ===============================================
+
+Tables
+~~~~~~
+
+Tables are reached through ``TBL_DATA0`` to ``TBL_DATA3``, ``TBL_INDEX`` and
+``TBL_CMD``. Writing ``TBL_CMD`` in cycle ``W`` starts one row read or write
+and sets ``STATUS.table_busy`` until it completes. A write moves the data
+registers into the row, and a read fills them from the row. The command gets
+SLVERR and does nothing when a command is still busy, when the table number is
+unknown, when the index is at or above the table's size, or when it writes a
+read-only table. The row's bit 0 is bit 0 of ``TBL_DATA0``. Unused bits read
+as zero.
+
+======== ================= ====================== ====== ==========================
+number   table             rows                   access index
+======== ================= ====================== ====== ==========================
+0        membership        128 per port           RW     ``128 * port + terminal``
+1        VLAN              4,096                  RW     VID
+2        policer config    ``NUM_POLICERS``       RW     policer
+3        queue admission   256                    RW     queue
+4        group admission   32                     RW     group
+5        queue scheduling  256                    RW     queue
+6        profile           512 per port           RW     ``512 * port + index``
+7        group scaling     32                     RW     group
+8        demand            512 per port           RO     ``512 * port + index``
+9        queue depth       256                    RO     queue
+10       group depth       32                     RO     group
+11       terminal          128 per port           RW     ``128 * port + terminal``
+12       policer state     ``NUM_POLICERS``       RO     policer
+======== ================= ====================== ====== ==========================
+
+In builds with ``ALLOCS_PER_PORT`` below 512, profile and demand indices
+``512 * port + index`` with ``index >= ALLOCS_PER_PORT`` are out of range.
+
+Row formats, bit ranges inclusive:
+
+membership
+    47:0 ``range_lo`` 0 to 3, range ``k`` in bits ``12k + 11`` to ``12k``;
+    95:48 ``range_hi`` 0 to 3, range ``k`` in bits ``48 + 12k + 11`` to
+    ``48 + 12k``; 107:96 ``default_vid``; 110:108 ``default_pcp``.
+
+VLAN
+    11:0 policer, 19:12 queue, 24:20 group, 27:25 traffic class, 28
+    ``remark_dei``, 29 ``remark_pcp``, 30 valid.
+
+policer config
+    34:0 CIR, 69:35 PIR (bytes per cycle, 32 fractional bits), 93:70 CBS,
+    117:94 PBS (bytes), 118 ``red_drop``, 119 ``color_aware``, 120 ``fill``
+    (acts on the write, reads as zero).
+
+queue admission
+    3:0 ``green_alpha``, 7:4 ``yellow_alpha`` (the dynamic limit is
+    ``free * 2^alpha / 16``), 28:8 ``green_thresh``, 49:29 ``yellow_thresh``
+    (bytes).
+
+group admission
+    20:0 ``green_thresh``, 41:21 ``yellow_thresh`` (bytes).
+
+queue scheduling
+    13:0 quantum (bytes), 16:14 level.
+
+profile
+    15:0 ``monitor_step``, 31:16 ``maximum``, 47:32 ``non_assured`` (words per
+    frame), 69:48 ``assured``, 91:70 ``fixed`` (words per service interval),
+    99:92 weight, 105:100 phase, 108:106 ``interval_log``, 113:109 group,
+    120:114 terminal, 121 mode (0 status reporting, 1 traffic monitoring), 122
+    enable.
+
+group scaling
+    20:0 lower, 41:21 upper yellow threshold (bytes).
+
+demand
+    31:0 last usable report ``R``, 63:32 words charged since its frame ``S``,
+    65:64 the report's frame tag.
+
+queue depth and group depth
+    20:0 green bytes, 41:21 yellow bytes, 55:42 cells (queue depth only).
+
+terminal
+    7:0 fault count, 9:8 last outcome (0 none, 1 on time, 2 out of window, 3
+    missing), 10 suppressed. Any write clears the row.
+
+policer state
+    55:0 ``Tc``, 111:56 ``Tp``, 127:112 bits 15:0 of ``last``.
+
+Meeting requests
+----------------
+
+Where two requests meet on one address or resource, the outcome is as follows.
+
+============================================ =================================================
+case                                         outcome
+============================================ =================================================
+report in the cycle its ID is read           used from the next frame's pass
+VLAN row write and a lookup of that row      lookup at ``S >= W + 3`` sees the new row
+policer row and frames on that context       ops apply in cycle order, see Policing
+consecutive frames on one context            each sees every earlier debit exactly
+frame admitted as its queue's head leaves    release at ``U`` seen from ``A >= U + 4``
+admission and scheduler rows                 old or new within eight cycles, order free
+register read and write in one cycle         the read returns the old value
+table command while one is busy              SLVERR, nothing happens
+counter read and counter update              counters are plain registers, see below
+============================================ =================================================
+
+The per-port and drop counters are read directly and a read returns the value
+in the AR handshake cycle, including every event counted before it. The
+64-bit per-VLAN and per-ID counters with their snapshot window are not built
+yet.

@@ -1,0 +1,20 @@
+rtl/pkg/ask_pkg.sv
+rtl/ram/ask_ram_1p.sv
+rtl/ram/ask_ram_2p.sv
+rtl/tl/ask_tl_timer.sv
+rtl/ing/ask_ing.sv
+rtl/cls/ask_cls.sv
+rtl/pol/ask_pol.sv
+rtl/buf/ask_buf.sv
+rtl/qm/ask_qm.sv
+rtl/sch/ask_sch.sv
+rtl/dem/ask_dem.sv
+rtl/map/ask_map.sv
+rtl/dba/ask_dba.sv
+rtl/tl/ask_tl.sv
+rtl/csr/ask_csr.sv
+rtl/top/ask_top.sv
+-GNUM_PORTS=1
+-GALLOCS_PER_PORT=256
+-GNUM_POLICERS=512
+-GNUM_CELLS=1024
