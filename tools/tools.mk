@@ -1,0 +1,16 @@
+# Commands of the simulator, synthesis, layout and equivalence tools.
+
+SIM_VERILATE := poppy verilate
+SIM_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -O2 -Wno-fatal
+SIM_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+ELAB_BLACKBOXES := --blackbox fakeram7_256x256 --blackbox fakeram7_2048x39 \
+	--blackbox fakeram7_256x32 --blackbox fakeregfile_128x64
+
+.PHONY: elab-full elab-layout
+
+elab-full:
+	gatesyn lint --top ask_top --rules chip --no-latches $(ELAB_BLACKBOXES) -f $(FULL_F)
+
+elab-layout:
+	gatesyn lint --top ask_top --rules chip --no-latches $(ELAB_BLACKBOXES) -f $(LAYOUT_F)
