@@ -1,0 +1,1 @@
+rtl/check/ask_csr_check.sv

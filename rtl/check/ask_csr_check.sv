@@ -1,0 +1,83 @@
+// Assertions on the AXI4-Lite slave and the configuration bus of ask_csr.
+module ask_csr_check
+  import ask_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 4
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s_axil_awvalid,
+    input logic                      s_axil_awready,
+    input logic                      s_axil_wvalid,
+    input logic                      s_axil_wready,
+    input logic     [           1:0] s_axil_bresp,
+    input logic                      s_axil_bvalid,
+    input logic                      s_axil_bready,
+    input logic                      s_axil_arvalid,
+    input logic                      s_axil_arready,
+    input logic     [          31:0] s_axil_rdata,
+    input logic     [           1:0] s_axil_rresp,
+    input logic                      s_axil_rvalid,
+    input logic                      s_axil_rready,
+    input cfg_req_t                  csr_all_cfg_req,
+    input cfg_rsp_t [NUM_OWNERS-1:0] unit_csr_cfg_rsp
+);
+
+  // RESPONSE CHANNELS HOLD UNTIL TAKEN
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // ONE WRITE AND ONE READ OUTSTANDING
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_wready);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
+
+  // NO TRANSFER IN RESET
+  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
+
+  // CONFIGURATION REQUEST HOLDS UNTIL ACKNOWLEDGED
+  logic any_ack;
+  always_comb begin
+    any_ack = 1'b0;
+    for (int o = 0; o < NUM_OWNERS; o++) begin
+      any_ack |= unit_csr_cfg_rsp[o].ack;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_all_cfg_req.valid && !any_ack |=> csr_all_cfg_req.valid && $stable(
+      csr_all_cfg_req
+  ));
+
+  for (genvar o = 0; o < NUM_OWNERS; o++) begin : g_owner
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unit_csr_cfg_rsp[o].ack |-> csr_all_cfg_req.valid);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unit_csr_cfg_rsp[o].ack |=> !unit_csr_cfg_rsp[o].ack);
+  end
+
+  // Only one owner answers a request
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        unit_csr_cfg_rsp[7].ack,
+        unit_csr_cfg_rsp[6].ack,
+        unit_csr_cfg_rsp[5].ack,
+        unit_csr_cfg_rsp[4].ack,
+        unit_csr_cfg_rsp[3].ack,
+        unit_csr_cfg_rsp[2].ack,
+        unit_csr_cfg_rsp[1].ack,
+        unit_csr_cfg_rsp[0].ack
+      }
+  ));
+
+endmodule
+
+bind ask_csr ask_csr_check #(.NUM_PORTS(NUM_PORTS)) u_ask_csr_check (.*);
