@@ -71,9 +71,10 @@ A queue report (kind 1) gives in ``data`` the words queued for allocation index
 ``alloc`` when the report was sent, and ``frame_tag`` names the upstream frame
 in which it was sent. A delimiter report (kind 2) gives in ``data[15:0]`` the
 word position at which a burst delimiter was found, in words of the port's
-rate for that frame, and ``frame_tag`` names that frame. The sender resolves a
+rate for that frame, and ``frame_tag`` names that frame. The block resolves a
 tag to the latest frame number not after the current one with that value mod
-4, so a report may trail its frame by at most three frames.
+4. A queue report or delimiter report must reach the port no later than the
+frame after the one it names.
 
 At 9.95328 Gb/s the framer presents at most one word per cycle, and at
 2.48832 Gb/s at most one in four cycles. Reports and delimiter words may
@@ -136,10 +137,12 @@ Write and read timing:
 
 - The write channels are accepted independently. A write takes effect in the
   cycle ``W`` in which the later of its AW and W handshakes completes, and
-  ``bvalid`` rises in cycle ``W + 1``. The next write is accepted once the B
-  handshake has completed, which may be in the same cycle.
+  ``bvalid`` rises in cycle ``W + 1``. No AW or W handshake is accepted while
+  ``bvalid`` is high, so the next write can complete from the cycle after the
+  B handshake.
 - ``rvalid`` rises in the cycle after the AR handshake, with the value the
-  register held in the AR handshake cycle. A read and a write of the same
+  register held in the AR handshake cycle. The next AR handshake is accepted
+  from the cycle after the R handshake. A read and a write of the same
   register in the same cycle return the old value.
 - Reads and writes proceed at the same time and never wait for each other.
 - ``wstrb`` enables bytes of read-write registers. A write to a command
@@ -345,14 +348,19 @@ An allocation ID (port ``p``, index ``i``) takes part when its profile is
 enabled and its terminal is not suppressed. For the map frame ``M``, with
 ``I = 2^interval_log`` and position ``pos = (M - phase) mod I``:
 
-- The fixed budget ``b`` opens to ``fixed`` when ``pos = 0``. It falls by the
-  fixed words in the selected map of each frame. Words clipped for lack of
-  room stay in ``b`` until the interval ends.
+- The fixed budget ``b`` opens to ``fixed`` when ``pos = 0``. After each
+  pass it falls by the fixed words of the ID's guaranteed size, which the full
+  and the fallback map share. Words clipped for lack of room stay in ``b``
+  until the interval ends. A disabled or suppressed ID requests nothing, but
+  its budget still opens and carries over.
 - The guaranteed request is ``G = b``, plus one report word in the first frame
   of the interval in status-reporting mode, which sets the grant's
   ``report_req`` flag. The report word is taken first, so the fixed words in
   a grant of ``g`` words are ``g - 1`` when it carries the flag.
 - ``frames_left = I - pos``.
+
+A profile write takes effect from the next pass. It leaves the budget as it
+is, so a changed ``fixed`` opens at the start of the ID's next interval.
 
 The frame's room is ``C = W - Qw - n_G * OH``, where ``W`` is the frame's
 words, ``Qw`` the quiet window's length when the map frame has one,
@@ -368,13 +376,10 @@ terminals with a guaranteed request.
   from the rotating index ``r = M mod ALLOCS_PER_PORT``, wrapping, each
   receiving the smaller of ``G`` and what is left.
 
-These sizes form the fallback map. The full map then gives what is left after
-releasing the reservations of terminals that received nothing to IDs whose
-request is not met, in index order from ``r``. An ID of a terminal already in
-the map receives up to its unmet words. An ID of a terminal not in the map
-opens it only when more than ``OH`` words are left, and ``OH`` is taken first.
-The non-assured and best-effort classes are not built yet, see the known
-issues.
+These sizes form the fallback map. The full map adds the non-assured,
+best-effort and fill steps to them. Those classes are not built yet, so today
+the full map holds the same grants as the fallback map, and the reservations
+of terminals that received nothing stay unused.
 
 Placement
 ~~~~~~~~~
@@ -409,8 +414,7 @@ selected and handed over marked, and ``IRQ_STATUS.pass_late`` is set for the
 port. A map finished after the deadline is never handed over. If neither map
 is complete, the port hands over an empty map marked fallback.
 
-The selected map is what the demand tracker and the fixed budgets charge as
-granted.
+The selected map is what the demand tracker charges as granted.
 
 Strobes and windows
 ~~~~~~~~~~~~~~~~~~~
@@ -482,7 +486,7 @@ address    name                 access reset     fields
 ``0x0018`` ``IRQ_ENABLE``       RW     0         same bits as ``IRQ_STATUS``
 ``0x001C`` ``UPLINK``           RW     1         0 uplink_25g
 ``0x0020`` ``HANDOVER_CYCLE``   RW     36000     15:0 cycle of the handover, below 38,880
-``0x0024`` ``RESERVE_CELLS``    RW     768       12:0 cells held back from admission
+``0x0024`` ``RESERVE_CELLS``    RW     768       12:0 cells held back from admission, below ``NUM_CELLS``
 ``0x0040`` ``TBL_DATA0``        RW     0         row bits 31:0
 ``0x0044`` ``TBL_DATA1``        RW     0         row bits 63:32
 ``0x0048`` ``TBL_DATA2``        RW     0         row bits 95:64
@@ -516,7 +520,7 @@ offset   name                   access reset   fields
 ``0x14`` ``ENCAP_WORDS``        RW     0       7:0 encapsulation words per frame
 ``0x18`` ``DEADLINE``           RW     34000   15:0 cycle of the pass frame, below 38,880
 ``0x1C`` ``FAULT_LIMIT``        RW     3       7:0 consecutive faults, 0 never suppresses
-``0x20`` ``REPORT_LAG``         RW     64      15:0 words
+``0x20`` ``REPORT_LAG``         RW     64      15:0 words, at most 1,024
 ``0x40`` ``RUNT_DROPS``         RO     0       runts dropped
 ``0x44`` ``FCS_DROPS``          RO     0       FCS errors dropped
 ``0x48`` ``OVERSIZE_DROPS``     RO     0       oversize frames dropped
@@ -532,7 +536,9 @@ Tables
 Tables are reached through ``TBL_DATA0`` to ``TBL_DATA3``, ``TBL_INDEX`` and
 ``TBL_CMD``. Writing ``TBL_CMD`` in cycle ``W`` starts one row read or write
 and sets ``STATUS.table_busy`` until it completes. A write moves the data
-registers into the row, and a read fills them from the row. The command gets
+registers into the row, and a read fills them from the row. While a command
+is busy, writes to ``TBL_DATA0`` to ``TBL_DATA3``, ``TBL_INDEX`` and
+``TBL_CMD`` get SLVERR. The command gets
 SLVERR and does nothing when a command is still busy, when the table number is
 unknown, when the index is at or above the table's size, or when it writes a
 read-only table. The row's bit 0 is bit 0 of ``TBL_DATA0``. Unused bits read

@@ -37,5 +37,5 @@ if [ $((passed + failed)) -eq 0 ]; then
   echo "no test ran"
   exit 1
 fi
-echo "$passed passed, $failed failed"
+echo "tests: $passed passed, $failed failed"
 [ "$unexpected" -eq 0 ]

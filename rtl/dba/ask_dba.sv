@@ -16,6 +16,8 @@ module ask_dba
     output logic           [FRAME_NO_W-1:0] dba_map_frame,
     input  logic                           map_dba_request_valid,
     input  request_t                       map_dba_request,
+    output logic                           dba_map_budget_valid,
+    output budget_write_t                  dba_map_budget,
     output logic                           dba_tl_write_valid,
     output map_write_t                     dba_tl_write,
     output logic                           dba_tl_done_valid,
@@ -27,6 +29,8 @@ module ask_dba
   assign dba_map_sweep_valid = 1'b0;
   assign dba_map_sweep = '0;
   assign dba_map_frame = '0;
+  assign dba_map_budget_valid = 1'b0;
+  assign dba_map_budget = '0;
   assign dba_tl_write_valid = 1'b0;
   assign dba_tl_write = '0;
   assign dba_tl_done_valid = 1'b0;

@@ -78,10 +78,10 @@ package ask_pkg;
 
   // FRAMER STREAM
   typedef enum logic [1:0] {
-    FK_FRAME = 2'd0,
+    FK_FRAME  = 2'd0,
     FK_REPORT = 2'd1,
-    FK_DELIM = 2'd2,
-    FK_IDLE = 2'd3
+    FK_DELIM  = 2'd2,
+    FK_IDLE   = 2'd3
   } framer_kind_e;
 
   typedef struct packed {
@@ -201,7 +201,7 @@ package ask_pkg;
 
   typedef struct packed {
     color_e color;  // red only with the drop action
-    logic drop;
+    logic   drop;
   } pol_result_t;
 
   // POLICER ROWS
@@ -224,7 +224,7 @@ package ask_pkg;
   // QUEUE MANAGER AND SCHEDULER
   typedef struct packed {
     logic [QUEUE_W-1:0] queue_id;
-    logic [LEN_W-1:0] length;
+    logic [LEN_W-1:0]   length;
   } admit_event_t;
 
   typedef struct packed {
@@ -250,7 +250,7 @@ package ask_pkg;
 
   typedef struct packed {
     logic [CELL_W-1:0] first_cell;
-    logic [LEN_W-1:0] length;
+    logic [LEN_W-1:0]  length;
   } read_cmd_t;
 
   typedef struct packed {
@@ -272,7 +272,7 @@ package ask_pkg;
 
   typedef struct packed {
     logic [LEVEL_W-1:0] level;
-    logic [LEN_W-1:0] quantum;
+    logic [LEN_W-1:0]   quantum;
   } queue_sch_row_t;
 
   typedef struct packed {
@@ -290,7 +290,7 @@ package ask_pkg;
 
   typedef struct packed {
     logic [FRAME_TAG_W-1:0] frame_tag;
-    logic [WORD_POS_W-1:0] word;
+    logic [WORD_POS_W-1:0]  word;
   } delim_event_t;
 
   typedef struct packed {
@@ -311,7 +311,7 @@ package ask_pkg;
 
   // ALLOCATION PROFILE ROW
   typedef enum logic {
-    MODE_STATUS = 1'b0,
+    MODE_STATUS  = 1'b0,
     MODE_MONITOR = 1'b1
   } demand_mode_e;
 
@@ -338,7 +338,7 @@ package ask_pkg;
   // MAPPER TO ALLOCATION ENGINE
   typedef struct packed {
     logic [ALLOC_W-1:0] alloc;
-    logic [PORT_W-1:0] port;
+    logic [PORT_W-1:0]  port;
   } sweep_req_t;
 
   typedef struct packed {
@@ -346,12 +346,19 @@ package ask_pkg;
     logic [TERM_W-1:0] terminal;
     logic report_req;
     logic [6:0] frames_left;  // frames to the end of the service interval, 1 to 64
-    logic [GRANT_WORDS_W-1:0] guaranteed;
+    logic [BUDGET_W-1:0] budget;  // fixed words left in the interval before this map
+    logic [BUDGET_W:0] guaranteed;  // budget plus the report word
     logic [GRANT_WORDS_W-1:0] non_assured;
     logic [GRANT_WORDS_W-1:0] best_effort;
     logic [WEIGHT_W-1:0] weight;
     logic [GRANT_WORDS_W-1:0] maximum;
   } request_t;
+
+  typedef struct packed {
+    logic [ALLOC_W-1:0]  alloc;
+    logic [PORT_W-1:0]   port;
+    logic [BUDGET_W-1:0] remaining;  // fixed words left after this map
+  } budget_write_t;
 
   // MAP RECORDS
   typedef struct packed {
@@ -444,11 +451,11 @@ package ask_pkg;
     OWN_ING = 4'd0,
     OWN_CLS = 4'd1,
     OWN_POL = 4'd2,
-    OWN_QM = 4'd3,
+    OWN_QM  = 4'd3,
     OWN_SCH = 4'd4,
     OWN_DEM = 4'd5,
     OWN_MAP = 4'd6,
-    OWN_TL = 4'd7
+    OWN_TL  = 4'd7
   } cfg_owner_e;
 
   localparam int unsigned NUM_OWNERS = 8;

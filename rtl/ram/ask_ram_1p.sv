@@ -1,7 +1,7 @@
 // One-port RAM with registered read data, mapped to ASAP7 macros above 4,096 bits.
 module ask_ram_1p #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -1,7 +1,7 @@
 // One-read one-write RAM with registered read data; a read of the row being written returns the old row.
 module ask_ram_2p #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -11,16 +11,16 @@ module ask_top
     input logic rst_n,
 
     // FRAMER UPSTREAM
-    input logic [NUM_PORTS-1:0]                    framer_ing_valid,
-    input logic [NUM_PORTS-1:0][              1:0] framer_ing_kind,
-    input logic [NUM_PORTS-1:0]                    framer_ing_sof,
-    input logic [NUM_PORTS-1:0]                    framer_ing_eof,
-    input logic [NUM_PORTS-1:0][              1:0] framer_ing_last_bytes,
-    input logic [NUM_PORTS-1:0]                    framer_ing_fcs_error,
-    input logic [NUM_PORTS-1:0][       TERM_W-1:0] framer_ing_terminal,
-    input logic [NUM_PORTS-1:0][      ALLOC_W-1:0] framer_ing_alloc,
-    input logic [NUM_PORTS-1:0][  FRAME_TAG_W-1:0] framer_ing_frame_tag,
-    input logic [NUM_PORTS-1:0][             31:0] framer_ing_data,
+    input logic [NUM_PORTS-1:0]                  framer_ing_valid,
+    input logic [NUM_PORTS-1:0][            1:0] framer_ing_kind,
+    input logic [NUM_PORTS-1:0]                  framer_ing_sof,
+    input logic [NUM_PORTS-1:0]                  framer_ing_eof,
+    input logic [NUM_PORTS-1:0][            1:0] framer_ing_last_bytes,
+    input logic [NUM_PORTS-1:0]                  framer_ing_fcs_error,
+    input logic [NUM_PORTS-1:0][     TERM_W-1:0] framer_ing_terminal,
+    input logic [NUM_PORTS-1:0][    ALLOC_W-1:0] framer_ing_alloc,
+    input logic [NUM_PORTS-1:0][FRAME_TAG_W-1:0] framer_ing_frame_tag,
+    input logic [NUM_PORTS-1:0][           31:0] framer_ing_data,
 
     // GRANT RECORDS
     output logic [NUM_PORTS-1:0]                    tl_framer_grant_valid,
@@ -43,7 +43,7 @@ module ask_top
     output logic frame_start,
 
     // UPLINK
-    output logic [BEAT_BITS-1:0]  m_axis_tdata,
+    output logic [ BEAT_BITS-1:0] m_axis_tdata,
     output logic [BEAT_BYTES-1:0] m_axis_tkeep,
     output logic                  m_axis_tlast,
     output logic                  m_axis_tvalid,
@@ -142,6 +142,8 @@ module ask_top
   logic [FRAME_NO_W-1:0] dba_map_frame;
   logic map_dba_request_valid;
   request_t map_dba_request;
+  logic dba_map_budget_valid;
+  budget_write_t dba_map_budget;
   logic map_dem_read_valid;
   sweep_req_t map_dem_read;
   logic dem_map_demand_valid;
@@ -224,40 +226,40 @@ module ask_top
         .PORT           (p),
         .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
     ) u_tl (
-        .clk                     (clk),
-        .rst_n                   (rst_n),
-        .timer_tl_frame_start    (timer_all_frame_start),
-        .timer_tl_frame_cycle    (timer_all_frame_cycle),
-        .timer_tl_frame_number   (timer_all_frame_number),
-        .csr_tl_regs             (csr_all_regs.port[p]),
-        .csr_tl_handover_cycle   (csr_all_regs.handover_cycle),
-        .dba_tl_write_valid      (dba_tl_write_valid),
-        .dba_tl_write            (dba_tl_write),
-        .dba_tl_done_valid       (dba_tl_done_valid),
-        .dba_tl_done             (dba_tl_done),
-        .tl_framer_grant_valid   (tl_framer_grant_valid[p]),
-        .tl_framer_grant_ready   (tl_framer_grant_ready[p]),
-        .tl_framer_grant_alloc   (tl_framer_grant_alloc[p]),
-        .tl_framer_grant_start   (tl_framer_grant_start[p]),
-        .tl_framer_grant_size    (tl_framer_grant_size[p]),
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .timer_tl_frame_start      (timer_all_frame_start),
+        .timer_tl_frame_cycle      (timer_all_frame_cycle),
+        .timer_tl_frame_number     (timer_all_frame_number),
+        .csr_tl_regs               (csr_all_regs.port[p]),
+        .csr_tl_handover_cycle     (csr_all_regs.handover_cycle),
+        .dba_tl_write_valid        (dba_tl_write_valid),
+        .dba_tl_write              (dba_tl_write),
+        .dba_tl_done_valid         (dba_tl_done_valid),
+        .dba_tl_done               (dba_tl_done),
+        .tl_framer_grant_valid     (tl_framer_grant_valid[p]),
+        .tl_framer_grant_ready     (tl_framer_grant_ready[p]),
+        .tl_framer_grant_alloc     (tl_framer_grant_alloc[p]),
+        .tl_framer_grant_start     (tl_framer_grant_start[p]),
+        .tl_framer_grant_size      (tl_framer_grant_size[p]),
         .tl_framer_grant_report_req(tl_framer_grant_report_req[p]),
-        .tl_framer_grant_quiet   (tl_framer_grant_quiet[p]),
-        .tl_framer_grant_last    (tl_framer_grant_last[p]),
-        .tl_framer_grant_fallback(tl_framer_grant_fallback[p]),
-        .tl_framer_burst_reset   (tl_framer_burst_reset[p]),
-        .tl_framer_burst_window  (tl_framer_burst_window[p]),
-        .tl_framer_burst_terminal(tl_framer_burst_terminal[p]),
-        .tl_framer_rate_low      (tl_framer_rate_low[p]),
-        .ing_tl_delim_valid      (ing_tl_delim_valid[p]),
-        .ing_tl_delim            (ing_tl_delim[p]),
-        .tl_dem_charge_valid     (tl_dem_charge_valid[p]),
-        .tl_dem_charge           (tl_dem_charge[p]),
-        .tl_map_suppressed       (tl_map_suppressed[p]),
-        .tl_csr_pass_late        (tl_csr_pass_late[p]),
-        .tl_csr_delim_fault      (tl_csr_delim_fault[p]),
-        .tl_csr_ranging          (tl_csr_ranging[p]),
-        .csr_tl_cfg_req          (csr_all_cfg_req),
-        .tl_csr_cfg_rsp          (tl_csr_cfg_rsp[p])
+        .tl_framer_grant_quiet     (tl_framer_grant_quiet[p]),
+        .tl_framer_grant_last      (tl_framer_grant_last[p]),
+        .tl_framer_grant_fallback  (tl_framer_grant_fallback[p]),
+        .tl_framer_burst_reset     (tl_framer_burst_reset[p]),
+        .tl_framer_burst_window    (tl_framer_burst_window[p]),
+        .tl_framer_burst_terminal  (tl_framer_burst_terminal[p]),
+        .tl_framer_rate_low        (tl_framer_rate_low[p]),
+        .ing_tl_delim_valid        (ing_tl_delim_valid[p]),
+        .ing_tl_delim              (ing_tl_delim[p]),
+        .tl_dem_charge_valid       (tl_dem_charge_valid[p]),
+        .tl_dem_charge             (tl_dem_charge[p]),
+        .tl_map_suppressed         (tl_map_suppressed[p]),
+        .tl_csr_pass_late          (tl_csr_pass_late[p]),
+        .tl_csr_delim_fault        (tl_csr_delim_fault[p]),
+        .tl_csr_ranging            (tl_csr_ranging[p]),
+        .csr_tl_cfg_req            (csr_all_cfg_req),
+        .tl_csr_cfg_rsp            (tl_csr_cfg_rsp[p])
     );
   end
 
@@ -414,8 +416,8 @@ module ask_top
       .dba_map_frame        (dba_map_frame),
       .map_dba_request_valid(map_dba_request_valid),
       .map_dba_request      (map_dba_request),
-      .tl_map_charge_valid  (tl_dem_charge_valid),
-      .tl_map_charge        (tl_dem_charge),
+      .dba_map_budget_valid (dba_map_budget_valid),
+      .dba_map_budget       (dba_map_budget),
       .map_dem_read_valid   (map_dem_read_valid),
       .map_dem_read         (map_dem_read),
       .dem_map_demand_valid (dem_map_demand_valid),
@@ -442,6 +444,8 @@ module ask_top
       .dba_map_frame         (dba_map_frame),
       .map_dba_request_valid (map_dba_request_valid),
       .map_dba_request       (map_dba_request),
+      .dba_map_budget_valid  (dba_map_budget_valid),
+      .dba_map_budget        (dba_map_budget),
       .dba_tl_write_valid    (dba_tl_write_valid),
       .dba_tl_write          (dba_tl_write),
       .dba_tl_done_valid     (dba_tl_done_valid),

@@ -1,9 +1,9 @@
 // Behavioral model of the ASAP7 fakeram7_2048x39 one-port macro for netlist simulation.
 module fakeram7_2048x39 (
-    input  logic          clk,
-    input  logic          ce_in,
-    input  logic          we_in,
-    input  logic [10:0]  addr_in,
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
     input  logic [38:0] wd_in,
     output logic [38:0] rd_out
 );
