@@ -7,10 +7,13 @@ SIM_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(1)
 ELAB_BLACKBOXES := --blackbox fakeram7_256x256 --blackbox fakeram7_2048x39 \
 	--blackbox fakeram7_256x32 --blackbox fakeregfile_128x64
 
-.PHONY: elab-full elab-layout
+.PHONY: elab-full elab-layout print-tools
 
 elab-full:
 	gatesyn lint --top ask_top --rules chip --no-latches $(ELAB_BLACKBOXES) -f $(FULL_F)
 
 elab-layout:
 	gatesyn lint --top ask_top --rules chip --no-latches $(ELAB_BLACKBOXES) -f $(LAYOUT_F)
+
+print-tools:
+	@echo poppy gatesyn
