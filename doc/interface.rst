@@ -381,6 +381,19 @@ best-effort and fill steps to them. Those classes are not built yet, so today
 the full map holds the same grants as the fallback map, and the reservations
 of terminals that received nothing stay unused.
 
+Rules for the classes not built yet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules are settled so that the later classes and the model agree.
+
+- Non-assured words are shared in two weighted rounds. Any words still left
+  then go, in a third sweep from the rotating index, to IDs whose
+  non-assured request is not met, before best effort receives anything.
+- In traffic-monitoring mode an ID's estimate changes only in frames in which
+  it had a grant. In the first frame of each service interval the ID's
+  guaranteed request includes a probe of ``monitor_step`` words, so an idle
+  ID without fixed words is still granted and can show new traffic.
+
 Placement
 ~~~~~~~~~
 

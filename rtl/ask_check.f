@@ -1,1 +1,2 @@
 rtl/check/ask_csr_check.sv
+rtl/check/ask_tl_timer_check.sv

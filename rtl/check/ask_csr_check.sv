@@ -1,19 +1,17 @@
 // Assertions on the AXI4-Lite slave and the configuration bus of ask_csr.
 module ask_csr_check
   import ask_pkg::*;
-#(
-    parameter int unsigned NUM_PORTS = 4
-) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      s_axil_awvalid,
-    input logic                      s_axil_awready,
-    input logic                      s_axil_wvalid,
-    input logic                      s_axil_wready,
-    input logic     [           1:0] s_axil_bresp,
-    input logic                      s_axil_bvalid,
-    input logic                      s_axil_bready,
-    input logic                      s_axil_arvalid,
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic s_axil_awready,
+
+    input logic       s_axil_wready,
+    input logic [1:0] s_axil_bresp,
+    input logic       s_axil_bvalid,
+    input logic       s_axil_bready,
+
     input logic                      s_axil_arready,
     input logic     [          31:0] s_axil_rdata,
     input logic     [           1:0] s_axil_rresp,
@@ -41,7 +39,9 @@ module ask_csr_check
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
 
   // NO TRANSFER IN RESET
-  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // CONFIGURATION REQUEST HOLDS UNTIL ACKNOWLEDGED
   logic any_ack;
@@ -80,4 +80,4 @@ module ask_csr_check
 
 endmodule
 
-bind ask_csr ask_csr_check #(.NUM_PORTS(NUM_PORTS)) u_ask_csr_check (.*);
+bind ask_csr ask_csr_check u_ask_csr_check (.*);

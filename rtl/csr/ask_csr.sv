@@ -103,8 +103,10 @@ module ask_csr
   logic write_error;
   logic [1:0] bresp_next;
 
-  assign s_axil_awready = !aw_held && !s_axil_bvalid;
-  assign s_axil_wready  = !w_held && !s_axil_bvalid;
+  // Readies are gated by reset itself, so no handshake completes while it is asserted.
+  // Readies are gated by reset itself, so no handshake completes while it is asserted
+  assign s_axil_awready = rst_n && !aw_held && !s_axil_bvalid;
+  assign s_axil_wready  = rst_n && !w_held && !s_axil_bvalid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -612,7 +614,7 @@ module ask_csr
   logic [PORT_W-1:0] read_port_index;
   logic [7:0] read_offset;
 
-  assign s_axil_arready = !s_axil_rvalid;
+  assign s_axil_arready = rst_n && !s_axil_rvalid;
   assign read_addr = s_axil_araddr;
   assign read_port = (read_addr[15:10] == PORT_BASE[15:10]) && (32'(read_addr[9:8]) < NUM_PORTS);
   assign read_port_index = read_addr[9:8];

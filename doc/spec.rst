@@ -1,0 +1,172 @@
+Askeaton-DBA block specification
+================================
+
+Askeaton-DBA is the upstream half of an optical line terminal for a four-port
+10-gigabit passive optical LAN. Frames from four PON ports are parsed,
+classified, policed and stored in a shared cell buffer, then scheduled onto one
+128-bit AXI4-Stream uplink. Beside the frame path, an allocation engine builds
+a grant map for every port in every 125 µs frame. What is visible at the ports
+and registers is specified in the interface note (``interface.rst``), which
+also gives every latency that a model needs. This note describes how the block
+is built.
+
+Clock, reset and sizes
+----------------------
+
+The block runs on one clock at 311.04 MHz, the word rate of a 32-bit
+9.95328 Gb/s upstream, so a 125 µs frame is 38,880 cycles. There is one
+active-low asynchronous reset, released synchronously by the integrator.
+Every flop that holds control state is reset. RAM contents are not reset;
+each unit that owns a table clears it by a walk after reset, and the register
+block holds every table command until all walks are done.
+
+Sizes are parameters of ``ask_top``. The full build and the layout build
+differ only in these:
+
+=================== ========== ============
+parameter           full build layout build
+=================== ========== ============
+``NUM_PORTS``       4          1
+``ALLOCS_PER_PORT`` 512        256
+``NUM_POLICERS``    4,096      512
+``NUM_CELLS``       8,192      1,024
+=================== ========== ============
+
+VLANs (4,096), queues (256), congestion groups (32) and terminals per port
+(128) are fixed. The file lists ``rtl/ask_full.f`` and ``rtl/ask_layout.f``
+name the sources and, for the layout build, the parameters.
+
+Units
+-----
+
+======== ========= ==================================================================
+unit     instances job
+======== ========= ==================================================================
+ask_ing  one/port  parse tags, membership, length and FCS status, cell assembly, events
+ask_cls  1         per-port frame slots, VLAN table lookup
+ask_pol  1         trTCM engine, lazy refill, forwarding, refresh walk
+ask_buf  1         two data banks, free lists, cell chains, reclaim, egress reader
+ask_qm   1         admission, per-queue frame lists, depths per queue and group
+ask_sch  1         strict priority over DRR, pacer, AXI4-Stream formatter, re-mark
+ask_dem  1         demand per allocation ID from queue reports
+ask_map  1         service profiles, interval budgets, requests per class
+ask_dba  1         the time-shared allocation pass for all ports
+ask_tl   one/port  map banks, handover, strobes, windows, delimiter checks
+ask_csr  1         AXI4-Lite registers, table commands, counters, interrupts
+======== ========= ==================================================================
+
+The frame timer (``ask_tl_timer``) counts cycles and frames from reset and
+drives ``frame_start`` to the framers and to every unit.
+
+Shared definitions live in the package ``ask_pkg``: widths, the decision
+latencies, the packed structs that pass between units (descriptors, events,
+requests, map records) and the configuration bus. Every RAM is an instance of
+``ask_ram_1p`` (one port) or ``ask_ram_2p`` (one read and one write port).
+In synthesis the wrappers map arrays above 4,096 bits to ASAP7 macros:
+``fakeram7_256x256`` for rows wider than 64 bits, ``fakeram7_2048x39`` for
+deep narrow arrays and ``fakeram7_256x32`` otherwise, and
+``fakeregfile_128x64`` for two-port arrays. Behavioural models of those macros
+sit in ``rtl/ram/macros`` for netlist simulation.
+
+Frame path
+----------
+
+A frame enters ``ask_ing`` as 32-bit words. The parser finds the outer tag,
+checks membership against its terminal's four VID ranges, and packs the bytes
+into 256-bit rows, four to a 128-byte cell. The first two rows stay in the
+port's staging until the frame is known to be at least 64 bytes long, so runts
+never reach the buffer. A good frame leaves a descriptor three cycles after its
+end word. A bad frame that took cells is sent straight to reclaim.
+
+``ask_cls`` gives each port a fixed frame slot every 16 cycles. The slot reads
+the VLAN row and issues one policer op two cycles later. ``ask_pol`` colours
+the frame eight cycles after that, and ``ask_qm`` admits or drops it at a fixed
+twelve cycles after the slot. Admitted frames join their queue's frame list.
+``ask_sch`` selects one frame ahead of the uplink, pops it from ``ask_qm``,
+asks ``ask_buf`` to read its cell chain and forms 128-bit beats, re-marking the
+outer tag on the way. Queue depths fall when the frame's first beat is
+accepted, so admission never depends on how fast the reader frees cells.
+
+Buffer bandwidth
+~~~~~~~~~~~~~~~~
+
+Each data bank is a one-port RAM of 256-bit rows doing one access per cycle.
+Four ports write at most 0.71 rows per cycle in total (three rows in 17 cycles
+per port with 68-byte frames), and the uplink reads at most 0.5 rows per cycle,
+so the two banks' 2.0 accesses per cycle leave room. Writes win every bank
+conflict. Cells alternate banks within a frame, and the reader prefetches the
+next cell's link so that reads use the cycles that writes leave.
+
+Cell ownership
+~~~~~~~~~~~~~~
+
+Every cell is owned by exactly one of a free list, a frame being assembled, a
+descriptor in the decision path, the reclaim queue, a queued frame or the
+egress reader. Admission counts cells of admitted frames against the buffer
+less a reserve (``RESERVE_CELLS``) that covers frames in assembly, in the
+decision path and in the reader, so the free lists do not run dry while
+admission still accepts frames. When they do run dry, the parser truncates
+the frame and reclaims its cells at its end.
+
+Grant path
+----------
+
+During frame N the allocation pass builds the maps for frame N + 2 of every
+port. ``ask_dba`` sweeps all allocation IDs of all ports at one ID per cycle.
+For each ID ``ask_map`` turns the profile and the interval budget into
+requests, and ``ask_dem`` supplies demand where a class needs it. The engine
+checks the guaranteed requests against the frame's room, clips them when they
+do not fit, writes the fallback map, and then the full map, into the port's map
+banks in ``ask_tl``. Each map is placed by a terminal scan, which turns
+per-terminal totals into burst start words by prefix sums, and a record sweep,
+which gives each grant its start word and its slot in time order.
+
+At the port's deadline ``ask_tl`` selects the full map if it is complete and
+the fallback map otherwise, charges the selected map to the demand tracker, and
+hands it to the framer at a fixed cycle of the next frame. During the map's own
+frame it drives the burst-receiver strobe and the expected-burst windows, and
+it attributes the framer's delimiter reports to bursts to record one outcome
+per burst.
+
+Only the fixed class, with its service intervals and the report-word poll, is
+built today. The assured, non-assured and best-effort classes, congestion
+scaling, traffic-monitoring estimates and the fill step are listed in the
+README's known issues.
+
+Configuration
+-------------
+
+``ask_csr`` decodes AXI4-Lite and holds every run-time register. Tables are
+reached by an indirect command that goes over one configuration bus to the unit
+that owns the table. The bus carries one request at a time. The request rises
+in the cycle after the command write and stays until the owner acknowledges it
+once. Owners serve requests in cycles their own pipelines leave free, and the
+two owners whose timing the model must know (the VLAN table and the policer
+configuration) serve them at fixed cycles.
+
+Shadow registers and the commit at a frame boundary are not built yet, so a
+register write takes effect at once and a table write as the interface note
+gives.
+
+Errors
+------
+
+================================================ =====================================================
+case                                             action
+================================================ =====================================================
+FCS error, runt, oversize, malformed stream      drop at end of frame, reclaim, count per port
+not a member                                     drop, reclaim, count per port
+invalid VLAN row                                 drop, reclaim, count
+no free cell                                     truncate, drop at end of frame, count per port
+red with drop action, admission refused          drop, reclaim, count
+report for a disabled allocation ID              ignore, count per port
+delimiter out of window, missing burst           fault count, suppression at the limit, interrupt
+guaranteed requests over the room, late pass     clip or fallback, interrupt
+unmapped address, busy table command, bad value  SLVERR
+================================================ =====================================================
+
+Unit notes
+----------
+
+Each unit's pipeline, RAMs and corner cases are described in its own note in
+``doc/units``.
