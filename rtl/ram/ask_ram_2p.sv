@@ -78,7 +78,11 @@ module ask_ram_2p #(
       end
     end
 
-    assign rdata = WIDTH'(wide_rdata[rrow_sel_s1]);
+    if (ROWS > 1) begin : g_row_mux
+      assign rdata = WIDTH'(wide_rdata[rrow_sel_s1]);
+    end else begin : g_single_row
+      assign rdata = WIDTH'(wide_rdata[0]);
+    end
   end
 
 endmodule
