@@ -4,8 +4,8 @@ SIM_VERILATE := poppy verilate
 SIM_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -O2 -Wno-fatal
 SIM_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(1)
 
-ELAB_BLACKBOXES := --blackbox fakeram7_256x256 --blackbox fakeram7_2048x39 \
-	--blackbox fakeram7_256x32 --blackbox fakeregfile_128x64
+ELAB_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+ELAB_BLACKBOXES := $(foreach m,$(ELAB_MACROS),--blackbox $(m) --ours rtl/ram/macros/$(m).sv)
 
 .PHONY: elab-full elab-layout print-tools
 
