@@ -1,2 +1,3 @@
 rtl/check/ask_csr_check.sv
 rtl/check/ask_tl_timer_check.sv
+rtl/check/ask_dba_check.sv

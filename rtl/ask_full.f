@@ -10,6 +10,8 @@ rtl/qm/ask_qm.sv
 rtl/sch/ask_sch.sv
 rtl/dem/ask_dem.sv
 rtl/map/ask_map.sv
+rtl/dba/ask_dba_cut.sv
+rtl/dba/ask_dba_place.sv
 rtl/dba/ask_dba.sv
 rtl/tl/ask_tl.sv
 rtl/csr/ask_csr.sv

@@ -5,36 +5,541 @@ module ask_dba
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned ALLOCS_PER_PORT = 512
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           timer_dba_frame_start,
-    input  logic           [FRAME_CYCLE_W-1:0] timer_dba_frame_cycle,
-    input  logic           [FRAME_NO_W-1:0] timer_dba_frame_number,
-    input  cfg_regs_t                      csr_dba_regs,
-    output logic                           dba_map_sweep_valid,
-    output sweep_req_t                     dba_map_sweep,
-    output logic           [FRAME_NO_W-1:0] dba_map_frame,
-    input  logic                           map_dba_request_valid,
-    input  request_t                       map_dba_request,
-    output logic                           dba_map_budget_valid,
-    output budget_write_t                  dba_map_budget,
-    output logic                           dba_tl_write_valid,
-    output map_write_t                     dba_tl_write,
-    output logic                           dba_tl_done_valid,
-    output map_done_t                      dba_tl_done,
-    output logic           [NUM_PORTS-1:0] dba_csr_clipped,
-    output logic           [FRAME_CYCLE_W-1:0] dba_csr_pass_cycles
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              timer_dba_frame_start,
+    input  logic          [FRAME_CYCLE_W-1:0] timer_dba_frame_cycle,
+    input  logic          [   FRAME_NO_W-1:0] timer_dba_frame_number,
+    input  cfg_regs_t                         csr_dba_regs,
+    output logic                              dba_map_sweep_valid,
+    output sweep_req_t                        dba_map_sweep,
+    output logic          [   FRAME_NO_W-1:0] dba_map_frame,
+    input  logic                              map_dba_request_valid,
+    input  request_t                          map_dba_request,
+    output logic                              dba_map_budget_valid,
+    output budget_write_t                     dba_map_budget,
+    output logic                              dba_tl_write_valid,
+    output map_write_t                        dba_tl_write,
+    output logic                              dba_tl_done_valid,
+    output map_done_t                         dba_tl_done,
+    output logic          [    NUM_PORTS-1:0] dba_csr_clipped,
+    output logic          [FRAME_CYCLE_W-1:0] dba_csr_pass_cycles
 );
-  // UNIT BODY NOT BUILT
-  assign dba_map_sweep_valid = 1'b0;
-  assign dba_map_sweep = '0;
-  assign dba_map_frame = '0;
-  assign dba_map_budget_valid = 1'b0;
-  assign dba_map_budget = '0;
-  assign dba_tl_write_valid = 1'b0;
-  assign dba_tl_write = '0;
-  assign dba_tl_done_valid = 1'b0;
-  assign dba_tl_done = '0;
-  assign dba_csr_clipped = '0;
-  assign dba_csr_pass_cycles = '0;
+
+  localparam int unsigned ALLOC_IDX_W = $clog2(ALLOCS_PER_PORT);
+  localparam int unsigned ALLOC_COUNT_W = ALLOC_IDX_W + 1;
+  localparam int unsigned FL_IDX_W = 6;  // frames left 1 to 64, stored less one
+  localparam int unsigned SUM_W = 17;  // saturating, above any room
+  localparam int unsigned OH_W = OVERHEAD_W + 2;
+  localparam int unsigned RECORDS_W = MAP_SLOT_W + 1;
+  localparam logic [WORD_POS_W-1:0] FRAME_WORDS_FULL = WORD_POS_W'(38880);
+  localparam logic [WORD_POS_W-1:0] FRAME_WORDS_LOW = WORD_POS_W'(9720);
+  localparam logic [PORT_W-1:0] LAST_PORT = PORT_W'(NUM_PORTS - 1);
+
+  typedef enum logic [2:0] {
+    PH_IDLE,
+    PH_SETUP,
+    PH_REQUEST,
+    PH_CUT,
+    PH_GRANT,
+    PH_SCAN,
+    PH_RECORD,
+    PH_DONE
+  } phase_e;
+
+  typedef struct packed {
+    logic rate_low;
+    logic [OH_W-1:0] overhead;
+    logic [OVERHEAD_W-1:0] delimiter_words;
+    logic [WORD_POS_W-1:0] quiet_words;
+    logic [WORD_POS_W-1:0] frame_words;
+  } port_plan_t;
+
+  typedef struct packed {
+    logic [TERM_W-1:0] terminal;
+    logic report_req;
+    logic [FL_IDX_W-1:0] bin;  // frames left less one
+    logic [BUDGET_W-1:0] budget;
+    logic [SUM_W-1:0] guaranteed;
+  } request_row_t;
+
+  // PASS SEQUENCER
+  phase_e phase_q;
+  phase_e phase_d;
+  map_kind_e kind_q;
+  logic [PORT_W-1:0] port_q;
+  logic [FRAME_NO_W-1:0] map_frame_q;
+  port_plan_t [NUM_PORTS-1:0] plan_q;
+  logic request_complete;
+  logic grant_complete;
+  logic cut_busy;
+  logic place_busy;
+  logic port_last;
+  logic enter_request;
+  logic enter_cut;
+  logic enter_grant;
+  logic enter_scan;
+  logic enter_record;
+  logic pass_idle;
+  logic pass_request;
+  logic pass_grant;
+
+  assign pass_idle = phase_q == PH_IDLE;
+  assign pass_request = phase_q == PH_REQUEST;
+  assign pass_grant = phase_q == PH_GRANT;
+  assign port_last = port_q == LAST_PORT;
+
+  always_comb begin
+    phase_d = phase_q;
+    unique case (phase_q)
+      PH_IDLE: begin
+        if (timer_dba_frame_start) begin
+          phase_d = PH_SETUP;
+        end
+      end
+      PH_SETUP: begin
+        phase_d = (kind_q == MAP_FALLBACK) ? PH_REQUEST : PH_SCAN;
+      end
+      PH_REQUEST: begin
+        if (request_complete) begin
+          phase_d = PH_CUT;
+        end
+      end
+      PH_CUT: begin
+        if (!cut_busy) begin
+          phase_d = PH_GRANT;
+        end
+      end
+      PH_GRANT: begin
+        if (grant_complete) begin
+          phase_d = PH_SCAN;
+        end
+      end
+      PH_SCAN: begin
+        if (!place_busy) begin
+          phase_d = PH_RECORD;
+        end
+      end
+      PH_RECORD: begin
+        if (!place_busy) begin
+          phase_d = PH_DONE;
+        end
+      end
+      PH_DONE: begin
+        phase_d = (port_last && (kind_q == MAP_FULL)) ? PH_IDLE : PH_SETUP;
+      end
+      default: begin
+        phase_d = PH_IDLE;
+      end
+    endcase
+  end
+
+  // Engines start on the edge that enters their phase
+  assign enter_request = (phase_q == PH_SETUP) && (phase_d == PH_REQUEST);
+  assign enter_cut = (phase_q == PH_REQUEST) && (phase_d == PH_CUT);
+  assign enter_grant = (phase_q == PH_CUT) && (phase_d == PH_GRANT);
+  assign enter_scan = (phase_q != PH_SCAN) && (phase_d == PH_SCAN);
+  assign enter_record = (phase_q == PH_SCAN) && (phase_d == PH_RECORD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= PH_IDLE;
+      kind_q  <= MAP_FALLBACK;
+      port_q  <= '0;
+    end else begin
+      phase_q <= phase_d;
+      if (pass_idle) begin
+        kind_q <= MAP_FALLBACK;
+        port_q <= '0;
+      end else if (phase_q == PH_DONE) begin
+        if (port_last) begin
+          kind_q <= MAP_FULL;
+          port_q <= '0;
+        end else begin
+          port_q <= port_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Registers and map frame are taken when the pass starts
+  logic [FRAME_NO_W-1:0] map_frame_d;
+  port_plan_t [NUM_PORTS-1:0] plan_d;
+
+  assign map_frame_d = timer_dba_frame_number + FRAME_NO_W'(2);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_plan
+    logic [6:0] quiet_offset;
+    logic [6:0] quiet_mask;
+    logic quiet_due;
+    logic [OH_W-1:0] overhead;
+
+    assign quiet_offset = map_frame_d[6:0] - csr_dba_regs.port[p].quiet_phase;
+    assign quiet_mask = ~(7'h7f << csr_dba_regs.port[p].quiet_period_log);
+    assign quiet_due = (csr_dba_regs.port[p].quiet_length != '0) && ((quiet_offset & quiet_mask) == '0);
+    assign overhead = OH_W'(csr_dba_regs.port[p].guard_words) + OH_W'(csr_dba_regs.port[p].preamble_words) +
+        OH_W'(csr_dba_regs.port[p].delimiter_words);
+    assign plan_d[p] = '{
+            rate_low: csr_dba_regs.port[p].rate_low,
+            overhead: overhead,
+            delimiter_words: csr_dba_regs.port[p].delimiter_words,
+            quiet_words: quiet_due ? csr_dba_regs.port[p].quiet_length : '0,
+            frame_words: csr_dba_regs.port[p].rate_low ? FRAME_WORDS_LOW : FRAME_WORDS_FULL
+        };
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_frame_q <= '0;
+      plan_q <= '0;
+    end else if (pass_idle && timer_dba_frame_start) begin
+      map_frame_q <= map_frame_d;
+      plan_q <= plan_d;
+    end
+  end
+
+  assign dba_map_frame = map_frame_q;
+
+  // PORT IN HAND
+  port_plan_t port_plan;
+
+  always_comb begin
+    port_plan = plan_q[0];
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (port_q == PORT_W'(p)) begin
+        port_plan = plan_q[p];
+      end
+    end
+  end
+
+  // REQUEST SWEEP
+  logic [ALLOC_COUNT_W-1:0] sweep_count_q;
+  logic sweep_issue;
+
+  assign sweep_issue = pass_request && !sweep_count_q[ALLOC_IDX_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_count_q <= '0;
+      dba_map_sweep_valid <= 1'b0;
+    end else begin
+      if (enter_request) begin
+        sweep_count_q <= '0;
+      end else if (sweep_issue) begin
+        sweep_count_q <= sweep_count_q + 1'b1;
+      end
+      dba_map_sweep_valid <= sweep_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_issue) begin
+      dba_map_sweep <= '{alloc: ALLOC_W'(sweep_count_q[ALLOC_IDX_W-1:0]), port: port_q};
+    end
+  end
+
+  // Answers come back in sweep order
+  logic [ALLOC_COUNT_W-1:0] answer_count_q;
+  logic answer_valid_s1;
+  logic answer_valid_s2;
+  request_t answer_s1;
+  logic [ALLOC_IDX_W-1:0] answer_alloc_s1;
+  logic [ALLOC_IDX_W-1:0] answer_alloc_s2;
+  logic [BUDGET_W:0] answer_guaranteed_s1;
+  request_row_t answer_row_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_count_q  <= '0;
+      answer_valid_s1 <= 1'b0;
+      answer_valid_s2 <= 1'b0;
+    end else begin
+      if (enter_request) begin
+        answer_count_q <= '0;
+      end else if (map_dba_request_valid) begin
+        answer_count_q <= answer_count_q + 1'b1;
+      end
+      answer_valid_s1 <= map_dba_request_valid;
+      answer_valid_s2 <= answer_valid_s1;
+    end
+  end
+
+  assign answer_guaranteed_s1 = answer_s1.active ? answer_s1.guaranteed : '0;
+
+  always_ff @(posedge clk) begin
+    if (map_dba_request_valid) begin
+      answer_s1 <= map_dba_request;
+      answer_alloc_s1 <= answer_count_q[ALLOC_IDX_W-1:0];
+    end
+    if (answer_valid_s1) begin
+      answer_alloc_s2 <= answer_alloc_s1;
+      answer_row_s2 <= '{
+          terminal: answer_s1.terminal,
+          report_req: answer_s1.report_req,
+          bin: FL_IDX_W'(answer_s1.frames_left - 1'b1),
+          budget: answer_s1.budget,
+          guaranteed:
+          (
+          answer_guaranteed_s1 > (BUDGET_W + 1)'({SUM_W{1'b1}})
+          ) ?
+          '1
+          :
+          SUM_W
+          '(
+          answer_guaranteed_s1
+          )
+      };
+    end
+  end
+
+  assign request_complete = sweep_count_q[ALLOC_IDX_W] &&
+      (answer_count_q == ALLOC_COUNT_W'(ALLOCS_PER_PORT)) && !answer_valid_s1 && !answer_valid_s2 &&
+      !place_busy;
+
+  // Weight, maximum and the later classes are not used by the fixed class
+  logic request_unused;
+  assign request_unused = ^{
+          answer_s1.non_assured,
+          answer_s1.best_effort,
+          answer_s1.weight,
+          answer_s1.maximum,
+          answer_s1.frames_left[6]
+      };
+
+  // REQUEST STORE
+  logic request_ram_en;
+  logic request_ram_we;
+  logic [ALLOC_IDX_W-1:0] request_ram_addr;
+  request_row_t request_ram_rdata;
+  logic [ALLOC_IDX_W-1:0] grant_alloc_g0;
+  logic grant_issue;
+
+  assign request_ram_we   = answer_valid_s2;
+  assign request_ram_en   = answer_valid_s2 || grant_issue;
+  assign request_ram_addr = answer_valid_s2 ? answer_alloc_s2 : grant_alloc_g0;
+
+  ask_ram_1p #(
+      .WIDTH($bits(request_row_t)),
+      .DEPTH(ALLOCS_PER_PORT)
+  ) u_request_ram (
+      .clk  (clk),
+      .en   (request_ram_en),
+      .we   (request_ram_we),
+      .addr (request_ram_addr),
+      .wdata(answer_row_s2),
+      .rdata(request_ram_rdata)
+  );
+
+  // GUARANTEED CHECK
+  logic cut_fits;
+  logic [FL_IDX_W-1:0] cut_level;
+  logic [SUM_W-1:0] cut_left;
+
+  ask_dba_cut u_cut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .dba_cut_clear          (enter_request),
+      .dba_cut_add_valid_s2   (answer_valid_s2),
+      .dba_cut_add_terminal_s2(answer_row_s2.terminal),
+      .dba_cut_add_bin_s2     (answer_row_s2.bin),
+      .dba_cut_add_words_s2   (answer_row_s2.guaranteed),
+      .dba_cut_overhead       (port_plan.overhead),
+      .dba_cut_start          (enter_cut),
+      .dba_cut_frame_words    (port_plan.frame_words),
+      .dba_cut_quiet_words    (port_plan.quiet_words),
+      .cut_dba_busy           (cut_busy),
+      .cut_dba_fits           (cut_fits),
+      .cut_dba_level          (cut_level),
+      .cut_dba_left           (cut_left)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dba_csr_clipped <= '0;
+    end else begin
+      dba_csr_clipped <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if ((phase_q == PH_CUT) && !cut_busy && !cut_fits && (port_q == PORT_W'(p))) begin
+          dba_csr_clipped[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // GRANT SWEEP
+  // Every port starts from the rotating index r = M mod ALLOCS_PER_PORT, so
+  // IDs at the cut level are served in the specified order.
+  logic [ALLOC_COUNT_W-1:0] grant_count_q;
+  logic grant_valid_g1;
+  logic grant_valid_g2;
+  logic grant_valid_g3;
+  logic [ALLOC_IDX_W-1:0] grant_alloc_g1;
+  logic [ALLOC_IDX_W-1:0] grant_alloc_g2;
+  logic [ALLOC_IDX_W-1:0] grant_alloc_g3;
+  request_row_t grant_row_g2;
+  logic [SUM_W-1:0] grant_left_q;
+  logic [SUM_W-1:0] grant_share_g2;
+  logic [SUM_W-1:0] grant_words_g2;
+  logic grant_at_level_g2;
+  logic [TERM_W-1:0] grant_terminal_g3;
+  logic grant_report_req_g3;
+  logic [BUDGET_W-1:0] grant_budget_g3;
+  logic [GRANT_WORDS_W-1:0] grant_size_g3;
+  logic [BUDGET_W-1:0] grant_fixed_g3;
+
+  assign grant_issue = pass_grant && !grant_count_q[ALLOC_IDX_W];
+  assign grant_alloc_g0 = map_frame_q[ALLOC_IDX_W-1:0] + grant_count_q[ALLOC_IDX_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_count_q  <= '0;
+      grant_valid_g1 <= 1'b0;
+      grant_valid_g2 <= 1'b0;
+      grant_valid_g3 <= 1'b0;
+    end else begin
+      if (enter_grant) begin
+        grant_count_q <= '0;
+      end else if (grant_issue) begin
+        grant_count_q <= grant_count_q + 1'b1;
+      end
+      grant_valid_g1 <= grant_issue;
+      grant_valid_g2 <= grant_valid_g1;
+      grant_valid_g3 <= grant_valid_g2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_issue) begin
+      grant_alloc_g1 <= grant_alloc_g0;
+    end
+    if (grant_valid_g1) begin
+      grant_alloc_g2 <= grant_alloc_g1;
+      grant_row_g2   <= request_ram_rdata;
+    end
+  end
+
+  // IDs below the cut level get G, above it nothing, at it what is left
+  assign grant_at_level_g2 = !cut_fits && (grant_row_g2.bin == cut_level);
+  assign grant_share_g2 = (grant_row_g2.guaranteed < grant_left_q) ? grant_row_g2.guaranteed :
+      grant_left_q;
+
+  always_comb begin
+    if (cut_fits || (grant_row_g2.bin < cut_level)) begin
+      grant_words_g2 = grant_row_g2.guaranteed;
+    end else if (grant_at_level_g2) begin
+      grant_words_g2 = grant_share_g2;
+    end else begin
+      grant_words_g2 = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_left_q <= '0;
+    end else if (enter_grant) begin
+      grant_left_q <= cut_left;
+    end else if (grant_valid_g2 && grant_at_level_g2) begin
+      grant_left_q <= grant_left_q - grant_share_g2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid_g2) begin
+      grant_alloc_g3 <= grant_alloc_g2;
+      grant_terminal_g3 <= grant_row_g2.terminal;
+      grant_report_req_g3 <= grant_row_g2.report_req;
+      grant_budget_g3 <= grant_row_g2.budget;
+      grant_size_g3 <= GRANT_WORDS_W'(grant_words_g2);
+    end
+  end
+
+  assign grant_complete = grant_count_q[ALLOC_IDX_W] && !grant_valid_g1 && !grant_valid_g2 &&
+      !grant_valid_g3 && !place_busy;
+
+  // BUDGET WRITE-BACK
+  // The report word is taken first, so only the rest of a grant is fixed.
+  assign grant_fixed_g3 = (grant_size_g3 > GRANT_WORDS_W'(grant_report_req_g3)) ?
+      BUDGET_W'(grant_size_g3 - GRANT_WORDS_W'(grant_report_req_g3)) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dba_map_budget_valid <= 1'b0;
+    end else begin
+      dba_map_budget_valid <= grant_valid_g3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid_g3) begin
+      dba_map_budget <= '{
+          alloc: ALLOC_W'(grant_alloc_g3),
+          port: port_q,
+          remaining: grant_budget_g3 - grant_fixed_g3
+      };
+    end
+  end
+
+  // PLACEMENT AND RECORDS
+  logic [RECORDS_W-1:0] place_records;
+
+  ask_dba_place #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_place (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .dba_place_port               (port_q),
+      .dba_place_kind               (kind_q),
+      .dba_place_overhead           (port_plan.overhead),
+      .dba_place_quiet_words        (port_plan.quiet_words),
+      .dba_place_clear_start        (enter_request),
+      .dba_place_grant_valid_g3     (grant_valid_g3),
+      .dba_place_grant_alloc_g3     (grant_alloc_g3),
+      .dba_place_grant_terminal_g3  (grant_terminal_g3),
+      .dba_place_grant_report_req_g3(grant_report_req_g3),
+      .dba_place_grant_size_g3      (grant_size_g3),
+      .dba_place_scan_start         (enter_scan),
+      .dba_place_record_start       (enter_record),
+      .place_dba_busy               (place_busy),
+      .place_dba_records            (place_records),
+      .dba_tl_write_valid           (dba_tl_write_valid),
+      .dba_tl_write                 (dba_tl_write)
+  );
+
+  // MAP DONE AND PASS TIME
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dba_tl_done_valid <= 1'b0;
+    end else begin
+      dba_tl_done_valid <= phase_q == PH_DONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_DONE) begin
+      dba_tl_done <= '{
+          port: port_q,
+          kind: kind_q,
+          count: place_records,
+          rate_low: port_plan.rate_low,
+          quiet_length: port_plan.quiet_words,
+          overhead: port_plan.overhead,
+          delimiter_words: port_plan.delimiter_words
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dba_csr_pass_cycles <= '0;
+    end else if (dba_tl_done_valid && (dba_tl_done.kind == MAP_FULL) &&
+                 (dba_tl_done.port == LAST_PORT)) begin
+      dba_csr_pass_cycles <= timer_dba_frame_cycle;
+    end
+  end
+
+  // Other register fields belong to the timeline and the ingress
+  logic regs_unused;
+  assign regs_unused = ^{csr_dba_regs};
+
 endmodule
