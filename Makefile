@@ -16,6 +16,7 @@ TOP_TESTS :=
 include tools/tools.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
+-include dv/top/grant.mk
 
 .PHONY: all lint test elab clean lint-full lint-layout test-run
 

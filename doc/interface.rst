@@ -608,7 +608,8 @@ queue scheduling
 profile
     15:0 ``monitor_step``, 31:16 ``maximum``, 47:32 ``non_assured`` (words per
     frame), 69:48 ``assured``, 91:70 ``fixed`` (words per service interval),
-    99:92 weight, 105:100 phase, 108:106 ``interval_log``, 113:109 group,
+    99:92 weight, 105:100 phase, 108:106 ``interval_log`` (0 to 6, and 7 is
+    read as 6), 113:109 group,
     120:114 terminal, 121 mode (0 status reporting, 1 traffic monitoring), 122
     enable.
 
