@@ -5,6 +5,12 @@ rtl/tl/ask_tl_timer.sv
 rtl/ing/ask_ing.sv
 rtl/cls/ask_cls.sv
 rtl/pol/ask_pol.sv
+rtl/buf/ask_buf_arb.sv
+rtl/buf/ask_buf_fifo.sv
+rtl/buf/ask_buf_free.sv
+rtl/buf/ask_buf_alloc.sv
+rtl/buf/ask_buf_reclaim.sv
+rtl/buf/ask_buf_reader.sv
 rtl/buf/ask_buf.sv
 rtl/qm/ask_qm.sv
 rtl/sch/ask_sch.sv

@@ -1,0 +1,232 @@
+ask_buf: shared cell buffer
+===========================
+
+ask_buf holds every frame between ingress and the uplink. The buffer is
+``NUM_CELLS`` cells of 128 bytes (8,192 at full size, 1,024 in the layout
+build), each cell four 256-bit rows. Cell ``c`` lives in data bank ``c[0]`` at
+rows ``{c >> 1, row}``. Each bank is a one-port RAM that does one access a
+cycle. Frames are chains of cells linked through a link RAM. The unit hands
+out cells to the ingress ports, takes their row writes, walks and frees the
+chains of bad or dropped frames, and reads good frames back out toward the
+scheduler.
+
+The unit has no configuration table, so it takes no part in the table clear
+after reset.
+
+Ports
+-----
+
+=============================== ====== ================================================
+signal                          dir    meaning
+=============================== ====== ================================================
+``ing_buf_cell_req_valid[p]``   in     port ``p`` wants a cell, held until answered
+``ing_buf_cell_req[p]``         in     ``first``, ``prev_cell`` to link from, preferred ``bank``
+``buf_ing_cell_rsp_valid[p]``   out    one-cycle answer
+``buf_ing_cell_rsp[p]``         out    ``none`` or ``cell_index``
+``ing_buf_row_valid[p]``        in     row write, held until ready
+``buf_ing_row_ready[p]``        out    the write is taken this cycle
+``ing_buf_row[p]``              in     ``cell_index``, ``row``, 256-bit ``data``
+``ing_buf_reclaim_valid[p]``    in     one-cycle pulse, a chain to free
+``ing_buf_reclaim[p]``          in     ``first_cell``, ``cell_count``
+``qm_buf_reclaim_valid``        in     the same from the queue manager
+``qm_buf_reclaim``              in     ``first_cell``, ``cell_count``
+``sch_buf_read_valid``          in     read command, held until ready
+``buf_sch_read_ready``          out    command taken
+``sch_buf_read``                in     ``first_cell``, ``length`` in bytes
+``buf_sch_row_valid``           out    row present, held until ready
+``sch_buf_row_ready``           in     scheduler takes the row
+``buf_sch_row``                 out    ``last``, 256-bit ``data``
+``buf_csr_free_cells``          out    cells on both free lists
+=============================== ====== ================================================
+
+Normal operation
+----------------
+
+Free lists
+~~~~~~~~~~
+
+Each bank has its own free list. Cells that have never been used come from a
+counter, so every cell is free after reset without a walk. Returned cells go
+into a FIFO in a 1R1W RAM. A four-entry prefetch queue in flops sits in front
+of both sources and is refilled at one cell a cycle, so allocation never waits
+on a RAM read. When the FIFO RAM is empty and no refill is landing, a returned
+cell skips the RAM and goes straight into the prefetch queue. This keeps a
+nearly empty list from stalling allocation for the three cycles of the RAM
+path.
+
+``buf_csr_free_cells`` counts every cell on a list, the prefetched ones
+included. It rises in the cycle after a cell is returned and falls in the cycle
+after it is handed out.
+
+Allocation
+~~~~~~~~~~
+
+The allocator answers one request a cycle. Ports are served round robin among
+those that can be answered now:
+
+- the preferred bank has a prefetched cell, which is taken;
+- the preferred list is empty and the other bank has a prefetched cell, which
+  is taken;
+- both lists are empty, and the answer is ``none``.
+
+A port whose preferred list holds cells that are still on their way into the
+prefetch queue is skipped for that cycle, so that it does not hold up the
+others. When ``first`` is clear, the link of ``prev_cell`` is written with the
+new cell in the cycle of the answer.
+
+Row writes
+~~~~~~~~~~
+
+Each bank takes one write a cycle. Ports that want the same bank are served
+round robin, and ``buf_ing_row_ready`` is low only while another port writes
+that bank. A write is written into the bank in the cycle of its handshake and
+always wins over the reader.
+
+Reclaim
+~~~~~~~
+
+Each of the ``NUM_PORTS + 1`` sources has a four-entry queue. One walker takes
+chains from the queues round robin. A step returns the current cell to its
+bank's free list and reads its link, and the link is registered before the next
+step, so a chain moves at one cell per two cycles. The next chain loads in the
+cycle of the last step, so single-cell chains go at one a cycle. A pulse with
+``cell_count`` zero is taken from its queue and ignored.
+
+The walker has priority on the link RAM read port. It uses it at most every
+other cycle, so the reader's prefetch waits at most one cycle.
+
+Egress reader
+~~~~~~~~~~~~~
+
+Read commands go into a two-entry queue, so two frames can wait while a third
+is being read. A frame has ``ceil(length / 32)`` rows. The reader issues one row
+read a cycle in any cycle in which no write wants the bank, and its three-entry
+output queue has room for the row once the read in flight has landed. As soon
+as a cell becomes current and the frame goes on past it, the reader reads the
+cell's link. The last row of a cell is issued only once the next cell is known,
+which is three cycles after the link read at the latest, so reads go on across
+cells and banks without a gap. The next frame loads in the cycle of the
+previous frame's last row.
+
+A cell goes back to its free list in the cycle in which its last needed row is
+read from the bank. The reader's returns never wait. When the walker returns a
+cell to the same bank in the same cycle, the walker holds its step for a cycle.
+
+Pipeline
+--------
+
+Cycles are counted from the event in each row.
+
+=========================== ===== ================================================
+event                       cycle what happens
+=========================== ===== ================================================
+cell request seen           0     arbitration, bank choice, prefetch pop
+                            1     ``buf_ing_cell_rsp_valid`` pulse, link write
+row write handshake         0     row written into its bank
+reclaim pulse               0     chain enters its source queue
+                            1     walker loads the chain (when idle)
+                            2     first cell returned, its link read
+                            3     link registered
+                            4     second cell returned, and so on
+cell returned               0     free list push
+                            1     cell counted free; in the prefetch queue on bypass
+                            3     in the prefetch queue through the FIFO RAM
+read command handshake      0     command enters the queue
+                            1     frame loads into the reader (when idle)
+                            2     first row read from its bank
+                            4     first ``buf_sch_row_valid``
+=========================== ===== ================================================
+
+After reset, the ready outputs stay low in cycle 0, and the first cell can be
+answered in cycle 3.
+
+RAMs
+----
+
+All RAMs sit behind the project's wrappers. Contents are never cleared: a link
+is always written before it is read, and a row before it is read out.
+
+================= =============== ===================== ============ ==========================================
+RAM               rows            width                 wrapper      macros (full size / layout build)
+================= =============== ===================== ============ ==========================================
+data, per bank    ``2*NUM_CELLS`` 256                   ask_ram_1p   fakeram7_256x256, 64 / 8 per bank
+link              ``NUM_CELLS``   log2(``NUM_CELLS``)   ask_ram_2p   fakeregfile_128x64, 64 / 8
+returned cells,   ``NUM_CELLS/2`` log2(``NUM_CELLS``)-1 ask_ram_2p   fakeregfile_128x64, 32 / 4 per bank
+per bank
+================= =============== ===================== ============ ==========================================
+
+The link RAM takes allocation writes and walker or reader reads in the same
+cycle, and the returned-cell FIFOs take a return and a refill in the same cycle,
+so both use the 1R1W wrapper. At full size that is 128 register-file macros
+with only 12 or 13 of their 64 bits used. If the area matters, the link RAM
+can become two one-port banks by cell parity, with the allocation write held
+back a cycle on a conflict.
+
+The small queues are flops: the prefetch queues (2 x 4 x 12 bits), the reclaim
+queues (5 x 4 x 21), the read command queue (2 x 23) and the output queue
+(3 x 257).
+
+Errors and reset
+----------------
+
+The unit has no error outputs. Requests that break the contract are caught by
+the assertions in the bound checker rather than handled: an out-of-range cell
+index, a read command of length zero, a write into a free cell, a reclaim pulse
+less than four cycles after the last one from the same source, or a reclaim
+queue overflow.
+
+A reset discards every chain, queue and frame in progress. All control state is
+reset, both free lists restart with all their cells unused, and ``FREE_CELLS``
+reads ``NUM_CELLS`` again. Nothing is accepted while ``rst_n`` is low or in the
+first cycle after it rises.
+
+Assertions
+----------
+
+``ask_buf_check`` is bound to the unit. It keeps a free bit for every cell and
+checks that a cell handed out was free, that a cell pushed onto a free list was
+not, that rows are written only into owned cells, that the reader reads only
+owned cells, and that ``buf_csr_free_cells`` matches the pushes and pops. It
+also checks every handshake (held until taken, one answer per request, an
+answer within six cycles of the request, a row write taken within six cycles),
+the rule for the other bank and for ``none``, the reclaim queues (no overflow,
+no underflow, pulses at least four cycles apart), the link port and bank port
+sharing, and the output queue.
+
+Tests
+-----
+
+The testbench drives random traffic on every port: frames of 2 to 300 rows,
+a quarter of them bad and reclaimed by their port, the rest handed to a queue
+manager model that drops a fifth through its reclaim and sends the others to
+the reader in random order, with random ``sch_buf_row_ready``. A reference
+model tracks the owner of every cell and the data of every row. Each traffic
+run resets the unit in mid-traffic with a cell request in the first cycle
+after reset, stalls the queue manager until frames are truncated, then drains.
+After the drain, every cell must be free, and allocating until ``none`` must
+hand out every cell exactly once.
+
+================================ ====================== ==========================================
+test                             build                  result
+================================ ====================== ==========================================
+``unit-buf-traffic``             4 ports, 8,192 cells   pass, data, ownership, drain, truncation
+``unit-buf-traffic-random-init`` 4 ports, 8,192 cells   pass from a random initial state
+``unit-buf-exhaust``             4 ports, 8,192 cells   pass, ``none`` when empty, then recovery
+``unit-buf-reclaim-rate``        4 ports, 8,192 cells   300 cells in 597 cycles, 0.503 cells/cycle
+``unit-buf-read-rate``           4 ports, 8,192 cells   1,857 rows in 1,857 cycles with no writes
+``unit-buf-small-traffic``       1 port, 1,024 cells    pass
+``unit-buf-small-exhaust``       1 port, 1,024 cells    pass
+``unit-buf-small-random-init``   1 port, 1,024 cells    pass from a random initial state
+================================ ====================== ==========================================
+
+The reclaim rate test frees one 60-cell chain from each of the five sources at
+once. The read rate test writes 60 frames and then reads them all back with
+``sch_buf_row_ready`` held high.
+
+Not built yet
+-------------
+
+- Reclaim runs at exactly one cell per two cycles on long chains. A second
+  walker interleaved with the first would double it if the decision path ever
+  needs more.
+- The unit has not been through synthesis timing or layout yet.

@@ -1,0 +1,41 @@
+UNIT_TESTS += unit-buf-traffic unit-buf-traffic-random-init unit-buf-exhaust unit-buf-reclaim-rate \
+	unit-buf-read-rate unit-buf-small-traffic unit-buf-small-exhaust unit-buf-small-random-init
+
+BUF_BUILD := $(BUILD)/unit-buf
+BUF_SMALL_BUILD := $(BUILD)/unit-buf-small
+BUF_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
+	rtl/buf/ask_buf_arb.sv rtl/buf/ask_buf_fifo.sv rtl/buf/ask_buf_free.sv rtl/buf/ask_buf_alloc.sv \
+	rtl/buf/ask_buf_reclaim.sv rtl/buf/ask_buf_reader.sv rtl/buf/ask_buf.sv rtl/check/ask_buf_check.sv
+
+$(BUF_BUILD)/Vtb: dv/unit/buf/tb_buf.cpp $(BUF_SOURCES)
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(BUF_BUILD) -o Vtb --top-module ask_buf \
+		$(BUF_SOURCES) dv/unit/buf/tb_buf.cpp
+
+$(BUF_SMALL_BUILD)/Vtb: dv/unit/buf/tb_buf.cpp $(BUF_SOURCES)
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(BUF_SMALL_BUILD) -o Vtb --top-module ask_buf \
+		-GNUM_PORTS=1 -GNUM_CELLS=1024 -CFLAGS "-DTB_NUM_PORTS=1 -DTB_NUM_CELLS=1024" \
+		$(BUF_SOURCES) dv/unit/buf/tb_buf.cpp
+
+unit-buf-traffic: $(BUF_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=traffic +seed=1
+
+unit-buf-traffic-random-init: $(BUF_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=traffic +seed=2 $(call SIM_RANDOM_INIT,17)
+
+unit-buf-exhaust: $(BUF_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=exhaust +seed=3
+
+unit-buf-reclaim-rate: $(BUF_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=reclaim_rate +seed=4
+
+unit-buf-read-rate: $(BUF_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=read_rate +seed=5
+
+unit-buf-small-traffic: $(BUF_SMALL_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=traffic +seed=6
+
+unit-buf-small-exhaust: $(BUF_SMALL_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=exhaust +seed=7
+
+unit-buf-small-random-init: $(BUF_SMALL_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=traffic +seed=8 $(call SIM_RANDOM_INIT,29)

@@ -1,0 +1,223 @@
+// Egress reader: walks each frame's chain, reads its rows in spare bank cycles and frees its cells.
+module ask_buf_reader
+  import ask_pkg::*;
+#(
+    parameter  int unsigned NUM_CELLS   = 8192,
+    localparam int unsigned CELL_IDX_W  = $clog2(NUM_CELLS),
+    localparam int unsigned BANK_ADDR_W = CELL_IDX_W + 1,
+    localparam int unsigned FRAME_ROW_W = LEN_W - 4,
+    localparam int unsigned OUT_DEPTH   = 3,
+    localparam int unsigned OUT_CNT_W   = $clog2(OUT_DEPTH + 1)
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      running,
+    input  logic                                      sch_buf_read_valid,
+    output logic                                      buf_sch_read_ready,
+    input  read_cmd_t                                 sch_buf_read,
+    output logic                                      buf_sch_row_valid,
+    input  logic                                      sch_buf_row_ready,
+    output read_row_t                                 buf_sch_row,
+    input  logic      [            1:0]               write_reader_bank_busy,
+    output logic                                      reader_bank_read_valid,
+    output logic                                      reader_bank_read_bank,
+    output logic      [BANK_ADDR_W-1:0]               reader_bank_read_addr,
+    input  logic      [            1:0][ROW_BITS-1:0] bank_reader_rdata,
+    input  logic                                      reclaim_link_busy,
+    output logic                                      reader_link_read_valid,
+    output logic      [ CELL_IDX_W-1:0]               reader_link_read_cell,
+    input  logic      [ CELL_IDX_W-1:0]               link_reader_next,
+    output logic                                      reader_free_return_valid,
+    output logic      [ CELL_IDX_W-1:0]               reader_free_return_cell,
+    output logic                                      reader_out_push,
+    output logic                                      reader_out_full
+);
+
+  typedef struct packed {
+    logic [CELL_IDX_W-1:0]  first_cell;
+    logic [FRAME_ROW_W-1:0] rows;
+  } frame_cmd_t;
+
+  // COMMAND QUEUE
+  frame_cmd_t       cmd_in;
+  frame_cmd_t       cmd_head;
+  logic             cmd_push;
+  logic             cmd_pop;
+  logic             cmd_empty;
+  logic             cmd_full;
+  logic       [1:0] cmd_count;
+
+  assign cmd_in.first_cell = sch_buf_read.first_cell[CELL_IDX_W-1:0];
+  assign cmd_in.rows = FRAME_ROW_W'(((LEN_W + 1)'(sch_buf_read.length) + (LEN_W + 1)'(ROW_BYTES - 1)) >> 5);
+  assign buf_sch_read_ready = running && !cmd_full;
+  assign cmd_push = sch_buf_read_valid && buf_sch_read_ready;
+
+  ask_buf_fifo #(
+      .WIDTH($bits(frame_cmd_t)),
+      .DEPTH(2)
+  ) u_cmd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cmd_push),
+      .push_data(cmd_in),
+      .pop      (cmd_pop),
+      .head     (cmd_head),
+      .count    (cmd_count),
+      .empty    (cmd_empty),
+      .full     (cmd_full)
+  );
+
+  // ROW ADDRESS STATE
+  logic                     frame_active;
+  logic [   CELL_IDX_W-1:0] cur_cell;
+  logic [ROW_IN_CELL_W-1:0] cur_row;
+  logic [  FRAME_ROW_W-1:0] rows_left;  // rows of the frame not yet read, the current one included
+  logic [   CELL_IDX_W-1:0] next_cell;
+  logic                     next_valid;
+  logic                     link_wait;
+
+  logic [    OUT_CNT_W-1:0] reader_out_count;
+  logic                     out_room;
+  logic                     in_flight_s1;
+  logic                     in_flight_bank_s1;
+  logic                     in_flight_last_s1;
+
+  logic                     row_last_of_frame;
+  logic                     row_last_of_cell;
+  logic                     continues_past_cell;
+  logic                     row_issue;
+  logic                     frame_load;
+
+  assign row_last_of_frame = (rows_left == FRAME_ROW_W'(1));
+  assign row_last_of_cell = row_last_of_frame || (cur_row == ROW_IN_CELL_W'(ROWS_PER_CELL - 1));
+  assign continues_past_cell = rows_left > FRAME_ROW_W'(ROWS_PER_CELL - 32'(cur_row));
+  assign out_room = (OUT_CNT_W'(reader_out_count) + OUT_CNT_W'(in_flight_s1)) < OUT_CNT_W'(OUT_DEPTH);
+
+  // A cell's last row waits for the next link so that the address can move on in the same step.
+  assign row_issue = frame_active && out_room && !write_reader_bank_busy[cur_cell[0]] &&
+      (!row_last_of_cell || row_last_of_frame || next_valid);
+  assign frame_load = !cmd_empty && (!frame_active || (row_issue && row_last_of_frame));
+  assign cmd_pop = frame_load;
+
+  assign reader_bank_read_valid = row_issue;
+  assign reader_bank_read_bank = cur_cell[0];
+  assign reader_bank_read_addr = {cur_cell[CELL_IDX_W-1:1], cur_row};
+
+  // Cells go back to their free list when their last needed row is read.
+  assign reader_free_return_valid = row_issue && row_last_of_cell;
+  assign reader_free_return_cell = cur_cell;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_active <= 1'b0;
+    end else if (frame_load) begin
+      frame_active <= 1'b1;
+    end else if (row_issue && row_last_of_frame) begin
+      frame_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_row   <= '0;
+      rows_left <= '0;
+    end else if (frame_load) begin
+      cur_row   <= '0;
+      rows_left <= cmd_head.rows;
+    end else if (row_issue) begin
+      cur_row   <= cur_row + ROW_IN_CELL_W'(1);
+      rows_left <= rows_left - FRAME_ROW_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_cell <= '0;
+    end else if (frame_load) begin
+      cur_cell <= cmd_head.first_cell;
+    end else if (row_issue && row_last_of_cell) begin
+      cur_cell <= next_cell;
+    end
+  end
+
+  // LINK PREFETCH
+  logic link_needed;
+
+  assign link_needed = frame_active && continues_past_cell && !next_valid && !link_wait;
+  assign reader_link_read_valid = link_needed && !reclaim_link_busy;
+  assign reader_link_read_cell = cur_cell;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_wait <= 1'b0;
+    end else begin
+      link_wait <= reader_link_read_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+    end else if (link_wait) begin
+      next_valid <= 1'b1;
+    end else if (row_issue && row_last_of_cell) begin
+      next_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_wait) begin
+      next_cell <= link_reader_next;
+    end
+  end
+
+  // ROWS IN FLIGHT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_s1 <= 1'b0;
+    end else begin
+      in_flight_s1 <= row_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_issue) begin
+      in_flight_bank_s1 <= cur_cell[0];
+      in_flight_last_s1 <= row_last_of_frame;
+    end
+  end
+
+  // OUTPUT QUEUE
+  read_row_t out_in;
+  logic      out_empty;
+
+  assign out_in.last = in_flight_last_s1;
+  assign out_in.data = bank_reader_rdata[in_flight_bank_s1];
+  assign reader_out_push = in_flight_s1;
+
+  ask_buf_fifo #(
+      .WIDTH($bits(read_row_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (reader_out_push),
+      .push_data(out_in),
+      .pop      (buf_sch_row_valid && sch_buf_row_ready),
+      .head     (buf_sch_row),
+      .count    (reader_out_count),
+      .empty    (out_empty),
+      .full     (reader_out_full)
+  );
+
+  assign buf_sch_row_valid = !out_empty;
+
+  logic unused_cmd_count;
+  assign unused_cmd_count = ^cmd_count;
+
+  if (CELL_IDX_W < CELL_W) begin : g_short_cells
+    logic unused_first_high;
+    assign unused_first_high = ^sch_buf_read.first_cell[CELL_W-1:CELL_IDX_W];
+  end
+
+endmodule
