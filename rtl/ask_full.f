@@ -4,6 +4,7 @@ rtl/ram/ask_ram_2p.sv
 rtl/tl/ask_tl_timer.sv
 rtl/ing/ask_ing.sv
 rtl/cls/ask_cls.sv
+rtl/pol/ask_pol_mul.sv
 rtl/pol/ask_pol.sv
 rtl/buf/ask_buf_arb.sv
 rtl/buf/ask_buf_fifo.sv

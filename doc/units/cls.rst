@@ -1,0 +1,94 @@
+VLAN classifier (ask_cls)
+=========================
+
+The classifier gives every frame a fixed lookup cycle and reads its VLAN row.
+Each port owns one frame slot every 16 cycles, in the cycles with
+``now mod 16 = 4p``, so the four slots are spread one every four cycles and
+no arbitration is needed. A frame that reaches the decision path is at least
+16 words long, so a port never has a second descriptor waiting when the next
+one arrives.
+
+An ingress descriptor pulses in cycle ``E + 3``. It is held in the port's
+register until the first slot cycle at or after ``E + 4``, which is the slot
+``S`` of the interface note. In ``S`` the held VID addresses the VLAN table,
+and in ``S + 2`` the decision leaves toward the queue manager and the
+policer.
+
+Ports
+-----
+
+=============================================== ===== =====================================================
+port                                            dir   use
+=============================================== ===== =====================================================
+``timer_cls_now``                               in    cycle count, bits 3:0 give the slot
+``ing_cls_desc_valid``, ``ing_cls_desc``        in    one pulse per frame and port in ``E + 3``
+``cls_qm_desc_valid``, ``cls_qm_desc``          out   every frame in ``S + 2``, with ``drop`` for a bad row
+``cls_pol_op_valid``, ``cls_pol_op``            out   frames with a valid row in ``S + 2``
+``cls_csr_vlan_invalid``                        out   one pulse per dropped frame in ``S + 2``
+``csr_cls_cfg_req``, ``cls_csr_cfg_rsp``        both  table 1 (VLAN), and ``init_done``
+=============================================== ===== =====================================================
+
+Pipeline
+--------
+
+========== ===================================================================
+cycle      work
+========== ===================================================================
+``E + 3``  descriptor registered in the port's hold
+``S``      VID of the slot's port drives the RAM address
+``S + 1``  row out of the RAM, decision formed and registered
+``S + 2``  ``cls_qm_desc``, ``cls_pol_op`` and ``cls_csr_vlan_invalid`` valid
+========== ===================================================================
+
+The descriptor sent to the queue manager takes queue, group, traffic class
+and both re-mark bits from the row, and VID, port, tag format, length, first
+cell and cell count from the ingress descriptor. A dropped frame carries zero
+in the row fields. The policer op carries the row's policer, the length and
+the frame's DEI. Since ``S`` is 0 mod 4, the op always lands on the policer's
+frame phase (2 mod 4).
+
+VLAN table
+----------
+
+======== ====== ======= ================ ======================================
+rows     width  wrapper macro            content
+======== ====== ======= ================ ======================================
+4,096    31     1p      fakeram7_256x256 ``vlan_row_t``, one row per VID
+======== ====== ======= ================ ======================================
+
+The RAM is one-port, so lookups and table commands take turns by cycle. Every
+slot cycle (``now mod 4 = 0``) is kept for lookups, whatever the number of
+ports, and table commands use the other three cycles of each four.
+
+A request that appears in ``W + 1`` is served in the first cycle
+``X >= W + 2`` with ``now mod 4 != 0``. A write lands in ``X`` and is seen by
+every lookup from the next slot cycle on, which gives the interface rule that
+a lookup at ``S >= W + 3`` sees the new row. A read returns the row in
+``rdata`` bits 30:0. The acknowledge is raised in ``X + 2``. An index at or
+above 4,096 is answered with ``error`` and touches nothing.
+
+Reset and errors
+----------------
+
+After reset a walk writes zero to all 4,096 rows, one per cycle, and
+``init_done`` rises in the cycle after the last write. While the walk runs the
+RAM belongs to it, and every frame whose slot falls in that time is dropped as
+an invalid VLAN without a read. The descriptor holds and the output valids
+are reset, and nothing in the data path relies on initial values.
+
+Assertions
+----------
+
+``ask_cls_check`` checks that a port never receives a descriptor while one is
+waiting, outside its own slot cycle, that each lookup leaves exactly two
+cycles later on phase 2, that an op is sent only with an undropped descriptor,
+that the invalid-VLAN pulse matches the drop flag, that table accesses never
+use a slot cycle, and that every table request is acknowledged once, within
+eight cycles, while the request is held.
+
+Not built yet
+-------------
+
+The classifier is complete for the current interface. It has no unit
+testbench in the project yet, so its checker and the top-level tests are its
+only coverage.

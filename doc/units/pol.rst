@@ -1,0 +1,192 @@
+Policer engine (ask_pol)
+========================
+
+The policer engine keeps ``NUM_POLICERS`` two-rate three-color contexts and
+runs two op slots in every four cycles. A frame op arrives from the
+classifier in cycle ``I`` (2 mod 4) and its color leaves in ``I + 8``. A
+maintenance op issues in every cycle ``M`` that is 0 mod 4. It carries a
+table command when one is waiting and otherwise refreshes the next context of
+a walk over all contexts.
+
+Every op, of either kind, refills its context to its own cycle, then does its
+own work and writes the state back. Frame ops color and debit. A
+configuration write installs the new row and clamps or fills. Refreshes and
+table reads change nothing beyond the refill. Rates are 3.32 fixed point in
+bytes per cycle, buckets are 24.32, and all arithmetic is exact integer
+arithmetic with no rounding.
+
+Ports
+-----
+
+=============================================== ===== =====================================================
+port                                            dir   use
+=============================================== ===== =====================================================
+``timer_pol_now``                               in    cycle count, the op's time stamp and phase
+``cls_pol_op_valid``, ``cls_pol_op``            in    frame op, only on phase 2 and after ``init_done``
+``pol_qm_result_valid``, ``pol_qm_result``      out   exactly 8 cycles after the op
+``csr_pol_cfg_req``, ``pol_csr_cfg_rsp``        both  tables 2 (configuration) and 12 (state)
+=============================================== ===== =====================================================
+
+``pol_qm_result`` gives green, yellow or red, and ``drop`` for red when the
+policer's ``red_drop`` is set. A red frame without ``drop`` is the re-marked
+case, which admission treats as yellow.
+
+Pipeline
+--------
+
+Cycles are counted from the op's issue ``T``. Frame ops and maintenance ops
+use the same stages, two cycles apart.
+
+======== ===================================================================
+stage    work
+======== ===================================================================
+``T``    state RAM read, configuration RAM read for a frame op, forwarding match
+``T+1``  RAM data registered
+``T+2``  elapsed time ``d = t - last``, clamped at 2^31
+``T+3``  four partial products per rate (17 or 18 by 16 bits)
+``T+4``  two partial sums
+``T+5``  product, saturated at 2^56
+``T+6``  refill: buckets plus tokens, saturated at ``CBS`` and ``PBS``
+``T+7``  color and debit, or clamp and fill for a configuration write
+``T+8``  result and table response registered out
+``T+9``  state RAM write-back
+======== ===================================================================
+
+A maintenance op is planned one cycle early, in ``M - 1``. Its configuration
+read uses that cycle, and a configuration write stores the new row in ``M``
+itself. The state RAM reads sit on phases 0 and 2, and the write-backs of
+frame ops and maintenance ops fall on phases 3 and 1, so the one-port RAM
+never sees two accesses in one cycle.
+
+======= ========================= =========================================
+phase   configuration RAM         state RAM
+======= ========================= =========================================
+0       write of a new row        maintenance read
+1       idle                      maintenance write-back
+2       frame read                frame read
+3       maintenance read          frame write-back
+======= ========================= =========================================
+
+Forwarding
+----------
+
+An op reads its row in ``T`` and writes it in ``T + 9``, so up to four older
+ops (issued at ``T - 2``, ``T - 4``, ``T - 6`` and ``T - 8``) may still owe a
+write to the same row. At issue the op compares its context with those four
+and picks the newest match.
+
+- Rates need no forwarding. A configuration write stores its row at issue, so
+  every later read of the configuration RAM already sees it.
+- The time stamp of the newest match replaces ``last`` from RAM. Since every
+  op's time is its own issue cycle, the elapsed time to the matching op is
+  known at ``T + 2``.
+- The buckets of the newest match replace those from RAM at ``T + 6``. The
+  op issued at ``T - 2`` has its result registered at that moment, and the
+  older three sit in a three-entry history that shifts on even cycles and
+  also feeds the write-back.
+
+Because the product is exact and saturating refills compose, a refresh in
+between two ops on a context never changes the second op's result.
+
+RAMs
+----
+
+============= ================== ======= ======== ===================================================
+RAM           rows               width   wrapper  content
+============= ================== ======= ======== ===================================================
+configuration ``NUM_POLICERS``   120     1p       CIR, PIR, CBS, PBS, ``red_drop``, ``color_aware``
+state         ``NUM_POLICERS``   144     1p       ``Tc``, ``Tp``, ``last``
+============= ================== ======= ======== ===================================================
+
+Both map to fakeram7_256x256 macros in synthesis. The ``fill`` bit acts on the
+write and is not stored.
+
+Table commands
+--------------
+
+A request that appears in ``W + 1`` is applied by the maintenance op at the
+first ``M >= W + 2`` with ``M mod 4 = 0``. The op refills the context to
+``M`` at the old rates, then installs the new row and clamps ``Tc`` to the new
+CBS and ``Tp`` to the new PBS, or sets both full when ``fill`` is set. The
+acknowledge follows in ``M + 8``. Only one table op is ever in flight, so the
+request stays on the bus until then and the clamp reads the new sizes
+straight from it.
+
+A read of the configuration table returns the stored row with ``fill`` as 0.
+A read of the state table runs as a refresh of that context, so it returns
+the buckets refilled to ``M``, with bits 15:0 of ``M`` as ``last``. A write to
+the state table or an index at or above ``NUM_POLICERS`` is answered with
+``error`` in ``W + 2`` and does nothing.
+
+Reset
+-----
+
+After reset a walk writes zero to every row of both RAMs, one row per cycle,
+which gives zero rates, zero sizes, empty buckets and ``last = 0``.
+``init_done`` rises after the last row, and maintenance ops start at the next
+slot. A command that arrives during the clear waits for it. The classifier
+sends no frame op before its own clear has finished, which takes at least as
+long, and the checker asserts this.
+
+The refresh walk touches every context once in ``4 * NUM_POLICERS`` cycles
+when no table commands are waiting, far inside the 2^31-cycle clamp. In the
+layout build the policer index from the VLAN row is taken modulo
+``NUM_POLICERS``.
+
+Assertions
+----------
+
+``ask_pol_check`` checks that frame ops arrive only on phase 2 after
+``init_done`` and leave exactly eight cycles later, that state reads and
+writes keep to their phases, and that every op writes back its own row nine
+cycles after issue. It also keeps its own list of pending write-backs and
+checks that every state read of a row with a pending write takes the newest
+such op as its forwarding source. On the configuration bus it checks one
+acknowledge per request, within 14 cycles, while the request is held.
+
+Verification
+------------
+
+The unit testbench drives the configuration bus directly and checks every
+color, drop flag and table read against an exact integer model of the
+interface rules. The accuracy test also follows each context with an ideal
+bucket in double precision at the exact real rate, debited like the design.
+
+==================== ==================================================================== ========
+test                 stimulus                                                             checks
+==================== ==================================================================== ========
+unit-pol-accuracy    six rates, 64 kb/s to 10 Gb/s, frames in every slot for 2 ms          469,105
+unit-pol-hazard      frames in every slot on one context while its rates rise and fall    129,241
+unit-pol-random      random rows, frames and table commands on four contexts              205,474
+unit-pol-clamp       context idle across time jumps of 2^31 and more                      193
+unit-pol-reset       reset with ops and a command in flight, command in the next cycle    15,349
+unit-pol-random-init unit-pol-random from a random initial state                          205,474
+==================== ==================================================================== ========
+
+Worst difference between the design's buckets and the ideal bucket over
+about 105 reads of each context in 2 ms:
+
+========== ================ ================
+rate       ``Tc`` (bytes)   ``Tp`` (bytes)
+========== ================ ================
+64 kb/s    9.5e-05          4.4e-05
+1 Mb/s     8.2e-05          1.4e-06
+10 Mb/s    1.4e-05          4.5e-05
+100 Mb/s   6.0e-05          1.3e-04
+1 Gb/s     5.3e-05          1.1e-04
+10 Gb/s    1.4e-06          3.7e-06
+========== ================ ================
+
+The hazard test counts the distance between consecutive known ops on one
+context and requires all four forwarding distances (2, 4, 6 and 8 cycles).
+The clamp test jumps the cycle count given to the unit, because a real idle
+time of 2^31 cycles is too long to simulate.
+
+Not built yet
+-------------
+
+The engine is complete for the current interface. A synthesis estimate of a
+16-context build meets the clock, with the partial products at ``T + 3`` as
+the latest path. The full-size unit has not been timed, and the refill at
+``T + 6`` (a five-way bucket select, then a 58-bit add and compare) should be
+watched there.
