@@ -261,8 +261,10 @@ sees the new row. After reset every context has zero rates, zero sizes, empty
 buckets and ``last = 0``.
 
 The block also refreshes idle contexts in free maintenance slots. A refresh is
-an op without a frame and never changes a later color, so the model need not
-follow it.
+an op without a frame. It never changes a later color when a full bucket
+refills within 2^31 cycles, which holds for any CBS and PBS at rates from
+about 20 kb/s, so the model need not follow it. At lower rates a context idle
+for more than 2^31 cycles may refill more than the clamped model predicts.
 
 Admission
 ~~~~~~~~~
