@@ -13,7 +13,11 @@ rtl/buf/ask_buf_alloc.sv
 rtl/buf/ask_buf_reclaim.sv
 rtl/buf/ask_buf_reader.sv
 rtl/buf/ask_buf.sv
+rtl/qm/ask_qm_adm.sv
+rtl/qm/ask_qm_list.sv
 rtl/qm/ask_qm.sv
+rtl/sch/ask_sch_drr.sv
+rtl/sch/ask_sch_tx.sv
 rtl/sch/ask_sch.sv
 rtl/dem/ask_dem.sv
 rtl/map/ask_map.sv
