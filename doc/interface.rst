@@ -319,9 +319,12 @@ queue's next join.
 
 The pacer meters frame starts at the uplink rate: 10.046939 bytes per cycle
 at 25 Gb/s and 4.018776 at 10 Gb/s, held with 16 fractional bits
-(658,436 and 263,374). A credit, never above zero, gains the rate every cycle.
-A frame's first beat is presented only when the credit is zero, and its
-handshake subtracts ``L + 20`` bytes (preamble and inter-frame gap included).
+(658,436 and 263,374). A credit gains the rate every cycle, the cycle of a
+first-beat handshake included, and is capped at one cycle's rate. A frame's
+first beat is presented only while the credit is not negative, and its
+handshake subtracts ``(L + 20) * 2^16`` (preamble and inter-frame gap
+included). The credit is zero after reset. The cap keeps the fraction left
+when a frame starts, so minimum frames leave 8.36 cycles apart at 25 Gb/s.
 
 Egress re-marking
 ~~~~~~~~~~~~~~~~~
