@@ -19,6 +19,7 @@ rtl/qm/ask_qm.sv
 rtl/sch/ask_sch_drr.sv
 rtl/sch/ask_sch_tx.sv
 rtl/sch/ask_sch.sv
+rtl/dem/ask_dem_bank.sv
 rtl/dem/ask_dem.sv
 rtl/map/ask_map.sv
 rtl/dba/ask_dba_cut.sv

@@ -1,0 +1,22 @@
+UNIT_TESTS += unit-mapdem-map unit-mapdem-map-random unit-mapdem-dem unit-mapdem-dem-random
+
+MAPDEM_BUILD := $(BUILD)/unit-mapdem
+MAPDEM_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
+	rtl/map/ask_map.sv rtl/dem/ask_dem_bank.sv rtl/dem/ask_dem.sv \
+	rtl/check/ask_map_check.sv rtl/check/ask_dem_check.sv dv/unit/mapdem/tb_mapdem.sv
+
+$(MAPDEM_BUILD)/Vtb: $(MAPDEM_SOURCES) dv/unit/mapdem/tb_mapdem.cpp
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(MAPDEM_BUILD) -o Vtb --top-module tb_mapdem \
+		$(MAPDEM_SOURCES) dv/unit/mapdem/tb_mapdem.cpp
+
+unit-mapdem-map: $(MAPDEM_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=map
+
+unit-mapdem-map-random: $(MAPDEM_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=map $(call SIM_RANDOM_INIT,11)
+
+unit-mapdem-dem: $(MAPDEM_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=dem
+
+unit-mapdem-dem-random: $(MAPDEM_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=dem $(call SIM_RANDOM_INIT,23)

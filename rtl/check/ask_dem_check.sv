@@ -1,0 +1,98 @@
+// Assertions on the event, read and table handshakes of ask_dem.
+module ask_dem_check
+  import ask_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 4
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic          [NUM_PORTS-1:0] ing_dem_report_valid,
+    input logic          [NUM_PORTS-1:0] tl_dem_charge_valid,
+    input charge_event_t [NUM_PORTS-1:0] tl_dem_charge,
+    input logic                          map_dem_read_valid,
+    input logic                          dem_map_demand_valid,
+    input logic          [NUM_PORTS-1:0] dem_csr_report_ignored,
+    input logic                          csr_dem_cfg_valid,
+    input logic                          csr_dem_cfg_write,
+    input cfg_table_e                    csr_dem_cfg_table,
+    input logic                          dem_csr_cfg_ack,
+    input logic                          dem_csr_cfg_error,
+    input logic                          dem_csr_cfg_init_done,
+    input logic                          read_open,
+    input logic                          cfg_read_issue_s0
+);
+
+  // Assertions are disabled through a copy of the reset, so that lint does not
+  // see the reset used both asynchronously and synchronously.
+  logic in_reset;
+  assign in_reset = !rst_n;
+
+  // READ ANSWERED TWO CYCLES LATER
+  assert property (@(posedge clk) disable iff (in_reset)
+      map_dem_read_valid |-> ##2 dem_map_demand_valid);
+  assert property (@(posedge clk) disable iff (in_reset) dem_map_demand_valid |-> $past(
+      map_dem_read_valid, 2
+  ));
+
+  // Reads in the first cycles of a frame could miss a report still being written.
+  assert property (@(posedge clk) disable iff (in_reset) map_dem_read_valid |-> read_open);
+
+  // READ PATH SHARED WITH TABLE READS
+  assert property (@(posedge clk) disable iff (in_reset)
+      cfg_read_issue_s0 |-> !map_dem_read_valid && read_open);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    // The history update takes three cycles, so one ID is charged at most once in four.
+    for (genvar k = 1; k <= 3; k++) begin : g_gap
+      assert property (@(posedge clk) disable iff (in_reset) tl_dem_charge_valid[p] && $past(
+          tl_dem_charge_valid[p], k
+      ) |-> tl_dem_charge[p].alloc != $past(
+          tl_dem_charge[p].alloc, k
+      ));
+    end
+
+    // One map per burst, and a grant with the report word holds at least that word
+    assert property (@(posedge clk) disable iff (in_reset) tl_dem_charge_valid[p] && $past(
+        tl_dem_charge_valid[p]
+    ) |-> tl_dem_charge[p].frame_tag == $past(
+        tl_dem_charge[p].frame_tag
+    ));
+    assert property (@(posedge clk) disable iff (in_reset)
+        tl_dem_charge_valid[p] && tl_dem_charge[p].report_req |-> tl_dem_charge[p].words != '0);
+
+    assert property (@(posedge clk) disable iff (in_reset) dem_csr_report_ignored[p] |-> $past(
+        ing_dem_report_valid[p]
+    ));
+  end
+
+  // TABLE HANDSHAKE
+  assert property (@(posedge clk) disable iff (in_reset)
+      dem_csr_cfg_ack |-> csr_dem_cfg_valid && (csr_dem_cfg_table == TBL_DEMAND));
+  assert property (@(posedge clk) disable iff (in_reset)
+      dem_csr_cfg_ack && csr_dem_cfg_write |-> dem_csr_cfg_error);
+  assert property (@(posedge clk) disable iff (in_reset) dem_csr_cfg_ack |=> !dem_csr_cfg_ack);
+  assert property (@(posedge clk) disable iff (in_reset)
+      dem_csr_cfg_init_done |=> dem_csr_cfg_init_done);
+
+endmodule
+
+bind ask_dem ask_dem_check #(
+    .NUM_PORTS(NUM_PORTS)
+) u_ask_dem_check (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ing_dem_report_valid  (ing_dem_report_valid),
+    .tl_dem_charge_valid   (tl_dem_charge_valid),
+    .tl_dem_charge         (tl_dem_charge),
+    .map_dem_read_valid    (map_dem_read_valid),
+    .dem_map_demand_valid  (dem_map_demand_valid),
+    .dem_csr_report_ignored(dem_csr_report_ignored),
+    .csr_dem_cfg_valid     (csr_dem_cfg_req.valid),
+    .csr_dem_cfg_write     (csr_dem_cfg_req.write),
+    .csr_dem_cfg_table     (csr_dem_cfg_req.table_id),
+    .dem_csr_cfg_ack       (dem_csr_cfg_rsp.ack),
+    .dem_csr_cfg_error     (dem_csr_cfg_rsp.error),
+    .dem_csr_cfg_init_done (dem_csr_cfg_rsp.init_done),
+    .read_open             (read_open),
+    .cfg_read_issue_s0     (cfg_read_issue_s0)
+);

@@ -1,0 +1,536 @@
+// Demand state of one port: report slots, charge history and per-ID flags.
+module ask_dem_bank
+  import ask_pkg::*;
+#(
+    parameter int unsigned ALLOCS_PER_PORT = 512,
+    localparam int unsigned ROW_W = (ALLOCS_PER_PORT > 1) ? $clog2(ALLOCS_PER_PORT) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // TIMEBASE
+    input logic                  timer_bank_frame_start,
+    input logic [FRAME_NO_W-1:0] timer_bank_frame_number,
+
+    // RESET WALK
+    input logic             dem_bank_walk_valid,
+    input logic [ROW_W-1:0] dem_bank_walk_row,
+    input logic             dem_bank_init_done,
+
+    // EVENTS
+    input  logic          ing_bank_report_valid,
+    input  report_event_t ing_bank_report,
+    output logic          bank_dem_report_ignored,
+    input  logic          tl_bank_charge_valid,
+    input  charge_event_t tl_bank_charge,
+
+    // PROFILE SNOOP
+    input logic                       dem_bank_profile_valid,
+    input logic         [ALLOC_W-1:0] dem_bank_profile_alloc,
+    input logic                       dem_bank_profile_enable,
+    input demand_mode_e               dem_bank_profile_mode,
+
+    // DEMAND READ, DATA ONE CYCLE AFTER THE REQUEST
+    input  logic                   dem_bank_read_valid,
+    input  logic [      ROW_W-1:0] dem_bank_read_row,
+    output logic [   DEMAND_W-1:0] bank_dem_report_words_s1,
+    output logic [   DEMAND_W-1:0] bank_dem_report_base_s1,
+    output logic [FRAME_TAG_W-1:0] bank_dem_report_tag_s1,
+    output logic [   DEMAND_W-1:0] bank_dem_charged_s1,
+    output logic [   DEMAND_W-1:0] bank_dem_charged_older_s1,
+    output logic                   bank_dem_charged_ahead_s1,
+    output logic                   bank_dem_monitor_s1
+);
+
+  localparam int unsigned HISTORY = 4;  // charges kept per ID
+  localparam int unsigned SUM_W = GRANT_WORDS_W + 2;
+
+  // Charge history, newest charge in words[0] for map frame last_frame.
+  typedef struct packed {
+    logic [HISTORY-1:0][GRANT_WORDS_W-1:0] words;
+    logic [FRAME_NO_W-1:0] last_frame;
+    logic [DEMAND_W-1:0] total;  // every charge since reset, modulo 2^32
+  } history_row_t;
+
+  // Copy for demand reads: the total with and without the newest charge.
+  typedef struct packed {
+    logic [DEMAND_W-1:0] older;
+    logic [DEMAND_W-1:0] total;
+  } charged_row_t;
+
+  // Report and the charge total up to its send frame.
+  typedef struct packed {
+    logic [FRAME_TAG_W-1:0] tag;
+    logic [DEMAND_W-1:0] base;
+    logic [DEMAND_W-1:0] words;
+  } slot_row_t;
+
+  localparam int unsigned HISTORY_ROW_W = $bits(history_row_t);
+  localparam int unsigned CHARGED_ROW_W = $bits(charged_row_t);
+  localparam int unsigned SLOT_ROW_W = $bits(slot_row_t);
+
+  // PER-ID FLAGS
+  logic [ALLOCS_PER_PORT-1:0] enable_q;
+  logic [ALLOCS_PER_PORT-1:0] monitor_q;
+  logic [ALLOCS_PER_PORT-1:0] current_slot_q;  // slot of the latest report
+  logic [ALLOCS_PER_PORT-1:0] arrived_q;  // latest report arrived in this frame
+  logic [ALLOCS_PER_PORT-1:0] ahead_q;  // newest charge is for two frames ahead
+
+  // REPORT STAGE 0, ACCEPT AND PICK A SLOT
+  logic report_in_range_s0;
+  logic report_accept_s0;
+  logic [ROW_W-1:0] report_row_s0;
+  logic report_arrived_s0;
+  logic report_slot_s0;
+  logic [FRAME_TAG_W-1:0] report_lag_s0;
+  logic [FRAME_NO_W-1:0] report_send_frame_s0;
+
+  assign report_in_range_s0 = 32'(ing_bank_report.alloc) < ALLOCS_PER_PORT;
+  assign report_row_s0 = ROW_W'(ing_bank_report.alloc);
+  assign report_accept_s0 = ing_bank_report_valid && report_in_range_s0 && dem_bank_init_done &&
+      enable_q[report_row_s0];
+  assign report_arrived_s0 = arrived_q[report_row_s0];
+
+  // A second report in its arrival frame replaces the first, so reads keep the older slot.
+  assign report_slot_s0 = report_arrived_s0 ? current_slot_q[report_row_s0] :
+      !current_slot_q[report_row_s0];
+
+  // A pulse in the first cycle of a frame belongs to the previous frame.
+  assign report_lag_s0 = FRAME_TAG_W'(timer_bank_frame_number[FRAME_TAG_W-1:0] -
+                                      FRAME_TAG_W'(timer_bank_frame_start) -
+                                      ing_bank_report.frame_tag);
+  assign report_send_frame_s0 = timer_bank_frame_number - FRAME_NO_W'(timer_bank_frame_start) -
+      FRAME_NO_W'(report_lag_s0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_dem_report_ignored <= 1'b0;
+    end else begin
+      bank_dem_report_ignored <= ing_bank_report_valid && !report_accept_s0;
+    end
+  end
+
+  // CHARGE STAGE 0, MAP FRAME
+  // The charge for map frame f arrives in frame f - 2, the latest frame up to now + 2 with its tag.
+  logic charge_accept_s0;
+  logic [ROW_W-1:0] charge_row_s0;
+  logic [FRAME_TAG_W-1:0] charge_lead_s0;
+  logic [FRAME_NO_W-1:0] charge_frame_s0;
+
+  assign charge_accept_s0 = tl_bank_charge_valid && dem_bank_init_done &&
+      (32'(tl_bank_charge.alloc) < ALLOCS_PER_PORT);
+  assign charge_row_s0 = ROW_W'(tl_bank_charge.alloc);
+  assign charge_lead_s0 = FRAME_TAG_W'(timer_bank_frame_number[FRAME_TAG_W-1:0] + 2'd2 -
+                                       tl_bank_charge.frame_tag);
+  assign charge_frame_s0 = timer_bank_frame_number + FRAME_NO_W'(2) - FRAME_NO_W'(charge_lead_s0);
+
+  // Grant words count whether or not the grant carried the report word
+  logic charge_report_req_unused;
+  assign charge_report_req_unused = tl_bank_charge.report_req;
+
+  // HISTORY RAMS
+  // Two copies give the charge update and the report each a read port of their own.
+  logic history_wen;
+  logic [ROW_W-1:0] history_waddr;
+  history_row_t history_wdata;
+  charged_row_t charged_wdata;
+  history_row_t charge_history_s1;
+  history_row_t report_history_s1;
+  charged_row_t read_charged_s1;
+  logic charge_wen_s3;
+  logic [ROW_W-1:0] charge_row_s3;
+  history_row_t charge_history_s3;
+  charged_row_t charge_charged_s3;
+
+  always_comb begin
+    history_wen   = charge_wen_s3;
+    history_waddr = charge_row_s3;
+    history_wdata = charge_history_s3;
+    charged_wdata = charge_charged_s3;
+    if (dem_bank_walk_valid) begin
+      history_wen   = 1'b1;
+      history_waddr = dem_bank_walk_row;
+      history_wdata = '0;
+      charged_wdata = '0;
+    end
+  end
+
+  ask_ram_2p #(
+      .WIDTH(HISTORY_ROW_W),
+      .DEPTH(ALLOCS_PER_PORT)
+  ) u_charge_history_ram (
+      .clk  (clk),
+      .ren  (charge_accept_s0),
+      .raddr(charge_row_s0),
+      .rdata(charge_history_s1),
+      .wen  (history_wen),
+      .waddr(history_waddr),
+      .wdata(history_wdata)
+  );
+
+  ask_ram_2p #(
+      .WIDTH(HISTORY_ROW_W),
+      .DEPTH(ALLOCS_PER_PORT)
+  ) u_report_history_ram (
+      .clk  (clk),
+      .ren  (report_accept_s0),
+      .raddr(report_row_s0),
+      .rdata(report_history_s1),
+      .wen  (history_wen),
+      .waddr(history_waddr),
+      .wdata(history_wdata)
+  );
+
+  ask_ram_2p #(
+      .WIDTH(CHARGED_ROW_W),
+      .DEPTH(ALLOCS_PER_PORT)
+  ) u_charged_ram (
+      .clk  (clk),
+      .ren  (dem_bank_read_valid),
+      .raddr(dem_bank_read_row),
+      .rdata(read_charged_s1),
+      .wen  (history_wen),
+      .waddr(history_waddr),
+      .wdata(charged_wdata)
+  );
+
+  // CHARGE STAGE 1
+  logic charge_valid_s1;
+  logic [ROW_W-1:0] charge_row_s1;
+  logic [GRANT_WORDS_W-1:0] charge_words_s1;
+  logic [FRAME_NO_W-1:0] charge_frame_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid_s1 <= 1'b0;
+    end else begin
+      charge_valid_s1 <= charge_accept_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (charge_accept_s0) begin
+      charge_row_s1   <= charge_row_s0;
+      charge_words_s1 <= tl_bank_charge.words;
+      charge_frame_s1 <= charge_frame_s0;
+    end
+  end
+
+  // CHARGE STAGE 2, HISTORY REGISTERED
+  logic charge_valid_s2;
+  logic [ROW_W-1:0] charge_row_s2;
+  logic [GRANT_WORDS_W-1:0] charge_words_s2;
+  logic [FRAME_NO_W-1:0] charge_frame_s2;
+  history_row_t charge_history_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid_s2 <= 1'b0;
+    end else begin
+      charge_valid_s2 <= charge_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (charge_valid_s1) begin
+      charge_row_s2 <= charge_row_s1;
+      charge_words_s2 <= charge_words_s1;
+      charge_frame_s2 <= charge_frame_s1;
+      charge_history_s2 <= charge_history_s1;
+    end
+  end
+
+  // CHARGE STAGE 2, SHIFT THE HISTORY
+  logic [FRAME_NO_W-1:0] charge_step_s2;
+  history_row_t charge_next_s2;
+  charged_row_t charge_charged_next_s2;
+
+  assign charge_step_s2 = charge_frame_s2 - charge_history_s2.last_frame;
+
+  always_comb begin
+    charge_next_s2.total = charge_history_s2.total + DEMAND_W'(charge_words_s2);
+    charge_next_s2.last_frame = charge_frame_s2;
+    charge_next_s2.words = '0;
+    charge_next_s2.words[0] = charge_words_s2;
+    charge_charged_next_s2.total = charge_next_s2.total;
+    charge_charged_next_s2.older = charge_history_s2.total;
+    case (charge_step_s2)
+      FRAME_NO_W'(0): begin
+        // A second charge for one map frame adds to it.
+        charge_next_s2.words = charge_history_s2.words;
+        charge_next_s2.words[0] = charge_history_s2.words[0] + charge_words_s2;
+        charge_charged_next_s2.older = charge_history_s2.total -
+            DEMAND_W'(charge_history_s2.words[0]);
+      end
+      FRAME_NO_W'(1): begin
+        charge_next_s2.words[3:1] = charge_history_s2.words[2:0];
+      end
+      FRAME_NO_W'(2): begin
+        charge_next_s2.words[3:2] = charge_history_s2.words[1:0];
+      end
+      FRAME_NO_W'(3): begin
+        charge_next_s2.words[3] = charge_history_s2.words[0];
+      end
+      default: ;
+    endcase
+  end
+
+  // CHARGE STAGE 3, WRITE
+  logic charge_valid_s3;
+  logic charge_ahead_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid_s3 <= 1'b0;
+    end else begin
+      charge_valid_s3 <= charge_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (charge_valid_s2) begin
+      charge_row_s3 <= charge_row_s2;
+      charge_history_s3 <= charge_next_s2;
+      charge_charged_s3 <= charge_charged_next_s2;
+    end
+  end
+
+  assign charge_wen_s3 = charge_valid_s3;
+  assign charge_ahead_s3 = (charge_history_s3.last_frame - FRAME_NO_W'(2)) ==
+      timer_bank_frame_number;
+
+  // REPORT STAGE 1
+  logic report_valid_s1;
+  logic [ROW_W-1:0] report_row_s1;
+  logic report_slot_s1;
+  logic [DEMAND_W-1:0] report_words_s1;
+  logic [FRAME_TAG_W-1:0] report_tag_s1;
+  logic [FRAME_NO_W-1:0] report_send_frame_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_s1 <= 1'b0;
+    end else begin
+      report_valid_s1 <= report_accept_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_accept_s0) begin
+      report_row_s1 <= report_row_s0;
+      report_slot_s1 <= report_slot_s0;
+      report_words_s1 <= ing_bank_report.words;
+      report_tag_s1 <= ing_bank_report.frame_tag;
+      report_send_frame_s1 <= report_send_frame_s0;
+    end
+  end
+
+  // REPORT STAGE 2, HISTORY REGISTERED
+  logic report_valid_s2;
+  logic [ROW_W-1:0] report_row_s2;
+  logic report_slot_s2;
+  logic [DEMAND_W-1:0] report_words_s2;
+  logic [FRAME_TAG_W-1:0] report_tag_s2;
+  logic [FRAME_NO_W-1:0] report_send_frame_s2;
+  history_row_t report_history_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_s2 <= 1'b0;
+    end else begin
+      report_valid_s2 <= report_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid_s1) begin
+      report_row_s2 <= report_row_s1;
+      report_slot_s2 <= report_slot_s1;
+      report_words_s2 <= report_words_s1;
+      report_tag_s2 <= report_tag_s1;
+      report_send_frame_s2 <= report_send_frame_s1;
+      report_history_s2 <= report_history_s1;
+    end
+  end
+
+  // REPORT STAGE 2, CHARGES AFTER THE SEND FRAME
+  logic [FRAME_NO_W-1:0] report_newer_s2;  // history entries newer than the send frame
+  logic [SUM_W-1:0] report_pair_low_s2;
+  logic [SUM_W-1:0] report_pair_high_s2;
+  logic [SUM_W-1:0] report_after_s2;
+
+  assign report_newer_s2 = report_history_s2.last_frame - report_send_frame_s2;
+  assign report_pair_low_s2 = SUM_W'(report_history_s2.words[0]) +
+      SUM_W'(report_history_s2.words[1]);
+  assign report_pair_high_s2 = SUM_W'(report_history_s2.words[2]) +
+      SUM_W'(report_history_s2.words[3]);
+
+  // A newest charge at or before the send frame, including a stale one, excludes nothing.
+  always_comb begin
+    if (report_newer_s2 == '0 || report_newer_s2[FRAME_NO_W-1]) begin
+      report_after_s2 = '0;
+    end else if (report_newer_s2 == FRAME_NO_W'(1)) begin
+      report_after_s2 = SUM_W'(report_history_s2.words[0]);
+    end else if (report_newer_s2 == FRAME_NO_W'(2)) begin
+      report_after_s2 = report_pair_low_s2;
+    end else if (report_newer_s2 == FRAME_NO_W'(3)) begin
+      report_after_s2 = report_pair_low_s2 + SUM_W'(report_history_s2.words[2]);
+    end else begin
+      report_after_s2 = report_pair_low_s2 + report_pair_high_s2;
+    end
+  end
+
+  // REPORT STAGE 3, BASE
+  logic report_valid_s3;
+  logic [ROW_W-1:0] report_row_s3;
+  logic report_slot_s3;
+  logic [DEMAND_W-1:0] report_words_s3;
+  logic [FRAME_TAG_W-1:0] report_tag_s3;
+  logic [DEMAND_W-1:0] report_total_s3;
+  logic [SUM_W-1:0] report_after_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_s3 <= 1'b0;
+    end else begin
+      report_valid_s3 <= report_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid_s2) begin
+      report_row_s3   <= report_row_s2;
+      report_slot_s3  <= report_slot_s2;
+      report_words_s3 <= report_words_s2;
+      report_tag_s3   <= report_tag_s2;
+      report_total_s3 <= report_history_s2.total;
+      report_after_s3 <= report_after_s2;
+    end
+  end
+
+  // REPORT STAGE 4, SLOT WRITE
+  logic report_valid_s4;
+  logic [ROW_W-1:0] report_row_s4;
+  logic report_slot_s4;
+  slot_row_t report_entry_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_s4 <= 1'b0;
+    end else begin
+      report_valid_s4 <= report_valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid_s3) begin
+      report_row_s4 <= report_row_s3;
+      report_slot_s4 <= report_slot_s3;
+      report_entry_s4.tag <= report_tag_s3;
+      report_entry_s4.base <= report_total_s3 - DEMAND_W'(report_after_s3);
+      report_entry_s4.words <= report_words_s3;
+    end
+  end
+
+  // SLOT RAMS
+  logic read_slot_s0;
+  slot_row_t [1:0] slot_rdata_s1;
+
+  assign read_slot_s0 = arrived_q[dem_bank_read_row] ? !current_slot_q[dem_bank_read_row] :
+      current_slot_q[dem_bank_read_row];
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    logic slot_wen;
+    logic [ROW_W-1:0] slot_waddr;
+    slot_row_t slot_wdata;
+
+    always_comb begin
+      slot_wen   = report_valid_s4 && (report_slot_s4 == 1'(s));
+      slot_waddr = report_row_s4;
+      slot_wdata = report_entry_s4;
+      if (dem_bank_walk_valid) begin
+        slot_wen   = 1'b1;
+        slot_waddr = dem_bank_walk_row;
+        slot_wdata = '0;
+      end
+    end
+
+    ask_ram_2p #(
+        .WIDTH(SLOT_ROW_W),
+        .DEPTH(ALLOCS_PER_PORT)
+    ) u_slot_ram (
+        .clk  (clk),
+        .ren  (dem_bank_read_valid && (read_slot_s0 == 1'(s))),
+        .raddr(dem_bank_read_row),
+        .rdata(slot_rdata_s1[s]),
+        .wen  (slot_wen),
+        .waddr(slot_waddr),
+        .wdata(slot_wdata)
+    );
+  end
+
+  // DEMAND READ STAGE 1
+  logic read_slot_s1;
+
+  always_ff @(posedge clk) begin
+    if (dem_bank_read_valid) begin
+      read_slot_s1 <= read_slot_s0;
+      bank_dem_charged_ahead_s1 <= ahead_q[dem_bank_read_row];
+      bank_dem_monitor_s1 <= monitor_q[dem_bank_read_row];
+    end
+  end
+
+  assign bank_dem_report_words_s1 = slot_rdata_s1[read_slot_s1].words;
+  assign bank_dem_report_base_s1 = slot_rdata_s1[read_slot_s1].base;
+  assign bank_dem_report_tag_s1 = slot_rdata_s1[read_slot_s1].tag;
+  assign bank_dem_charged_s1 = read_charged_s1.total;
+  assign bank_dem_charged_older_s1 = read_charged_s1.older;
+
+  // FLAG UPDATES
+  logic [ROW_W-1:0] profile_row;
+
+  assign profile_row = ROW_W'(dem_bank_profile_alloc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q  <= '0;
+      monitor_q <= '0;
+    end else if (dem_bank_profile_valid && (32'(dem_bank_profile_alloc) < ALLOCS_PER_PORT)) begin
+      enable_q[profile_row]  <= dem_bank_profile_enable;
+      monitor_q[profile_row] <= (dem_bank_profile_mode == MODE_MONITOR);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_slot_q <= '0;
+    end else if (report_accept_s0 && !report_arrived_s0) begin
+      current_slot_q[report_row_s0] <= !current_slot_q[report_row_s0];
+    end
+  end
+
+  // Frame start clears every flag; a report in that cycle is usable in the new frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived_q <= '0;
+    end else if (timer_bank_frame_start) begin
+      arrived_q <= '0;
+    end else if (report_accept_s0) begin
+      arrived_q[report_row_s0] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+    end else begin
+      if (timer_bank_frame_start) begin
+        ahead_q <= '0;
+      end
+      if (charge_valid_s3) begin
+        ahead_q[charge_row_s3] <= charge_ahead_s3;
+      end
+    end
+  end
+
+endmodule
