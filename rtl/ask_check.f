@@ -8,3 +8,4 @@ rtl/check/ask_map_check.sv
 rtl/check/ask_dem_check.sv
 rtl/check/ask_qm_check.sv
 rtl/check/ask_sch_check.sv
+rtl/check/ask_tl_check.sv

@@ -25,6 +25,10 @@ rtl/map/ask_map.sv
 rtl/dba/ask_dba_cut.sv
 rtl/dba/ask_dba_place.sv
 rtl/dba/ask_dba.sv
+rtl/tl/ask_tl_next.sv
+rtl/tl/ask_tl_timeline.sv
+rtl/tl/ask_tl_delim.sv
+rtl/tl/ask_tl_terminal.sv
 rtl/tl/ask_tl.sv
 rtl/csr/ask_csr.sv
 rtl/top/ask_top.sv

@@ -1,0 +1,248 @@
+Burst timeline (ask_tl)
+=======================
+
+Each port has one ask_tl. It keeps the port's maps as the allocation engine
+writes them, picks the map for frame ``N + 2`` at the deadline of frame ``N``,
+charges it to the demand tracker, hands it to the framer in frame ``N + 1``
+and plays it in frame ``N + 2``. While a map plays, the unit drives the
+burst-receiver strobes and expected-burst windows, attributes the framer's
+delimiter reports to bursts, and keeps a fault count per terminal that can
+suppress a terminal from later passes.
+
+The map rows sit in four one-port RAM banks. Everything that has to be read at
+random or several times per cycle (one start word per burst, the delimiter
+bookkeeping and the terminal rows) is held in flops and walked in terminal
+order, because bursts follow in increasing terminal number.
+
+Ports
+-----
+
+============================================ ===== ===================================================
+port                                         dir   use
+============================================ ===== ===================================================
+``timer_tl_frame_cycle``, ``_frame_number``  in    frame timebase from ask_tl_timer
+``timer_tl_frame_start``                     in    samples the port rate for an empty map
+``csr_tl_regs``, ``csr_tl_handover_cycle``   in    this port's registers and ``HANDOVER_CYCLE``
+``dba_tl_write_valid``, ``dba_tl_write``     in    map records of all ports, one per cycle
+``dba_tl_done_valid``, ``dba_tl_done``       in    a map is complete
+``tl_framer_grant_*``                        out   handover stream, valid and ready
+``tl_framer_burst_*``                        out   strobes and windows
+``tl_framer_rate_low``                       out   rate of the current frame
+``ing_tl_delim_valid``, ``ing_tl_delim``     in    delimiter reports of this port
+``tl_dem_charge_valid``, ``tl_dem_charge``   out   the selected map, one record per cycle
+``tl_map_suppressed``                        out   suppressed bit of every terminal row
+``tl_csr_pass_late``                         out   one pulse when the full map missed the deadline
+``tl_csr_delim_fault``                       out   one pulse when a terminal becomes suppressed
+``tl_csr_ranging``                           out   one pulse per report inside a quiet window
+``csr_tl_cfg_req``, ``tl_csr_cfg_rsp``       both  table 11 (terminal), index ``128 * PORT + terminal``
+============================================ ===== ===================================================
+
+Map banks and roles
+-------------------
+
+The four banks take the roles active (frame ``N``), handed over (``N + 1``),
+full and fallback (both for ``N + 2``). A record write is taken when its port
+is ``PORT``, its slot is below ``ALLOCS_PER_PORT`` and the port has not yet
+selected this frame. It goes to the bank of its kind at its slot. A record
+with ``burst_first`` also sets the burst entry of its terminal in the kind's
+burst table. A done is taken under the same conditions and keeps the map's
+count, rate, quiet length and overhead.
+
+At the deadline the selected map, its shape and its burst table are frozen,
+together with ``WINDOW`` (tolerance and strobe offset) and ``REPORT_LAG``.
+These two registers therefore apply per map, from the map selected at the next
+deadline. ``FAULT_LIMIT`` is read when an outcome is recorded.
+
+The rotation happens at the end of cycle 38,878, one cycle before the frame
+ends, so that the registered outputs for word 0 already come from the new map.
+Bank roles are swapped by index. Burst tables and shapes are copied from role
+to role:
+
+=============== ===================================== ========================
+role            after the rotation holds              RAM bank
+=============== ===================================== ========================
+active          the map handed over last frame         old handed-over bank
+handed over     the map selected at the deadline       selected bank
+full            cleared, next pass                     old active bank
+fallback        cleared, next pass                     the bank not selected
+previous        the map of the frame that just ended   none (burst table only)
+=============== ===================================== ========================
+
+The previous frame's burst table is kept for the delimiter checks. With
+``REPORT_LAG`` up to 1,024 words and bursts as short as one grant word, every
+burst of a frame can still be open after the frame ends, so we keep the whole
+table rather than a FIFO of the last bursts. The active bank itself is free
+for the next pass from the rotation on.
+
+Deadline and charges
+--------------------
+
+The port selects in the first cycle ``S`` whose frame cycle is at least
+``min(DEADLINE, 38,280)``. Only dones presented before ``S`` count, so a done
+in the deadline cycle itself is late.
+
+============================== ==========================================================
+case                           selected map
+============================== ==========================================================
+full done                      full map
+fallback done, full not done   fallback map, every record marked, ``pass_late``
+neither                        empty map, one quiet record of size 0 marked fallback,
+                               at the rate the port had at the start of frame ``N``,
+                               ``pass_late``
+============================== ==========================================================
+
+``tl_csr_pass_late`` pulses in ``S + 1``. The charge stream reads the selected
+bank from ``S + 1`` and presents the records in slot order in cycles ``S + 3``
+to ``S + 2 + count``, with ``frame_tag = (N + 2) mod 4`` and ``words = size``.
+It always ends before the rotation.
+
+Handover
+--------
+
+At frame cycle ``HANDOVER_CYCLE`` the handed-over map is streamed: the quiet
+record (``start`` 0, ``alloc`` 0, ``size`` the quiet length), then rows 0 to
+``count - 1``. ``last`` marks the final record and ``fallback`` every record of
+a fallback or empty map. When ``HANDOVER_CYCLE`` is 38,879 the map already sits
+in the active role and is taken from there. Rows are read ahead into a
+four-entry FIFO, and the first record is valid three cycles after the handover
+cycle. After that one record is offered per cycle while ``ready`` is high.
+
+After reset, frames 0 and 1 have empty maps at 9.95328 Gb/s that are not
+marked fallback, so the handover in frame 0 is one quiet record of size 0 with
+``last``.
+
+A handover that is still running when its bank goes back to the allocation
+pass, at the rotation before frame ``N + 3``, stops there. Up to four records
+that were already read still drain, and the framer never sees ``last`` for that
+map. A new handover start also ends the one before it.
+
+Strobes and windows
+-------------------
+
+The walkers work on the word of the next cycle, ``w = c`` at 9.95328 Gb/s and
+``w = floor(c / 4)`` at 2.48832 Gb/s, and their outputs are registered.
+
+- Strobe walker: holds the next burst to strobe. It fires in the first cycle of
+  word ``start - overhead + STROBE_OFFSET`` and steps to the next burst.
+- Window walker: holds the latest burst whose window has opened. In each cycle
+  it steps to the next burst when that burst's window opens, at
+  ``D - TOLERANCE``, and the window is shown while ``w <= D + TOLERANCE``.
+  The terminal output is 0 while the window is closed.
+
+Several windows can be open at word 0 when the tolerance is wider than the
+bursts. A third walker therefore walks the handed-over map during the frame
+before it plays, and the window walker starts from the last burst whose window
+is open at word 0. A window is clipped at word 0 and at the frame end only.
+It can reach into the quiet window, but a report there still counts as
+ranging.
+
+Delimiter checks
+----------------
+
+A report belongs to the frame ``X`` with ``X mod 4 = frame_tag``, where ``X``
+is the current or the previous frame. A report is handled as follows:
+
+#. Arrival (``c``): a report inside ``X``'s quiet window pulses
+   ``tl_csr_ranging`` in ``c + 1``. A report at or beyond the frame's last word,
+   or for a map with no bursts, is dropped.
+#. Split (``c + 1``): every burst of ``X`` compares its start word with the
+   report word plus the delimiter words, and the last burst at or before the
+   report and the first burst after it are found by priority encoders.
+#. Owner (``c + 2``): the nearer expected delimiter wins, the earlier burst on
+   a tie, which reproduces the midpoint spans. The report is on time when it
+   is within ``D +- TOLERANCE`` of its owner.
+#. Record (``c + 3``): the owner's seen bit, and its on-time bit when on time,
+   are set in the bit set of ``X``'s parity.
+
+Two outcome walkers, one for the active and one for the previous frame, close
+bursts in time order. Burst ``k`` is due in the last cycle ``T`` of word
+``span end + REPORT_LAG`` of its frame. Its bits are read in ``T + 4``, so
+exactly the reports presented up to ``T`` count. The outcome is on time,
+out of window or missing, and it reaches the terminal row at the end of
+``T + 5``. Two outcomes can land in one cycle, and the previous frame's is
+applied first.
+
+The frame's bit set is cleared at the rotation that makes it active. A report
+in flight at the rotation moves with its table, and one for the frame two back
+is dropped. In the last cycle of a frame the tables have already rotated, and
+the arrival logic allows for it.
+
+Terminal rows
+-------------
+
+Each of the 128 rows holds ``fault_count``, ``last_outcome`` and
+``suppressed``, in flops cleared by reset. An on-time outcome clears the
+count. A fault adds one, saturating at 255, and sets ``suppressed`` when the
+count is at least a non-zero ``FAULT_LIMIT``. ``tl_csr_delim_fault`` pulses in
+the cycle after a row becomes suppressed. Suppression lasts until firmware
+writes the row.
+
+A table command whose index has bits 15:7 equal to ``PORT`` is acknowledged in
+the next cycle. A read returns the row in bits 10:0 as it was in the request
+cycle, and any write clears it. An outcome in the same cycle as a clearing
+write is applied to the cleared row. No table is held in RAM, so
+``init_done`` is high from reset.
+
+RAMs and flops
+--------------
+
+=============== ======================== ======= ============== ===================================
+store           rows                     width   wrapper        macros per bank
+=============== ======================== ======= ============== ===================================
+map bank (x4)   ``ALLOCS_PER_PORT``      42      ``ask_ram_1p`` fakeram7_256x32, 2 wide, 2 deep
+                                                                at 512 rows and 1 deep at 256
+burst tables    5 x 128 terminals        17      flops
+outcome bits    2 x 128 terminals        2       flops
+terminal rows   128                      11      flops
+=============== ======================== ======= ============== ===================================
+
+A bank row is ``alloc``, ``start``, ``size`` and ``report_req``. Terminal and
+``burst_first`` live only in the burst tables.
+
+Reset
+-----
+
+Reset clears the done flags, roles, valid bits of every burst table, shapes,
+walkers, pipelines and terminal rows. The map banks are not cleared, because
+no row is read beyond the count of a map written since reset. While reset is
+low the handover FIFO is empty, so ``tl_framer_grant_valid`` is low.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/tl``) runs ask_tl_timer and ask_tl with a C++
+stand-in for the allocation engine and a reference model written from the
+interface specification. It checks every cycle's strobe, window, terminal and
+rate, every handover record and charge, ``pass_late``, ``ranging`` and
+``delim_fault`` pulses, the suppressed vector at each frame start, and all 128
+terminal rows through the table bus once per frame. The script covers full,
+late-full and missing maps, a done in the deadline cycle, records written
+after the deadline and for other ports, both rates and rate changes, quiet
+windows, windows that overlap and are open at word 0, and reports that are on
+time, one word outside the window, late within the lag, past the lag, on a
+span boundary, in the outcome cycle, in the last cycle of a frame, from the
+last burst in the next frame and for a frame that never ran. A terminal that
+never answers is suppressed at the fault limit and cleared by a write.
+
+==================================== ================================================ ==========
+test                                 run                                              checks
+==================================== ================================================ ==========
+``unit-tl-grant-path``               18 frames, seed 1                                3,519,925
+``unit-tl-grant-path-random-init``   the same from a random initial state             3,519,925
+``unit-tl-grant-path-seed2``         22 frames, seed 2                                4,301,565
+``unit-tl-reset``                    reset during a handover in frame 4, random       3,521,359
+                                     initial state, then 18 frames
+==================================== ================================================ ==========
+
+All four pass. Synthesis of one ask_tl at full size against the slow ASAP7
+corner gives 65,301 cells, 13,727 of them registers, and meets 3.215 ns by the
+layout estimate. Most of the area is the burst tables and their 128-way
+multiplexers.
+
+Not built yet
+-------------
+
+- The cut of a handover that runs past its frame is not exercised by a test.
+- Report timing is taken at ``ing_tl_delim``. The ingress latency adds to it
+  at the framer port, and the top-level model must allow for that.
+- There is no formal proof of the map invariants yet.

@@ -1,0 +1,425 @@
+// Delimiter report attribution and one outcome per burst, for the active and the previous frame.
+module ask_tl_delim
+  import ask_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [FRAME_TAG_W-1:0] tl_delim_frame_tag,  // current frame mod 4
+    input logic tl_delim_frame_last,
+    input logic [FRAME_CYCLE_W-1:0] tl_delim_ahead_cycle,
+    input logic tl_delim_ahead_parity,
+    input logic tl_delim_rotate,
+    input logic [TERMS_PER_PORT-1:0] active_valid,
+    input logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] active_start,
+    input logic active_rate_low,
+    input logic [WORD_POS_W-1:0] active_quiet_length,
+    input logic [OVERHEAD_W-1:0] active_delimiter_words,
+    input logic [OVERHEAD_W-1:0] active_tolerance,
+    input logic [10:0] active_report_lag,
+    input logic [TERMS_PER_PORT-1:0] prev_valid,
+    input logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] prev_start,
+    input logic prev_rate_low,
+    input logic [WORD_POS_W-1:0] prev_quiet_length,
+    input logic [OVERHEAD_W-1:0] prev_delimiter_words,
+    input logic [OVERHEAD_W-1:0] prev_tolerance,
+    input logic [10:0] prev_report_lag,
+    input logic [WORD_POS_W-1:0] older_quiet_length,
+    input logic handed_first_valid,
+    input logic [TERM_W-1:0] handed_first_terminal,
+    input logic ing_tl_delim_valid,
+    input delim_event_t ing_tl_delim,
+    output logic tl_csr_ranging,
+    output logic outcome_older_valid,
+    output logic [TERM_W-1:0] outcome_older_terminal,
+    output outcome_e outcome_older,
+    output logic outcome_newer_valid,
+    output logic [TERM_W-1:0] outcome_newer_terminal,
+    output outcome_e outcome_newer
+);
+
+  localparam int unsigned KEY_W = WORD_POS_W + 2;
+  localparam int unsigned CLOCK_W = WORD_POS_W + 1;
+  localparam logic [CLOCK_W-1:0] WORDS_HIGH = CLOCK_W'(FRAME_CYCLES);
+  localparam logic [CLOCK_W-1:0] WORDS_LOW = CLOCK_W'(FRAME_CYCLES / 4);
+  // Outcomes are taken this many cycles after their due cycle, once every
+  // report that arrived by then has passed the attribution pipeline.
+  localparam int unsigned OUTCOME_DELAY = 5;
+
+  function automatic logic [CLOCK_W-1:0] frame_words(input logic rate_low);
+    return rate_low ? WORDS_LOW : WORDS_HIGH;
+  endfunction
+
+  // ARRIVAL
+  // In the last cycle of a frame the tables have already rotated, so the
+  // report's frame sits one table further back.
+  logic                  arrive_now;
+  logic                  arrive_before;
+  logic                  hit_active;
+  logic                  hit_prev;
+  logic                  hit_older;
+  logic [WORD_POS_W-1:0] hit_quiet_length;
+  logic                  hit_rate_low;
+  logic                  hit_quiet;
+  logic                  hit_frame;
+  logic                  ranging_q;
+
+  assign arrive_now = ing_tl_delim_valid && (ing_tl_delim.frame_tag == tl_delim_frame_tag);
+  assign arrive_before = ing_tl_delim_valid &&
+      (ing_tl_delim.frame_tag == (tl_delim_frame_tag - 1'b1));
+  assign hit_active = arrive_now && !tl_delim_frame_last;
+  assign hit_prev = tl_delim_frame_last ? arrive_now : arrive_before;
+  assign hit_older = arrive_before && tl_delim_frame_last;
+
+  always_comb begin
+    if (hit_active) begin
+      hit_quiet_length = active_quiet_length;
+      hit_rate_low = active_rate_low;
+    end else if (hit_prev) begin
+      hit_quiet_length = prev_quiet_length;
+      hit_rate_low = prev_rate_low;
+    end else begin
+      hit_quiet_length = older_quiet_length;
+      hit_rate_low = 1'b0;
+    end
+  end
+
+  assign hit_quiet = (ing_tl_delim.word < hit_quiet_length);
+  assign hit_frame = (CLOCK_W'(ing_tl_delim.word) < frame_words(hit_rate_low));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ranging_q <= 1'b0;
+    end else begin
+      ranging_q <= (hit_active || hit_prev || hit_older) && hit_quiet;
+    end
+  end
+
+  assign tl_csr_ranging = ranging_q;
+
+  // STAGE 1, SPLIT THE TABLE AT THE REPORT WORD
+  // Every stage moves a report from the active to the previous table at the
+  // rotation and drops one that was already on the previous table.
+  logic                                      s1_valid_q;
+  logic                                      s1_prev_q;
+  logic                                      s1_set_q;
+  logic [    WORD_POS_W-1:0]                 s1_word_q;
+  logic [TERMS_PER_PORT-1:0]                 s1_table_valid;
+  logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] s1_table_start;
+  logic [         KEY_W-1:0]                 s1_key;
+  logic [TERMS_PER_PORT-1:0]                 s1_below;
+  logic [TERMS_PER_PORT-1:0]                 s1_after;
+  logic [TERMS_PER_PORT-1:0]                 s1_below_reversed;
+  logic                                      s1_later_valid;
+  logic [        TERM_W-1:0]                 s1_later_terminal;
+  logic                                      s1_earlier_valid;
+  logic [        TERM_W-1:0]                 s1_earlier_reversed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_prev_q  <= 1'b0;
+      s1_set_q   <= 1'b0;
+      s1_word_q  <= '0;
+    end else begin
+      s1_valid_q <= (hit_active || hit_prev) && !hit_quiet && hit_frame &&
+          !(tl_delim_rotate && hit_prev);
+      s1_prev_q <= hit_prev || tl_delim_rotate;
+      s1_set_q <= ing_tl_delim.frame_tag[0];
+      s1_word_q <= ing_tl_delim.word;
+    end
+  end
+
+  assign s1_table_valid = s1_prev_q ? prev_valid : active_valid;
+  assign s1_table_start = s1_prev_q ? prev_start : active_start;
+  assign s1_key = KEY_W'(s1_word_q) +
+      KEY_W'(s1_prev_q ? prev_delimiter_words : active_delimiter_words);
+
+  always_comb begin
+    for (int t = 0; t < TERMS_PER_PORT; t++) begin
+      s1_below[t] = s1_table_valid[t] && (KEY_W'(s1_table_start[t]) <= s1_key);
+      s1_below_reversed[TERM_W'(TERMS_PER_PORT-1-t)] = s1_below[t];
+    end
+  end
+
+  assign s1_after = s1_table_valid & ~s1_below;
+
+  ask_tl_next u_later (
+      .burst_valid  (s1_after),
+      .from_valid   (1'b0),
+      .from_terminal('0),
+      .next_valid   (s1_later_valid),
+      .next_terminal(s1_later_terminal)
+  );
+
+  ask_tl_next u_earlier (
+      .burst_valid  (s1_below_reversed),
+      .from_valid   (1'b0),
+      .from_terminal('0),
+      .next_valid   (s1_earlier_valid),
+      .next_terminal(s1_earlier_reversed)
+  );
+
+  // STAGE 2, NEAREST EXPECTED DELIMITER
+  logic                                      s2_valid_q;
+  logic                                      s2_prev_q;
+  logic                                      s2_set_q;
+  logic [    WORD_POS_W-1:0]                 s2_word_q;
+  logic                                      s2_earlier_valid_q;
+  logic [        TERM_W-1:0]                 s2_earlier_q;
+  logic                                      s2_later_valid_q;
+  logic [        TERM_W-1:0]                 s2_later_q;
+  logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] s2_table_start;
+  logic [         KEY_W-1:0]                 s2_key;
+  logic [         KEY_W-1:0]                 s2_tolerance;
+  logic [         KEY_W-1:0]                 s2_earlier_start;
+  logic [         KEY_W-1:0]                 s2_later_start;
+  logic                                      s2_pick_earlier;
+  logic [         KEY_W-1:0]                 s2_owner_start;
+  logic                                      s2_on_time;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_prev_q <= 1'b0;
+      s2_set_q <= 1'b0;
+      s2_word_q <= '0;
+      s2_earlier_valid_q <= 1'b0;
+      s2_earlier_q <= '0;
+      s2_later_valid_q <= 1'b0;
+      s2_later_q <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q && (s1_earlier_valid || s1_later_valid) &&
+          !(tl_delim_rotate && s1_prev_q);
+      s2_prev_q <= s1_prev_q || tl_delim_rotate;
+      s2_set_q <= s1_set_q;
+      s2_word_q <= s1_word_q;
+      s2_earlier_valid_q <= s1_earlier_valid;
+      s2_earlier_q <= TERM_W'(TERMS_PER_PORT - 1) - s1_earlier_reversed;
+      s2_later_valid_q <= s1_later_valid;
+      s2_later_q <= s1_later_terminal;
+    end
+  end
+
+  assign s2_table_start = s2_prev_q ? prev_start : active_start;
+  assign s2_key = KEY_W'(s2_word_q) +
+      KEY_W'(s2_prev_q ? prev_delimiter_words : active_delimiter_words);
+  assign s2_tolerance = KEY_W'(s2_prev_q ? prev_tolerance : active_tolerance);
+  assign s2_earlier_start = KEY_W'(s2_table_start[s2_earlier_q]);
+  assign s2_later_start = KEY_W'(s2_table_start[s2_later_q]);
+
+  // A report exactly between two expected delimiters belongs to the earlier burst.
+  assign s2_pick_earlier = !s2_later_valid_q ||
+      (s2_earlier_valid_q && ({s2_key[KEY_W-2:0], 1'b0} <= (s2_earlier_start + s2_later_start)));
+  assign s2_owner_start = s2_pick_earlier ? s2_earlier_start : s2_later_start;
+  assign s2_on_time = (s2_owner_start <= (s2_key + s2_tolerance)) &&
+      (s2_key <= (s2_owner_start + s2_tolerance));
+
+  // STAGE 3, RECORD THE REPORT
+  logic                      s3_valid_q;
+  logic                      s3_prev_q;
+  logic                      s3_set_q;
+  logic [        TERM_W-1:0] s3_owner_q;
+  logic                      s3_on_time_q;
+  logic [TERMS_PER_PORT-1:0] seen_q       [2];
+  logic [TERMS_PER_PORT-1:0] on_time_q    [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+      s3_prev_q <= 1'b0;
+      s3_set_q <= 1'b0;
+      s3_owner_q <= '0;
+      s3_on_time_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q && !(tl_delim_rotate && s2_prev_q);
+      s3_prev_q <= s2_prev_q || tl_delim_rotate;
+      s3_set_q <= s2_set_q;
+      s3_owner_q <= s2_pick_earlier ? s2_earlier_q : s2_later_q;
+      s3_on_time_q <= s2_on_time;
+    end
+  end
+
+  // The set of the frame that becomes active is cleared at the rotation.
+  for (genvar s = 0; s < 2; s++) begin : g_set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        seen_q[s] <= '0;
+        on_time_q[s] <= '0;
+      end else if (tl_delim_rotate && (tl_delim_ahead_parity != 1'(s))) begin
+        seen_q[s] <= '0;
+        on_time_q[s] <= '0;
+      end else if (s3_valid_q && (s3_set_q == 1'(s)) && !(tl_delim_rotate && s3_prev_q)) begin
+        seen_q[s][s3_owner_q] <= 1'b1;
+        if (s3_on_time_q) begin
+          on_time_q[s][s3_owner_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // OUTCOME WALKERS
+  // Each walker closes its bursts in time order at the last cycle of word
+  // span end + REPORT_LAG. The newer one follows the active map and is handed
+  // to the older one at the rotation.
+  logic [CLOCK_W-1:0] newer_clock;
+  logic               newer_last_cycle;
+  logic [CLOCK_W-1:0] older_clock;
+  logic               older_last_cycle;
+
+  assign newer_clock = active_rate_low ? CLOCK_W'(tl_delim_ahead_cycle[FRAME_CYCLE_W-1:2]) :
+      CLOCK_W'(tl_delim_ahead_cycle);
+  assign newer_last_cycle = !active_rate_low || (tl_delim_ahead_cycle[1:0] == 2'b11);
+  assign older_clock = frame_words(
+      prev_rate_low
+  ) + (prev_rate_low ? CLOCK_W'(tl_delim_ahead_cycle[FRAME_CYCLE_W-1:2]) :
+       CLOCK_W'(tl_delim_ahead_cycle));
+  assign older_last_cycle = !prev_rate_low || (tl_delim_ahead_cycle[1:0] == 2'b11);
+
+  logic              newer_valid_q;
+  logic [TERM_W-1:0] newer_terminal_q;
+  logic              newer_next_valid;
+  logic [TERM_W-1:0] newer_next_terminal;
+  logic [ KEY_W-1:0] newer_close;
+  logic [ KEY_W-1:0] newer_now;
+  logic              newer_due;
+  logic              older_valid_q;
+  logic [TERM_W-1:0] older_terminal_q;
+  logic              older_next_valid;
+  logic [TERM_W-1:0] older_next_terminal;
+  logic [ KEY_W-1:0] older_close;
+  logic [ KEY_W-1:0] older_now;
+  logic              older_due;
+
+  ask_tl_next u_newer_next (
+      .burst_valid  (active_valid),
+      .from_valid   (newer_valid_q),
+      .from_terminal(newer_terminal_q),
+      .next_valid   (newer_next_valid),
+      .next_terminal(newer_next_terminal)
+  );
+
+  ask_tl_next u_older_next (
+      .burst_valid  (prev_valid),
+      .from_valid   (older_valid_q),
+      .from_terminal(older_terminal_q),
+      .next_valid   (older_next_valid),
+      .next_terminal(older_next_terminal)
+  );
+
+  // Both sides carry the delimiter words. The last burst owns the words to
+  // the end of its frame.
+  always_comb begin
+    if (newer_next_valid) begin
+      newer_close = ((KEY_W'(active_start[newer_terminal_q]) +
+                      KEY_W'(active_start[newer_next_terminal])) >> 1) +
+          KEY_W'(active_report_lag);
+    end else begin
+      newer_close = KEY_W'(frame_words(active_rate_low)) - 1'b1 + KEY_W'(active_delimiter_words) +
+          KEY_W'(active_report_lag);
+    end
+    if (older_next_valid) begin
+      older_close = ((KEY_W'(prev_start[older_terminal_q]) +
+                      KEY_W'(prev_start[older_next_terminal])) >> 1) +
+          KEY_W'(prev_report_lag);
+    end else begin
+      older_close = KEY_W'(frame_words(prev_rate_low)) - 1'b1 + KEY_W'(prev_delimiter_words) +
+          KEY_W'(prev_report_lag);
+    end
+  end
+
+  assign newer_now = KEY_W'(newer_clock) + KEY_W'(active_delimiter_words);
+  assign older_now = KEY_W'(older_clock) + KEY_W'(prev_delimiter_words);
+  assign newer_due = newer_valid_q && newer_last_cycle && (newer_now >= newer_close);
+  assign older_due = older_valid_q && older_last_cycle && (older_now >= older_close);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newer_valid_q <= 1'b0;
+      newer_terminal_q <= '0;
+      older_valid_q <= 1'b0;
+      older_terminal_q <= '0;
+    end else if (tl_delim_rotate) begin
+      newer_valid_q <= handed_first_valid;
+      newer_terminal_q <= handed_first_terminal;
+      older_valid_q <= newer_due ? newer_next_valid : newer_valid_q;
+      older_terminal_q <= newer_due ? newer_next_terminal : newer_terminal_q;
+    end else begin
+      if (newer_due) begin
+        newer_valid_q <= newer_next_valid;
+        newer_terminal_q <= newer_next_terminal;
+      end
+      if (older_due) begin
+        older_valid_q <= older_next_valid;
+        older_terminal_q <= older_next_terminal;
+      end
+    end
+  end
+
+  // OUTCOME DELAY LINE
+  typedef struct packed {
+    logic older_due;
+    logic [TERM_W-1:0] older_terminal;
+    logic older_set;
+    logic newer_due;
+    logic [TERM_W-1:0] newer_terminal;
+    logic newer_set;
+  } due_t;
+
+  due_t due_q[OUTCOME_DELAY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < OUTCOME_DELAY; d++) begin
+        due_q[d] <= '0;
+      end
+    end else begin
+      due_q[0].older_due <= older_due;
+      due_q[0].older_terminal <= older_terminal_q;
+      due_q[0].older_set <= !tl_delim_ahead_parity;
+      due_q[0].newer_due <= newer_due;
+      due_q[0].newer_terminal <= newer_terminal_q;
+      due_q[0].newer_set <= tl_delim_ahead_parity;
+      for (int d = 1; d < OUTCOME_DELAY; d++) begin
+        due_q[d] <= due_q[d-1];
+      end
+    end
+  end
+
+  // OUTCOMES
+  function automatic outcome_e judge(input logic seen, input logic on_time);
+    if (on_time) begin
+      return OUTCOME_ON_TIME;
+    end else if (seen) begin
+      return OUTCOME_OUT_OF_WINDOW;
+    end
+    return OUTCOME_MISSING;
+  endfunction
+
+  due_t due_last;
+  assign due_last = due_q[OUTCOME_DELAY-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome_older_valid <= 1'b0;
+      outcome_older_terminal <= '0;
+      outcome_older <= OUTCOME_NONE;
+      outcome_newer_valid <= 1'b0;
+      outcome_newer_terminal <= '0;
+      outcome_newer <= OUTCOME_NONE;
+    end else begin
+      outcome_older_valid <= due_last.older_due;
+      outcome_older_terminal <= due_last.older_terminal;
+      outcome_older <= judge(
+          seen_q[due_last.older_set][due_last.older_terminal],
+          on_time_q[due_last.older_set][due_last.older_terminal]
+      );
+      outcome_newer_valid <= due_last.newer_due;
+      outcome_newer_terminal <= due_last.newer_terminal;
+      outcome_newer <= judge(
+          seen_q[due_last.newer_set][due_last.newer_terminal],
+          on_time_q[due_last.newer_set][due_last.newer_terminal]
+      );
+    end
+  end
+
+endmodule
