@@ -426,8 +426,10 @@ record of size 0.
 Deadline and fallback
 ~~~~~~~~~~~~~~~~~~~~~
 
-At cycle ``DEADLINE`` of frame ``N`` the port selects the map for ``N + 2``.
-When the full map is complete it is selected. Otherwise the fallback map is
+At cycle ``DEADLINE`` of frame ``N`` the port selects the map for ``N + 2``
+(a value above 38,280 acts as 38,280, so that the charges below finish in the
+frame). A map counts as complete when its last record was written before that
+cycle. When the full map is complete it is selected. Otherwise the fallback map is
 selected and handed over marked, and ``IRQ_STATUS.pass_late`` is set for the
 port. A map finished after the deadline is never handed over. If neither map
 is complete, the port hands over an empty map marked fallback.
@@ -478,8 +480,11 @@ ranging status bit. Each burst records exactly one outcome:
 - out of window, when its span holds reports but none on time;
 - missing, when its span holds none.
 
-The outcome is recorded ``REPORT_LAG`` words after its span ends, and reports
-that arrive later are ignored. An on-time outcome clears the terminal's fault
+The outcome is due in cycle ``T``, the last cycle of word
+``hi + REPORT_LAG``, where ``hi`` is the last word of the span. A report counts
+for the burst when it is presented at the port no later than cycle ``T - 1``,
+and later reports are ignored. The tolerance, strobe offset and report lag of
+a map are the register values at its deadline. An on-time outcome clears the terminal's fault
 count and a fault adds one. When the count reaches ``FAULT_LIMIT`` (zero
 disables this) the terminal is suppressed from the next pass until firmware
 clears its terminal row, and ``IRQ_STATUS.delim_fault`` is set for the port.
