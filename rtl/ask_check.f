@@ -4,6 +4,7 @@ rtl/check/ask_dba_check.sv
 rtl/check/ask_buf_check.sv
 rtl/check/ask_cls_check.sv
 rtl/check/ask_pol_check.sv
+rtl/check/ask_ing_check.sv
 rtl/check/ask_map_check.sv
 rtl/check/ask_dem_check.sv
 rtl/check/ask_qm_check.sv

@@ -2,6 +2,8 @@ rtl/pkg/ask_pkg.sv
 rtl/ram/ask_ram_1p.sv
 rtl/ram/ask_ram_2p.sv
 rtl/tl/ask_tl_timer.sv
+rtl/ing/ask_ing_stage.sv
+rtl/ing/ask_ing_member.sv
 rtl/ing/ask_ing.sv
 rtl/cls/ask_cls.sv
 rtl/pol/ask_pol_mul.sv

@@ -1,0 +1,201 @@
+// Assertions for the ingress parser, bound to every ask_ing instance.
+module ask_ing_check
+  import ask_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input port_regs_t    csr_ing_regs,
+    input framer_word_t  framer_ing_word,
+    input logic          word_valid_s0,
+    input logic          end_s0,
+    input logic          ing_cls_desc_valid,
+    input frame_desc_t   ing_cls_desc,
+    input logic          ing_buf_cell_req_valid,
+    input cell_req_t     ing_buf_cell_req,
+    input logic          buf_ing_cell_rsp_valid,
+    input logic          ing_buf_row_valid,
+    input logic          buf_ing_row_ready,
+    input row_write_t    ing_buf_row,
+    input logic          ing_buf_reclaim_valid,
+    input reclaim_req_t  ing_buf_reclaim,
+    input logic          ing_dem_report_valid,
+    input report_event_t ing_dem_report,
+    input logic          ing_tl_delim_valid,
+    input delim_event_t  ing_tl_delim,
+    input ing_event_t    ing_csr_event,
+    input cfg_req_t      csr_ing_cfg_req,
+    input cfg_rsp_t      ing_csr_cfg_rsp,
+    input logic          push_s0,
+    input logic          stage_ing_full,
+    input logic          take_cell_s0,
+    input logic          spare_held_q,
+    input logic          reclaim_s2,
+    input logic          reclaim_wait_q,
+    input logic          used_spill_s2,
+    input logic          used_main_s2,
+    input logic          extra_used_s2,
+    input logic          end_checked_s1,
+    input logic          member_ing_ready
+);
+
+  localparam int unsigned CELL_RSP_LIMIT = 6;
+  localparam logic [CFG_INDEX_W-TERM_W-1:0] PORT_INDEX = (CFG_INDEX_W - TERM_W)'(PORT);
+
+  // Assertions are disabled through a copy of the reset, which lint would otherwise flag as a
+  // reset used both asynchronously and synchronously.
+  logic in_reset;
+  logic unused_fields;
+
+  assign in_reset = !rst_n;
+  assign unused_fields = ^{
+      csr_ing_regs,
+      framer_ing_word,
+      ing_cls_desc,
+      ing_buf_reclaim,
+      ing_dem_report,
+      ing_tl_delim,
+      ing_csr_event,
+      csr_ing_cfg_req,
+      ing_csr_cfg_rsp
+  };
+
+  // CELL REQUEST HANDSHAKE
+  logic [3:0] cell_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_wait_q <= '0;
+    end else if (ing_buf_cell_req_valid && !buf_ing_cell_rsp_valid) begin
+      cell_wait_q <= cell_wait_q + 1'b1;
+    end else begin
+      cell_wait_q <= '0;
+    end
+  end
+
+  cell_req_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_buf_cell_req_valid && !buf_ing_cell_rsp_valid |=>
+      ing_buf_cell_req_valid && $stable(
+      ing_buf_cell_req
+  ));
+
+  cell_rsp_with_req :
+  assert property (@(posedge clk) disable iff (in_reset)
+      buf_ing_cell_rsp_valid |-> ing_buf_cell_req_valid);
+
+  cell_req_drops :
+  assert property (@(posedge clk) disable iff (in_reset)
+      buf_ing_cell_rsp_valid |=> !ing_buf_cell_req_valid);
+
+  cell_rsp_in_time :
+  assert property (@(posedge clk) disable iff (in_reset) cell_wait_q <= 4'(CELL_RSP_LIMIT));
+
+  // SPARE CELL
+  spare_taken_when_held :
+  assert property (@(posedge clk) disable iff (in_reset) take_cell_s0 |-> spare_held_q);
+
+  spare_not_overwritten :
+  assert property (@(posedge clk) disable iff (in_reset) buf_ing_cell_rsp_valid |-> !spare_held_q);
+
+  // ROW HANDSHAKE AND STAGING
+  row_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_buf_row_valid && !buf_ing_row_ready |=> ing_buf_row_valid && $stable(
+      ing_buf_row
+  ));
+
+  staging_no_overflow :
+  assert property (@(posedge clk) disable iff (in_reset) push_s0 |-> !stage_ing_full);
+
+  // DESCRIPTOR
+  desc_after_end :
+  assert property (@(posedge clk) disable iff (in_reset) ing_cls_desc_valid |-> $past(end_s0, 3));
+
+  desc_pulse :
+  assert property (@(posedge clk) disable iff (in_reset) ing_cls_desc_valid |=> !ing_cls_desc_valid);
+
+  desc_length :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_cls_desc_valid |-> (ing_cls_desc.length >= LEN_W'(MIN_FRAME_BYTES)) &&
+      (ing_cls_desc.length <= csr_ing_regs.max_length));
+
+  desc_cells_cover_length :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_cls_desc_valid |-> (CELL_COUNT_W'((ing_cls_desc.length + LEN_W'(CELL_BYTES - 1)) >> 7)
+      == ing_cls_desc.cell_count));
+
+  desc_port :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_cls_desc_valid |-> ing_cls_desc.port == PORT_W'(PORT));
+
+  member_row_ready :
+  assert property (@(posedge clk) disable iff (in_reset) end_checked_s1 |-> member_ing_ready);
+
+  // RECLAIM
+  reclaim_not_empty :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_buf_reclaim_valid |-> ing_buf_reclaim.cell_count != '0);
+
+  reclaim_pulse :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_buf_reclaim_valid |=> !ing_buf_reclaim_valid);
+
+  reclaim_no_overlap :
+  assert property (@(posedge clk) disable iff (in_reset) reclaim_s2 |-> !reclaim_wait_q);
+
+  // EVENTS
+  used_extra_with_main :
+  assert property (@(posedge clk) disable iff (in_reset) extra_used_s2 |-> used_main_s2);
+
+  used_no_spill :
+  assert property (@(posedge clk) disable iff (in_reset) !used_spill_s2);
+
+  report_ignored_not_ours :
+  assert property (@(posedge clk) disable iff (in_reset) !ing_csr_event.report_ignored);
+
+  report_next_cycle :
+  assert property (@(posedge clk) disable iff (in_reset)
+      word_valid_s0 && (framer_ing_word.kind == FK_REPORT) |=>
+      ing_dem_report_valid && (ing_dem_report.words == $past(
+      framer_ing_word.data
+  )));
+
+  report_from_word :
+  assert property (@(posedge clk) disable iff (in_reset) ing_dem_report_valid |-> $past(
+      word_valid_s0 && (framer_ing_word.kind == FK_REPORT)
+  ));
+
+  delim_next_cycle :
+  assert property (@(posedge clk) disable iff (in_reset)
+      word_valid_s0 && (framer_ing_word.kind == FK_DELIM) |=>
+      ing_tl_delim_valid && (ing_tl_delim.word == $past(
+      framer_ing_word.data[15:0]
+  )));
+
+  delim_from_word :
+  assert property (@(posedge clk) disable iff (in_reset) ing_tl_delim_valid |-> $past(
+      word_valid_s0 && (framer_ing_word.kind == FK_DELIM)
+  ));
+
+  // CONFIGURATION BUS
+  cfg_ack_own :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_csr_cfg_rsp.ack |-> csr_ing_cfg_req.valid && (csr_ing_cfg_req.table_id == TBL_MEMBER) &&
+      (csr_ing_cfg_req.index[CFG_INDEX_W-1:TERM_W] == PORT_INDEX));
+
+  cfg_ack_pulse :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_csr_cfg_rsp.ack |=> !ing_csr_cfg_rsp.ack);
+
+  cfg_no_error :
+  assert property (@(posedge clk) disable iff (in_reset) !ing_csr_cfg_rsp.error);
+
+  cfg_ack_after_init :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_csr_cfg_rsp.ack |-> ing_csr_cfg_rsp.init_done);
+
+endmodule
+
+bind ask_ing ask_ing_check #(.PORT(PORT)) u_ask_ing_check (.*);
