@@ -75,6 +75,7 @@ module ask_csr
   localparam int unsigned COUNTER_W = 32;
 
   localparam logic [31:0] BLOCK_ID = 32'h4153_4B31;
+  localparam logic [31:0] IRQ_MASK = 32'h000F_FFFF;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -290,7 +291,7 @@ module ask_csr
     if (write_global) begin
       case (write_addr)
         ADDR_HANDOVER_CYCLE: write_range_error = (write_merged[15:0] > LAST_FRAME_CYCLE);
-        ADDR_RESERVE_CELLS: write_range_error = (write_merged >= 32'(NUM_CELLS));
+        ADDR_RESERVE_CELLS: write_range_error = (32'(write_merged[CELL_W-1:0]) >= NUM_CELLS);
         default: write_range_error = 1'b0;
       endcase
     end else if (write_port) begin
@@ -411,7 +412,7 @@ module ask_csr
       table_index <= '0;
     end else if (write_accept && write_global) begin
       case (write_addr)
-        ADDR_IRQ_ENABLE: irq_enable <= write_merged;
+        ADDR_IRQ_ENABLE: irq_enable <= write_merged & IRQ_MASK;
         ADDR_UPLINK: uplink_25g <= write_merged[0];
         ADDR_HANDOVER_CYCLE: handover_cycle <= write_merged[FRAME_CYCLE_W-1:0];
         ADDR_RESERVE_CELLS: reserve_cells <= write_merged[CELL_W-1:0];

@@ -193,9 +193,13 @@ int main(int argc, char** argv) {
 
   // Writes, byte strobes and read-back
   bench.check(bench.write(kIrqEnable, 0xA5A5A5A5) == 0, "IRQ_ENABLE write OKAY", 0, 0);
-  bench.check(bench.read(kIrqEnable) == 0xA5A5A5A5, "IRQ_ENABLE", 0xA5A5A5A5, bench.read(kIrqEnable));
+  bench.check(bench.read(kIrqEnable) == 0x0005A5A5, "IRQ_ENABLE keeps bits 19:0", 0x0005A5A5,
+              bench.read(kIrqEnable));
   bench.write(kIrqEnable, 0x00FF0000, 0x4);
-  bench.check(bench.read(kIrqEnable) == 0xA5FFA5A5, "byte strobe", 0xA5FFA5A5, bench.read(kIrqEnable));
+  bench.check(bench.read(kIrqEnable) == 0x000FA5A5, "byte strobe", 0x000FA5A5, bench.read(kIrqEnable));
+  bench.check(bench.write(kReserve, 0xFFFF1FFF) == 0, "RESERVE_CELLS ignores bits above 12", 0, 0);
+  bench.check(bench.read(kReserve) == 0x1FFF, "RESERVE_CELLS field", 0x1FFF, bench.read(kReserve));
+  bench.write(kReserve, 768);
   bench.write(0x1310, 0x00200105);
   bench.check(bench.read(0x1310) == 0x00200105, "port 3 QUIET", 0x00200105, bench.read(0x1310));
 
