@@ -494,7 +494,7 @@ module ask_qm_adm
 
   // CLEAR WALK
   assign walk_adm_write = walk_active_q && !cls_qm_desc_valid;
-  assign walk_depth_write = walk_adm_write && !admit_a0 && !release_rmw_r1;
+  assign walk_depth_write = walk_adm_write && !admit_a0 && !release_rmw_r1 && !decide_am1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
