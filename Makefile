@@ -17,6 +17,10 @@ include tools/tools.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
 -include dv/top/grant.mk
+-include dv/coverage/coverage.mk
+-include formal/formal.mk
+-include dv/mutants/mutants.mk
+-include tools/synth.mk
 
 .PHONY: all lint test elab clean lint-full lint-layout test-run
 
