@@ -1,0 +1,197 @@
+Mutation testing
+================
+
+We plant one-line faults in copies of the RTL and check that the unit tests
+notice them. The faults are deliberate test bugs. They live only in
+``dv/mutants/mutants.tsv`` and in copies under ``build/mutants/``, and the
+design itself never carries a switch for them.
+
+The table holds 30 rows drawn once across the eleven units, 15 in control
+logic and 15 in data paths. Every row gives the line, the old and new text and
+the test that should catch it. The table is committed before any mutant is
+run. A row leaves it only if its fault does not build or its line is gone, and
+later draws only add rows.
+
+Drawing the lines
+-----------------
+
+The draw reads every ``.sv`` file under ``rtl/<unit>/`` for ``ing``, ``cls``,
+``pol``, ``buf``, ``qm``, ``sch``, ``dem``, ``map``, ``dba``, ``tl`` and
+``csr``. Checkers, the package, the RAM wrappers and the top level are not
+drawn from. A line is a candidate when it holds one whole statement with at
+least one operator in it. That statement is an ``if`` or ``else if``
+condition, a continuous or procedural assignment, a port connection or a
+function return. The draw skips the following lines:
+
+- comments, blank lines and declarations
+- loop headers and generate conditions
+- lines that name ``rst_n``, so the reset branches stay as they are
+- lines that drive ``*_unused`` signals
+- statements that run over several lines, because a fault on one of their
+  lines could leave the statement unbalanced
+
+A candidate is control logic when it is a condition, or when its expression
+has no top-level ``+`` or ``-`` and either its target ends in a flag,
+handshake or state word (``valid``, ``ready``, ``en``, ``done``, ``phase``
+and similar) or its expression is a comparison or a logical combination. Every
+other candidate is a data path line.
+
+All control candidates are shuffled by one ``shuf`` call and all data
+candidates by another. The units then take turns in the order above, each
+taking its next line in shuffled order. Control turns start at ``ing`` and
+data turns start at ``csr``, so every unit gets two or three rows.
+
+The random source for ``shuf`` is 1 MiB of SHA-256 blocks of the seed, a tag
+and a block number, written to ``build/mutants/draw/``. The first draw used
+seed 1:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --seed 1
+
+A later draw appends rows with new numbers and skips lines already in the
+table, for example ``dv/mutants/draw.py --seed 2 --control 2 --data 2``.
+
+Fault operators
+---------------
+
+The operator list is fixed in the draw script. For each drawn line the
+operators that change it are shuffled with a random source made from the seed
+and the line's place, and the first one is taken. An operator changes the
+first match in the statement's expression, never its target.
+
+==================== ====================================================
+operator             change
+==================== ====================================================
+eq-to-ne             ``==`` becomes ``!=``
+ne-to-eq             ``!=`` becomes ``==``
+lt-to-le             ``<`` becomes ``<=``
+le-to-lt             ``<=`` becomes ``<``
+gt-to-ge             ``>`` becomes ``>=``
+ge-to-gt             ``>=`` becomes ``>``
+and-to-or            ``&&`` becomes ``||``
+or-to-and            ``||`` becomes ``&&``
+drop-not             a ``!`` is removed
+drop-invert          a ``~`` is removed
+invert-condition     an ``if`` condition ``c`` becomes ``!(c)``
+drop-term            the last term of an ``&&`` chain is removed
+add-to-sub           ``+`` becomes ``-``
+sub-to-add           ``-`` becomes ``+``
+bitand-to-bitor      ``&`` becomes ``|``
+bitor-to-bitand      ``|`` becomes ``&``
+xor-to-or            ``^`` becomes ``|``
+shift-left-to-right  ``<<`` becomes ``>>``
+shift-right-to-left  ``>>`` becomes ``<<``
+flip-constant        ``1'b0`` and ``1'b1`` swap, as do ``'0`` and ``'1``
+constant-plus-one    a number outside a bit range or cast width grows by one
+swap-mux             the two arms of a ``?:`` swap
+==================== ====================================================
+
+Choosing the test
+-----------------
+
+The draw script fills in a default test for each file. We then set the test
+of seven rows by hand before the table was committed, where another test
+aims at the line:
+
+- M04 and M07 change the table clear after reset, which only a test started
+  from a random initial state can see (``unit-cls-random-init``,
+  ``unit-pol-random-init``).
+- M08 changes the forwarding match at age 8 (``unit-pol-hazard``).
+- M09 changes the bucket clamp on a rate rewrite (``unit-pol-clamp``).
+- M12 lets the reader's link fetch collide with the reclaim walker, which
+  only mixed traffic with bad frames exercises (``unit-buf-traffic``).
+- M15 swaps the held join in the scheduler, which needs long random traffic
+  (``unit-qmsch-random``).
+- M23 breaks the quiet-window mask (``unit-dba-quiet``).
+
+Running
+-------
+
+``make mutants`` runs every row in parallel, each in its own copy of
+``rtl/``, ``dv/``, ``tools/`` and the Makefile under ``build/mutants/<id>/``.
+The row's old text is looked up in the copy. Where the text occurs more than
+once, the copy nearest the recorded line is changed. The named test is then
+built and run there with its own make, and the outcome goes to
+``build/mutants/<id>.outcome`` with the build and test output in
+``build/mutants/<id>.log``. An unmutated copy under
+``build/mutants/baseline/`` runs every named test at the same time.
+
+====================== ==========================================================
+outcome                meaning
+====================== ==========================================================
+killed                 the test failed on a check, an assertion or its cycle limit
+survived               the test passed
+time-out               the test ran past the wall-clock limit, which is no kill
+crash                  the simulator died on a signal with no failed check in the log
+build error            the test did not build, so the row must leave the table
+line gone              the old text is no longer in the file, so the row must leave
+not judged             the test fails on the unmutated copy as well
+====================== ==========================================================
+
+The run prints every row's outcome and closes with
+``mutants: N killed, N survived``, where time-outs and crashes count as
+survivors. It fails when a row is anything but killed, unless the row is
+waived in the table's ``waiver`` column with a reason or listed as
+``mutant-<id>`` in ``dv/known_failures.txt``. At most two rows may be waived.
+
+The variables below can be set on the make command line.
+
+================== ======================= ============================================
+variable           default                 use
+================== ======================= ============================================
+``MUTANT_UNITS``   all units               units whose rows run, such as ``"cls csr"``
+``MUTANT_JOBS``    ``JOBS``                rows run at once
+``MUTANT_TIMEOUT`` 300                     wall-clock limit of one test in seconds
+================== ======================= ============================================
+
+A unit's rows can join CI through ``MUTANT_UNITS`` from the landing in which
+its own tests first pass.
+
+Results
+-------
+
+Only the draw has been run so far. No mutant has been built or run yet, so
+every outcome below is open.
+
+===== ====== ======= ============================ ================= ====================== ========
+row   unit   kind    line                         operator          test                   outcome
+===== ====== ======= ============================ ================= ====================== ========
+M01   ing    control ``ask_ing.sv:106``           drop-term         unit-ing-random        not run
+M02   ing    data    ``ask_ing.sv:337``           swap-mux          unit-ing-random        not run
+M03   ing    control ``ask_ing.sv:497``           drop-term         unit-ing-random        not run
+M04   cls    control ``ask_cls.sv:87``            invert-condition  unit-cls-random-init   not run
+M05   cls    control ``ask_cls.sv:108``           drop-not          unit-cls               not run
+M06   cls    data    ``ask_cls.sv:186``           swap-mux          unit-cls               not run
+M07   pol    data    ``ask_pol.sv:95``            add-to-sub        unit-pol-random-init   not run
+M08   pol    control ``ask_pol.sv:206``           drop-term         unit-pol-hazard        not run
+M09   pol    control ``ask_pol.sv:520``           invert-condition  unit-pol-clamp         not run
+M10   buf    data    ``ask_buf_arb.sv:19``        flip-constant     unit-buf-traffic       not run
+M11   buf    control ``ask_buf_reader.sv:93``     sub-to-add        unit-buf-read-rate     not run
+M12   buf    control ``ask_buf_reader.sv:147``    drop-term         unit-buf-traffic       not run
+M13   qm     data    ``ask_qm_adm.sv:289``        swap-mux          unit-qmsch-random      not run
+M14   qm     control ``ask_qm_list.sv:91``        and-to-or         unit-qmsch-random      not run
+M15   sch    data    ``ask_sch_drr.sv:132``       swap-mux          unit-qmsch-random      not run
+M16   sch    control ``ask_sch_drr.sv:134``       flip-constant     unit-qmsch-drr         not run
+M17   dem    control ``ask_dem.sv:115``           or-to-and         unit-mapdem-dem        not run
+M18   dem    data    ``ask_dem_bank.sv:125``      constant-plus-one unit-mapdem-dem        not run
+M19   map    data    ``ask_map.sv:50``            add-to-sub        unit-mapdem-map        not run
+M20   map    control ``ask_map.sv:201``           and-to-or         unit-mapdem-map        not run
+M21   map    data    ``ask_map.sv:256``           constant-plus-one unit-mapdem-map        not run
+M22   dba    control ``ask_dba.sv:119``           invert-condition  unit-dba-random        not run
+M23   dba    data    ``ask_dba.sv:178``           drop-invert       unit-dba-quiet         not run
+M24   dba    data    ``ask_dba_place.sv:337``     add-to-sub        unit-dba-random        not run
+M25   tl     control ``ask_tl_terminal.sv:102``   drop-not          unit-tl-grant-path     not run
+M26   tl     data    ``ask_tl_timeline.sv:100``   swap-mux          unit-tl-grant-path     not run
+M27   tl     data    ``ask_tl_timeline.sv:162``   flip-constant     unit-tl-grant-path     not run
+M28   csr    data    ``ask_csr.sv:161``           swap-mux          unit-csr               not run
+M29   csr    data    ``ask_csr.sv:206``           swap-mux          unit-csr               not run
+M30   csr    control ``ask_csr.sv:354``           le-to-lt          unit-csr               not run
+===== ====== ======= ============================ ================= ====================== ========
+
+Survivors
+---------
+
+None yet, because nothing has run. Each survivor will get a new test under
+``dv/mutants/``, an equivalence proof, or a waiver with its reason here and
+in the table.
