@@ -1,0 +1,342 @@
+Top-level verification of the frame path and registers
+=======================================================
+
+The top-level testbench drives a Verilated ``ask_top`` from C++ and checks it
+against a transaction-level model written from the interface specification
+alone. The model never reads design state. It takes the events seen at the
+ports (framer words with their cycle, the write cycle ``W`` of every AXI4-Lite
+write, and the cycle ``U`` of every first uplink beat) and applies the timing
+rules of the specification to decide each frame's verdict, color, admission
+and uplink order. Every byte that leaves on the uplink is compared with the
+model's copy of the frame after re-marking.
+
+Testbench
+---------
+
+The model sits in ``dv/model`` as one class per step, so that a grant-path
+model can later be added beside it:
+
+* ``FrameModel`` assembles framer words per port, applies the ingress checks
+  in the specified order, computes the frame slot ``S``, and runs the VLAN
+  lookup at ``S``, the policer op at ``S + 2``, admission at ``S + 12`` and the
+  join to the scheduler at ``S + 16``.
+* ``PolicerModel`` keeps each context in exact integer arithmetic (128-bit
+  products) and applies configuration rows at their maintenance op ``M``.
+* ``AdmissionModel`` keeps green and yellow depths per queue and group and the
+  admitted cell count, with releases applied four cycles after ``U``.
+* ``SchedulerModel`` keeps one list per level with deficits, and the frame
+  model makes one selection ahead, gated by ``U + 1``.
+* ``egress_bytes`` strips the FCS and rewrites the outer tag control word.
+* ``RegisterModel`` holds every register and table row, predicts OKAY or
+  SLVERR and read data, and forwards settings to the frame model.
+
+The harness in ``dv/top`` evaluates both clock edges every cycle. Inputs are
+driven while ``clk`` is high, outputs are sampled after the falling edge, and
+the model is stepped before the rising edge that ends the cycle. Its agents
+are:
+
+* one framer per port, at most one word per cycle, or one in four cycles at
+  the low rate, with hooks for queue and delimiter reports between frame words;
+* an uplink MAC with four ``tready`` modes (always, line rate at 10 or 25 Gb/s,
+  random, stalled), which also checks ``tkeep``, ``tlast``, beat stability under
+  backpressure, and that no first beat is presented while the pacer credit,
+  computed from the observed handshakes, is negative;
+* an AXI4-Lite master that runs the write and read channels independently,
+  can start a read and a write in one cycle, queues accesses back to back,
+  optionally drives random ``bready`` and ``rready``, and checks that ``bvalid``
+  rises at ``W + 1`` and ``rvalid`` at ``AR + 1`` and that no address handshake
+  is taken while a response is pending.
+
+Every cycle the harness also checks ``frame_start`` against the cycle count.
+An assertion in a bound checker module is counted as a failure of the test.
+Each failure prints one line with its cycle, the expected value and the seen
+value. A test ends with a closing line of checks, failures and cycles, and
+exits non-zero on any failure, when nothing was checked, or when its cycle
+watchdog ends it.
+
+Running
+-------
+
+Each test is a make target listed in ``TOP_TESTS`` by ``dv/top/top.mk``:
+
+.. code-block:: sh
+
+   make test-run UNIT_TESTS= TOP_TESTS="top-regs top-random-1"
+
+The binary takes ``+test=NAME`` and ``+seed=N``. Appending
+``$(call SIM_RANDOM_INIT,N)`` to a run line starts the design from a random
+initial state, and the targets ending in ``-rinit`` and ``top-reset`` do so.
+The layout-size targets use a second binary built with ``-f $(LAYOUT_F)``
+and the sizes of that build (one port, 256 allocation IDs, 512 policers and
+1,024 cells).
+
+Reading of the specification
+----------------------------
+
+Where the interface specification is silent or ambiguous we read it as
+follows:
+
+* Cycle 0 is the first cycle in which ``rst_n`` is high. The testbench
+  releases ``rst_n`` just after a rising edge, so the edge that ends cycle 0 is
+  the first to sample it high.
+* A write outside a field's legal range is judged on the field's bits only.
+  Bits outside the listed fields are ignored, as for any other write.
+* ``IRQ_ENABLE`` holds bits 19:0 only, the same bits as ``IRQ_STATUS``.
+* Frame lengths in the scheduler's deficit count include the FCS, like every
+  other length in the specification.
+* Frames sent before ``init_done`` are untagged and take default VID 0, which
+  the cleared membership row admits, so the ingress checks and the statement
+  that such frames are dropped as invalid VLAN agree.
+* ``STATUS.table_error`` is not checked, because the specification does not
+  say when it is set or cleared.
+* Membership, admission and scheduling rows are written only while no frame
+  is near its decision, because their timing is only bounded to eight cycles.
+* The pacer credit of the next cycle is ``min(credit + rate - debit, rate)``,
+  so the cap is applied after the debit of a first-beat handshake. The credit
+  checked for a first beat is the value held during its cycle.
+* The truncation test cannot name a frame at its first beat, so it skips the
+  pacer check and checks order per queue by admission cycle instead of the
+  exact selection order.
+* Queue reports for disabled allocation IDs are counted in
+  ``REPORTS_IGNORED`` whatever their frame tag.
+
+Tests
+-----
+
+============================= ================================================================ ===========================
+test                          what it checks                                                   covers
+============================= ================================================================ ===========================
+``top-regs``                  reset values, every read-write register with four patterns,      register map, AXI4-Lite
+                              legal ranges, unmapped and read-only addresses, byte strobes,    timing, W1C and ``irq``
+                              back-to-back accesses, a read and a write in one cycle, every
+                              table row format, read-only tables, bad table numbers and
+                              indices, busy commands, an access in cycle 0, a table command
+                              before ``init_done``, W1C bits and ``irq``, ``FRAME_NUMBER``
+``top-regs-rinit``            the same from a random initial state                             control state is reset
+``top-line-rate``             four ports of back-to-back 64-byte frames over 64 contexts,      line-rate target
+                              every frame decided, measured decisions per second
+``top-line-rate-one-context`` the same with every frame on one context and red drops           line-rate target, R4
+``top-policer-rewrite``       frames on all four ports in consecutive slots of one context     R4, policer forwarding
+                              while its row is rewritten up and down, colors seen in DEI,
+                              policer state rows against the model
+``top-tags``                  802.1Q, 802.1ad S+C and S only, untagged, unknown TPID,          parsing, membership,
+                              membership misses, empty ranges, invalid VLAN rows, PCP          classification
+                              re-mark, oversize, jumbo frames with ``MAX_LENGTH`` 9,600
+``top-errors``                runt floods beside good frames on every port, FCS errors after   R6, error counters, reclaim
+                              cells were written, oversize, start inside an open frame,
+                              stray words, a disabled port, ``FREE_CELLS`` back to full
+``top-truncation``            ``RESERVE_CELLS`` 0 and a stalled uplink until the free lists    truncation, cell
+                              run dry, then order, bytes and counts of what leaves, and        conservation
+                              ``FREE_CELLS`` back to full
+``top-uplink``                random ``tready``, eight queues over four levels with DRR        scheduler, re-marking,
+                              pairs, PCP and DEI re-mark, color-aware policers, both uplink    pacer, admission rows
+                              rates with the MAC at line rate, then levels, quanta and
+                              thresholds rewritten while every queue is backlogged
+``top-uplink-rate``           one backlogged queue of 64-byte frames with ``tready`` always    pacer rate
+                              high, mean spacing of frame starts against 8.36 cycles at
+                              25 Gb/s and 20.90 cycles at 10 Gb/s
+``top-reset``                 reset in mid-traffic with accesses in flight, then a frame and   reset behaviour
+                              an access in cycle 0, then checked traffic
+``top-random-1``, ``-2``      uneven port arrivals (back to back, sparse, low rate), random    R1
+                              ``tready``, finite policers and tight admission, queue and
+                              delimiter reports between frame words, exact check
+``top-random-config-3``       the same with policer and VLAN rows rewritten in mid-traffic     R1, R4
+``top-random-rinit-4``        the same from a random initial state                             R1
+``top-layout-regs``           the register test on the layout build                            layout build
+``top-layout-random``         a short random test on the layout build                          layout build
+============================= ================================================================ ===========================
+
+Every frame test ends by comparing all drop counters, the frame-path bits of
+``IRQ_STATUS`` and ``FREE_CELLS`` with the model, and by reading the depth
+rows of the queues and groups it used.
+
+Status
+------
+
+Results on the design as of this note:
+
+============================= ======= ========================================================
+test                          result  note
+============================= ======= ========================================================
+``top-regs``                  PASS
+``top-regs-rinit``            PASS
+``top-line-rate``             PASS    77.76 Mframes/s decided, no loss
+``top-line-rate-one-context`` PASS    77.76 Mframes/s decided, no loss
+``top-policer-rewrite``       PASS
+``top-tags``                  PASS
+``top-errors``                PASS
+``top-truncation``            PASS
+``top-uplink``                PASS
+``top-uplink-rate``           FAIL    64-byte frames leave 9.99 cycles apart at 25 Gb/s
+                                      against 8.36, never closer than 9 cycles
+``top-reset``                 PASS
+``top-random-1``, ``-2``      PASS
+``top-random-config-3``       PASS
+``top-random-rinit-4``        PASS
+``top-layout-regs``           PASS
+``top-layout-random``         PASS
+============================= ======= ========================================================
+
+Earlier runs found three faults that are now fixed: ``IRQ_ENABLE`` kept bits
+31:20, ``RESERVE_CELLS`` refused legal field values when upper bits were set,
+and a frame decided before ``init_done`` fired an assertion in the queue
+manager's checker after a reset in mid-traffic.
+
+Top-level verification of the grant path
+========================================
+
+The grant path is checked at the ports of ``ask_top`` against a second model,
+``GrantModel`` in ``dv/model/grant_model.*``, written from the grant-path part
+of the interface specification. It shares the harness, the framer agents and
+the register model with the frame-path tests. At every frame start the model
+reads the port registers and the profile rows that the register model holds,
+runs the pass for frame ``N + 2`` of every port (budgets, requests, room, cut
+by ``frames_left`` from the rotating index, placement), and selects each map
+at the port's deadline. It also keeps the demand state per allocation ID, the
+delimiter reports per frame, one outcome per burst at its recording cycle,
+the terminal rows and the grant-path bits of ``IRQ_STATUS``.
+
+Testbench
+---------
+
+``GrantBench`` in ``dv/top/grant_bench.*`` hooks into the harness as a per-cycle
+monitor. It
+
+* collects the grant records of every port, with ``tl_framer_grant_ready``
+  high or random, and compares each map with the model record by record
+  (alloc, start, size, report_req, quiet, last, fallback);
+* checks the map invariants on the records alone: no two grants overlap, no
+  grant enters the quiet window, every burst has ``guard + preamble +
+  delimiter`` free words before its first grant, and the quiet window, the
+  grants and the overheads fit the frame;
+* checks ``tl_framer_burst_reset``, ``tl_framer_burst_window``,
+  ``tl_framer_burst_terminal`` and ``tl_framer_rate_low`` in every cycle of
+  every frame against the map of that frame;
+* passes every queue report and delimiter report seen at the framer inputs to
+  the model with its cycle;
+* reads ``IRQ_STATUS``, the terminal rows and the demand rows and compares the
+  fields the model has settled.
+
+``GrantFramer`` in ``dv/top/grant_framer.*`` adds the report side to each
+port's framer. By default every terminal's delimiter is found on its expected
+word and presented two words later. A test can shift it, drop it for a range
+of frames, or place any queue or delimiter report on a given cycle.
+
+Configuration written by the grant tests lands between frame cycle 31,000
+and the end of the frame, so every pass sees a settled configuration. The one
+exception is ``top-grant-all-ids``, which writes 2,048 profiles as fast as the
+bus allows. A map whose pass overlapped a profile write is checked there for
+its invariants only, and its burst signals are checked against the records
+that were handed over.
+
+Reading of the specification
+----------------------------
+
+* The first record of a map is expected in cycle ``HANDOVER_CYCLE`` exactly.
+  Only ``top-grant-maps`` checks this. The other tests require only that no
+  record comes earlier and that the map is complete before its frame.
+* A record, once valid, stays valid and unchanged until the framer accepts
+  it. ``top-grant-maps`` and ``top-grant-intervals`` drive a random
+  ``tl_framer_grant_ready``, and the other tests hold it high.
+* An ID whose grant is cut to zero gets no record, and a terminal gets a burst
+  only when it has granted words.
+* The quiet record has ``report_req`` low. An empty map after a missed
+  deadline may carry the quiet window's size or zero.
+* ``OVERHEAD``, ``WINDOW``, ``QUIET`` and ``REPORT_LAG`` apply as the pass for
+  the map read them. The tests never change ``WINDOW`` or ``REPORT_LAG`` while
+  maps built with the old value are due.
+* With ``DEADLINE`` at or above the 30,000-cycle pass target the full map
+  must be selected. Below it the model accepts the full map unmarked, or the
+  fallback or an empty map marked, and resolves the choice from the first
+  record before anything depends on it.
+* The words charged to the demand tracker are the whole grant, report word
+  included. A demand row is read in frame ``K`` before the deadline, with no
+  report for the ID since ``K`` began, and must hold the last report ``R``,
+  ``S`` as the words of the ID in the selected maps of frames ``t + 1`` to
+  ``K + 1``, and the tag ``t mod 4``. Rows of IDs that never had a report are
+  not compared.
+* A delimiter outcome is recorded in the first cycle of word ``last + 1 +
+  REPORT_LAG`` of the map's frame, where ``last`` is the end of the burst's
+  span. The tests keep every report at least 20 words away from that cycle.
+* A suppressed terminal leaves the passes that start after its outcome. Maps
+  built before then still carry its burst, so its fault count can pass
+  ``FAULT_LIMIT``.
+* A window that would start before word 0 or end after the frame is cut to
+  the frame. The tests do not rely on this.
+
+Tests
+-----
+
+All grant tests run on the full build, with seed 1, and are listed in
+``dv/top/grant.mk`` (``make grant-test`` runs them alone).
+
+==================================== ============================================================== =================================
+test                                 what it checks                                                 covers
+==================================== ============================================================== =================================
+``top-grant-maps``                   random profiles on all four ports (one at the low rate, one    map contents, placement, handover
+                                     with a quiet window every other frame, other overheads), a
+                                     large interval that overbooks its frames, profile changes
+                                     with intervals open, ``clipped`` bits after every pass, and
+                                     the handover start cycle
+``top-grant-intervals``              ID A with 100,000 words per four frames beside ID B with       service intervals, cut by
+                                     1,000 per frame (B gets 1,000 in every frame), six aligned     ``frames_left``, rotating index
+                                     two-frame intervals served from the rotating index, four
+                                     intervals near a whole low-rate frame each, staggered
+                                     phases, and the fixed words of every whole interval
+``top-grant-all-ids``                512 IDs per port on 128 terminals, one-frame intervals,        pass time target, R1 maps
+                                     random queue reports, ``PASS_CYCLES`` against 30,000 at both
+                                     rates, clipped maps at the low rate
+``top-grant-report-collision``       a report for one ID in every cycle of the pass, reports        report met by the pass, demand
+                                     naming the frame before, a report for a disabled ID, demand
+                                     rows over three frames, ``REPORTS_IGNORED`` and its bit
+``top-grant-strobes``                strobe offsets 0, 1, 2 and 5, tolerances 4 to 12 with          strobes and windows
+                                     overlapping windows of one-word bursts, quiet windows of
+                                     several periods, both rates
+``top-grant-rate-switch``            two ports moved to the low rate, one of them back again,       rate change with old maps due
+                                     while maps built at the old rate are due, delimiters at
+                                     each map's rate
+``top-grant-deadline``               ``DEADLINE`` two cycles below ``PASS_CYCLES`` on one port      fallback map, ``pass_late``
+                                     and 64 on another, marked maps, ``pass_late`` bits, demand
+                                     charged for an empty map, full maps again afterwards
+``top-grant-reset``                  reset during a handover and again during a pass, an            reset of the grant path
+                                     ``IRQ_STATUS`` read right after reset, empty maps for frames
+                                     1 and 2, new profiles afterwards, from a random initial state
+``top-grant-delimiter-on-time``      delimiters at ``D + TOLERANCE`` and ``D - TOLERANCE``, a       on-time outcome, count cleared
+                                     missing last burst cleared by the next on-time one
+``top-grant-delimiter-outside``      delimiters one word before and after the window, and two       out-of-window outcome
+                                     words outside on another terminal
+``top-grant-delimiter-late-short``   the delimiter of a one-word burst after its grant, inside      attribution by span
+                                     its span and inside the next terminal's window, with the
+                                     next terminal on time and then missing
+``top-grant-delimiter-missing``      one terminal missing for two frames, a delimiter presented     missing outcome, report lag
+                                     after its outcome was recorded
+``top-grant-delimiter-ranging``      reports inside the quiet window, one on its last word, the     ranging bit
+                                     bit cleared and set again, and the burst outcomes beside
+                                     them
+``top-grant-delimiter-suppress``     ``FAULT_LIMIT`` 2, suppression from the next pass, the         suppression and clearing
+                                     ``delim_fault`` bit, clearing through the terminal row and
+                                     the terminal back in the maps
+==================================== ============================================================== =================================
+
+Status
+~~~~~~
+
+=================================== ======= ==========================================================
+test                                result  note
+=================================== ======= ==========================================================
+``top-grant-maps``                  FAIL    the first record of every map comes in frame cycle
+                                            ``HANDOVER_CYCLE + 3``, and every record matches the model
+``top-grant-intervals``             PASS
+``top-grant-all-ids``               PASS    ``PASS_CYCLES`` 9,617 at 9.95328 Gb/s and 9,605 at 2.48832 Gb/s
+``top-grant-report-collision``      PASS
+``top-grant-strobes``               PASS
+``top-grant-rate-switch``           PASS
+``top-grant-deadline``              PASS    one port got the fallback map, the other an empty map
+``top-grant-reset``                 PASS
+``top-grant-delimiter-on-time``     PASS
+``top-grant-delimiter-outside``     PASS
+``top-grant-delimiter-late-short``  PASS
+``top-grant-delimiter-missing``     PASS
+``top-grant-delimiter-ranging``     PASS
+``top-grant-delimiter-suppress``    PASS
+=================================== ======= ==========================================================

@@ -1,0 +1,209 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "reg_map.h"
+#include "row.h"
+
+namespace ask {
+
+class RegisterModel;
+
+constexpr uint32_t kWordsHigh = 38880;
+constexpr uint32_t kWordsLow = 9720;
+constexpr uint32_t kPassTarget = 30000;
+constexpr int kMaxIntervalLog = 6;
+
+enum class Outcome { None = 0, OnTime = 1, OutOfWindow = 2, Missing = 3 };
+enum class Selection { Full, Fallback, Empty, Either };
+
+// IRQ_STATUS bits owned by the grant path
+constexpr uint32_t irq_pass_late(int port) { return 1u << port; }
+constexpr uint32_t irq_clipped(int port) { return 1u << (4 + port); }
+constexpr uint32_t irq_delim_fault(int port) { return 1u << (8 + port); }
+constexpr uint32_t irq_ranging(int port) { return 1u << (12 + port); }
+constexpr uint32_t kIrqGrantMask = 0xFFFFu | kIrqReportIgnored;
+
+struct Profile {
+  uint32_t fixed = 0;
+  int phase = 0;
+  int interval_log = 0;
+  int terminal = 0;
+  int mode = 0;  // 0 status reporting, 1 traffic monitoring
+  bool enable = false;
+
+  Row row() const;
+  static Profile from_row(const Row& row);
+  int interval() const {
+    return 1 << (interval_log > kMaxIntervalLog ? kMaxIntervalLog : interval_log);
+  }
+};
+
+// Port registers as a pass reads them
+struct PortConfig {
+  bool enable = true;
+  bool rate_low = false;
+  uint32_t guard = 4;
+  uint32_t preamble = 3;
+  uint32_t delimiter = 1;
+  uint32_t tolerance = 4;
+  uint32_t strobe_offset = 1;
+  int quiet_period_log = 0;
+  uint32_t quiet_phase = 0;
+  uint32_t quiet_length = 0;
+  uint32_t deadline = 34000;
+  uint32_t fault_limit = 3;
+  uint32_t report_lag = 64;
+
+  uint32_t overhead() const { return guard + preamble + delimiter; }
+  uint32_t words() const { return rate_low ? kWordsLow : kWordsHigh; }
+  uint32_t step() const { return rate_low ? 4 : 1; }
+  static PortConfig read(const RegisterModel& registers, int port);
+};
+
+struct Grant {
+  int alloc = 0;
+  int terminal = 0;
+  uint32_t start = 0;
+  uint32_t size = 0;
+  bool report_req = false;
+};
+
+struct Burst {
+  int terminal = 0;
+  uint32_t begin = 0;      // B
+  uint32_t delimiter = 0;  // D
+  uint32_t end = 0;        // first word after its last grant
+  uint32_t span_first = 0;
+  uint32_t span_last = 0;
+};
+
+// One record of the grant stream
+struct GrantRecord {
+  int alloc = 0;
+  uint32_t start = 0;
+  uint32_t size = 0;
+  bool report_req = false;
+  bool quiet = false;
+  bool last = false;
+  bool fallback = false;
+  uint64_t cycle = 0;
+};
+
+struct PortMap {
+  uint64_t frame = 0;
+  bool built = false;    // false for the empty maps of frames 0 and 1
+  bool exposed = false;  // a profile write met its pass, so only invariants hold
+  bool clipped = false;
+  PortConfig config;
+  uint32_t quiet = 0;
+  std::vector<Grant> grants;  // in start order
+  std::vector<Burst> bursts;
+  std::vector<int> alloc_terminal;  // terminal of every index, as the pass read it
+  Selection selection = Selection::Full;
+  bool selection_known = true;
+
+  uint32_t words() const { return config.words(); }
+  uint32_t words_of(int alloc) const;
+  std::vector<GrantRecord> records(bool fallback) const;
+  void place();
+};
+
+struct TerminalState {
+  uint32_t faults = 0;
+  Outcome last = Outcome::None;
+  bool suppressed = false;
+};
+
+struct DemandState {
+  bool reported = false;
+  uint32_t report = 0;
+  uint64_t frame = 0;       // t
+  uint64_t presented = 0;   // cycle
+};
+
+struct IrqEvent {
+  uint32_t bits;
+  uint64_t earliest;
+  uint64_t latest;
+};
+
+// Grant path of ask_top: passes, map selection, demand and delimiter outcomes.
+class GrantModel {
+ public:
+  GrantModel(const Sizes& sizes, const RegisterModel& registers);
+
+  void reset();
+
+  // EVENTS IN CYCLE ORDER
+  void tick(uint64_t cycle);
+  void queue_report(int port, int alloc, int tag, uint32_t words, uint64_t cycle);
+  void delimiter_report(int port, int tag, uint32_t word, uint64_t cycle);
+  void profile_written(int port, int index, uint64_t cycle);
+  void terminal_cleared(int port, int terminal, uint64_t cycle);
+  void irq_cleared(uint32_t bits, uint64_t cycle);
+
+  // Deadline outcome that a test forces for one port and map frame.
+  void expect_selection(int port, uint64_t frame, Selection selection);
+  void resolve_selection(int port, uint64_t frame, Selection selection);
+
+  // RESULTS
+  const Sizes& sizes() const { return sizes_; }
+  const PortMap* map(int port, uint64_t frame) const;
+  PortMap* map(int port, uint64_t frame);
+  uint32_t budget(int port, int index) const { return budget_[port][index]; }
+  const TerminalState& terminal(int port, int terminal) const {
+    return terminals_[port][terminal];
+  }
+  uint32_t reports_ignored(int port) const { return ignored_[port]; }
+
+  // Demand row as read in frame K before its deadline, with no report since frame K began.
+  bool demand_row(int port, int alloc, uint64_t frame, uint32_t* report, uint32_t* charged,
+                  int* tag) const;
+
+  // IRQ_STATUS read in cycle C: bits known set, and bits whose value is known.
+  void irq_expected(uint64_t cycle, uint32_t* value, uint32_t* known) const;
+
+  // Outcomes not yet recorded, so a test can avoid reading a terminal row near one.
+  bool outcome_due(uint64_t first, uint64_t last) const;
+
+  uint64_t frame_of(uint64_t cycle) const { return cycle / kFrameCycles; }
+
+ private:
+  struct PendingOutcome {
+    int port;
+    uint64_t frame;
+    int burst;
+    uint64_t cycle;
+  };
+  struct DelimiterSeen {
+    uint32_t word;
+    uint64_t cycle;
+  };
+
+  void run_pass(uint64_t frame, uint64_t cycle);
+  PortMap build_map(int port, uint64_t map_frame, uint64_t pass_cycle);
+  void select(int port, uint64_t frame, uint64_t cycle);
+  void record_outcome(const PendingOutcome& pending);
+  void add_irq(uint32_t bits, uint64_t earliest, uint64_t latest);
+  uint64_t resolve_tag(int tag, uint64_t cycle) const;
+  bool profile_enabled(int port, int alloc) const;
+
+  Sizes sizes_;
+  const RegisterModel& registers_;
+  std::vector<std::vector<uint32_t>> budget_;
+  std::vector<std::vector<TerminalState>> terminals_;
+  std::vector<std::vector<DemandState>> demand_;
+  std::vector<std::map<uint64_t, PortMap>> maps_;
+  std::vector<std::map<uint64_t, Selection>> forced_;
+  std::vector<std::map<uint64_t, std::vector<DelimiterSeen>>> delimiters_;
+  std::deque<PendingOutcome> outcomes_;
+  std::vector<uint32_t> ignored_;
+  std::vector<IrqEvent> irq_events_;
+  std::map<uint32_t, uint64_t> irq_clears_;  // bit to the cycle of its last clear
+};
+
+}  // namespace ask

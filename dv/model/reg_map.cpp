@@ -1,0 +1,138 @@
+#include "reg_map.h"
+
+namespace ask {
+
+namespace {
+
+const RegisterInfo kGlobal[] = {
+    {kRegId, "ID", Access::ReadOnly, kIdValue, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
+    {kRegStatus, "STATUS", Access::ReadOnly, 0, 0x7, 0, 0xFFFFFFFF, true},
+    {kRegFrameNumber, "FRAME_NUMBER", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegPassCycles, "PASS_CYCLES", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegFreeCells, "FREE_CELLS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegIrqStatus, "IRQ_STATUS", Access::WriteOneClear, 0, 0xFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegIrqEnable, "IRQ_ENABLE", Access::ReadWrite, 0, 0xFFFFF, 0, 0xFFFFFFFF, false},
+    {kRegUplink, "UPLINK", Access::ReadWrite, 1, 0x1, 0, 0xFFFFFFFF, false},
+    {kRegHandoverCycle, "HANDOVER_CYCLE", Access::ReadWrite, 36000, 0xFFFF, 0, 38879, false},
+    {kRegReserveCells, "RESERVE_CELLS", Access::ReadWrite, 768, 0x1FFF, 0, 0xFFFFFFFF, false},
+    {kRegTableData0, "TBL_DATA0", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
+    {kRegTableData0 + 4, "TBL_DATA1", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
+    {kRegTableData0 + 8, "TBL_DATA2", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
+    {kRegTableData0 + 12, "TBL_DATA3", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
+    {kRegTableIndex, "TBL_INDEX", Access::ReadWrite, 0, 0xFFFF, 0, 0xFFFFFFFF, false},
+    {kRegTableCommand, "TBL_CMD", Access::Command, 0, 0x10F, 0, 0xFFFFFFFF, false},
+    {kRegVlanInvalidDrops, "VLAN_INVALID_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegAdmitDrops, "ADMIT_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegRedDrops, "RED_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+};
+
+const RegisterInfo kPort[] = {
+    {kPortCtrl, "PORT_CTRL", Access::ReadWrite, 1, 0x3, 0, 0xFFFFFFFF, false},
+    {kPortMaxLength, "MAX_LENGTH", Access::ReadWrite, 1522, 0x3FFF, 64, 9600, false},
+    {kPortOverhead, "OVERHEAD", Access::ReadWrite, 0x010304, 0xFFFFFF, 0, 0xFFFFFFFF, false},
+    {kPortWindow, "WINDOW", Access::ReadWrite, 0x0104, 0xFFFF, 0, 0xFFFFFFFF, false},
+    {kPortQuiet, "QUIET", Access::ReadWrite, 0, 0xFFFF7F07, 0, 0xFFFFFFFF, false},
+    {kPortEncapWords, "ENCAP_WORDS", Access::ReadWrite, 0, 0xFF, 0, 0xFFFFFFFF, false},
+    {kPortDeadline, "DEADLINE", Access::ReadWrite, 34000, 0xFFFF, 0, 38879, false},
+    {kPortFaultLimit, "FAULT_LIMIT", Access::ReadWrite, 3, 0xFF, 0, 0xFFFFFFFF, false},
+    {kPortReportLag, "REPORT_LAG", Access::ReadWrite, 64, 0xFFFF, 0, 1024, false},
+    {kPortRuntDrops, "RUNT_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortFcsDrops, "FCS_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortOversizeDrops, "OVERSIZE_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortMemberDrops, "MEMBER_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortMalformedDrops, "MALFORMED_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortTruncatedDrops, "TRUNCATED_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortReportsIgnored, "REPORTS_IGNORED", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+};
+
+const TableInfo kTables[kTableCount] = {
+    {"membership", true, 111},
+    {"VLAN", true, 31},
+    {"policer config", true, 120},
+    {"queue admission", true, 50},
+    {"group admission", true, 42},
+    {"queue scheduling", true, 17},
+    {"profile", true, 123},
+    {"group scaling", true, 42},
+    {"demand", false, 66},
+    {"queue depth", false, 56},
+    {"group depth", false, 42},
+    {"terminal", true, 11},
+    {"policer state", false, 128},
+};
+
+}  // namespace
+
+const RegisterInfo* global_registers(int* count) {
+  *count = sizeof(kGlobal) / sizeof(kGlobal[0]);
+  return kGlobal;
+}
+
+const RegisterInfo* port_registers(int* count) {
+  *count = sizeof(kPort) / sizeof(kPort[0]);
+  return kPort;
+}
+
+const RegisterInfo* find_register(uint32_t address, const Sizes& sizes, int* port) {
+  *port = -1;
+  if (address < 0x1000) {
+    for (const RegisterInfo& info : kGlobal) {
+      if (info.offset == address) return &info;
+    }
+    return nullptr;
+  }
+  uint32_t index = (address - 0x1000) / 0x100;
+  if (index >= uint32_t(sizes.num_ports)) return nullptr;
+  for (const RegisterInfo& info : kPort) {
+    if (port_base(index) + info.offset == address) {
+      *port = int(index);
+      return &info;
+    }
+  }
+  return nullptr;
+}
+
+const TableInfo& table_info(int table) { return kTables[table]; }
+
+uint32_t table_rows(int table, const Sizes& sizes) {
+  switch (table) {
+    case kTableMembership:
+    case kTableTerminal:
+      return kTerminalsPerPort * sizes.num_ports;
+    case kTableVlan:
+      return kNumVlans;
+    case kTablePolicerConfig:
+    case kTablePolicerState:
+      return sizes.num_policers;
+    case kTableQueueAdmission:
+    case kTableQueueScheduling:
+    case kTableQueueDepth:
+      return kNumQueues;
+    case kTableGroupAdmission:
+    case kTableGroupScaling:
+    case kTableGroupDepth:
+      return kNumGroups;
+    case kTableProfile:
+    case kTableDemand:
+      return 512 * sizes.num_ports;
+    default:
+      return 0;
+  }
+}
+
+bool table_index_valid(int table, uint32_t index, const Sizes& sizes) {
+  if (table < 0 || table >= kTableCount) return false;
+  if (index >= table_rows(table, sizes)) return false;
+  if (table == kTableProfile || table == kTableDemand) {
+    return int(index % 512) < sizes.allocs_per_port;
+  }
+  return true;
+}
+
+Row table_read_mask(int table) {
+  Row mask = low_bits(kTables[table].row_bits);
+  if (table == kTableTerminal) return Row();
+  return mask;
+}
+
+}  // namespace ask

@@ -1,0 +1,116 @@
+#pragma once
+
+#include <cstdint>
+
+#include "row.h"
+
+namespace ask {
+
+constexpr uint64_t kFrameCycles = 38880;
+
+struct Sizes {
+  int num_ports = 4;
+  int allocs_per_port = 512;
+  int num_policers = 4096;
+  int num_cells = 8192;
+};
+
+// GLOBAL REGISTERS
+constexpr uint32_t kRegId = 0x0000;
+constexpr uint32_t kRegStatus = 0x0004;
+constexpr uint32_t kRegFrameNumber = 0x0008;
+constexpr uint32_t kRegPassCycles = 0x000C;
+constexpr uint32_t kRegFreeCells = 0x0010;
+constexpr uint32_t kRegIrqStatus = 0x0014;
+constexpr uint32_t kRegIrqEnable = 0x0018;
+constexpr uint32_t kRegUplink = 0x001C;
+constexpr uint32_t kRegHandoverCycle = 0x0020;
+constexpr uint32_t kRegReserveCells = 0x0024;
+constexpr uint32_t kRegTableData0 = 0x0040;
+constexpr uint32_t kRegTableIndex = 0x0050;
+constexpr uint32_t kRegTableCommand = 0x0054;
+constexpr uint32_t kRegVlanInvalidDrops = 0x0080;
+constexpr uint32_t kRegAdmitDrops = 0x0084;
+constexpr uint32_t kRegRedDrops = 0x0088;
+
+constexpr uint32_t kIdValue = 0x41534B31;
+constexpr uint32_t kStatusInitDone = 1u << 0;
+constexpr uint32_t kStatusTableBusy = 1u << 1;
+constexpr uint32_t kStatusTableError = 1u << 2;
+constexpr uint32_t kTableWrite = 1u << 8;
+
+constexpr uint32_t kIrqVlanInvalid = 1u << 16;
+constexpr uint32_t kIrqAdmitDrop = 1u << 17;
+constexpr uint32_t kIrqRedDrop = 1u << 18;
+constexpr uint32_t kIrqReportIgnored = 1u << 19;
+
+// PORT REGISTERS
+constexpr uint32_t port_base(int port) { return 0x1000 + 0x100 * uint32_t(port); }
+constexpr uint32_t kPortCtrl = 0x00;
+constexpr uint32_t kPortMaxLength = 0x04;
+constexpr uint32_t kPortOverhead = 0x08;
+constexpr uint32_t kPortWindow = 0x0C;
+constexpr uint32_t kPortQuiet = 0x10;
+constexpr uint32_t kPortEncapWords = 0x14;
+constexpr uint32_t kPortDeadline = 0x18;
+constexpr uint32_t kPortFaultLimit = 0x1C;
+constexpr uint32_t kPortReportLag = 0x20;
+constexpr uint32_t kPortRuntDrops = 0x40;
+constexpr uint32_t kPortFcsDrops = 0x44;
+constexpr uint32_t kPortOversizeDrops = 0x48;
+constexpr uint32_t kPortMemberDrops = 0x4C;
+constexpr uint32_t kPortMalformedDrops = 0x50;
+constexpr uint32_t kPortTruncatedDrops = 0x54;
+constexpr uint32_t kPortReportsIgnored = 0x58;
+
+enum class Access { ReadOnly, ReadWrite, WriteOneClear, Command };
+
+struct RegisterInfo {
+  uint32_t offset;
+  const char* name;
+  Access access;
+  uint32_t reset;
+  uint32_t mask;     // implemented field bits
+  uint32_t minimum;  // legal range of the masked value
+  uint32_t maximum;
+  bool volatile_value;  // changed by the block itself
+};
+
+// TABLES
+enum Table {
+  kTableMembership = 0,
+  kTableVlan = 1,
+  kTablePolicerConfig = 2,
+  kTableQueueAdmission = 3,
+  kTableGroupAdmission = 4,
+  kTableQueueScheduling = 5,
+  kTableProfile = 6,
+  kTableGroupScaling = 7,
+  kTableDemand = 8,
+  kTableQueueDepth = 9,
+  kTableGroupDepth = 10,
+  kTableTerminal = 11,
+  kTablePolicerState = 12,
+  kTableCount = 13
+};
+
+struct TableInfo {
+  const char* name;
+  bool writable;
+  int row_bits;  // bits that read back after a write
+};
+
+constexpr int kNumQueues = 256;
+constexpr int kNumGroups = 32;
+constexpr int kNumVlans = 4096;
+constexpr int kTerminalsPerPort = 128;
+
+const RegisterInfo* global_registers(int* count);
+const RegisterInfo* port_registers(int* count);
+const RegisterInfo* find_register(uint32_t address, const Sizes& sizes, int* port);
+const TableInfo& table_info(int table);
+bool table_index_valid(int table, uint32_t index, const Sizes& sizes);
+uint32_t table_rows(int table, const Sizes& sizes);
+Row table_read_mask(int table);
+
+}  // namespace ask

@@ -1,0 +1,50 @@
+GRANT_BUILD := $(BUILD)/top-grant
+GRANT_RUN = dv/run_test.sh $(RESULTS) $@ $<
+
+GRANT_TESTS := top-grant-maps top-grant-intervals top-grant-all-ids top-grant-report-collision
+GRANT_TESTS += top-grant-strobes top-grant-rate-switch top-grant-deadline top-grant-reset
+GRANT_TESTS += top-grant-delimiter-on-time top-grant-delimiter-outside
+GRANT_TESTS += top-grant-delimiter-late-short top-grant-delimiter-missing
+GRANT_TESTS += top-grant-delimiter-ranging top-grant-delimiter-suppress
+TOP_TESTS += $(GRANT_TESTS)
+
+.PHONY: grant-build grant-test
+
+$(GRANT_BUILD)/Vtop: $(TOP_DEPENDS)
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(GRANT_BUILD) -o Vtop --top-module ask_top -f $(FULL_F) -f $(CHECK_F) $(TOP_SOURCES) -CFLAGS "$(TOP_CFLAGS)"
+
+grant-build: $(GRANT_BUILD)/Vtop
+
+grant-test:
+	rm -f $(foreach test,$(GRANT_TESTS),$(RESULTS)/$(test).result)
+	-$(MAKE) -k -j$(JOBS) $(GRANT_TESTS)
+	dv/summary.sh $(RESULTS) dv/known_failures.txt $(GRANT_TESTS)
+
+top-grant-maps: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_maps +seed=1
+top-grant-intervals: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_intervals +seed=1
+top-grant-all-ids: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_all_ids +seed=1
+top-grant-report-collision: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_report_collision +seed=1
+top-grant-strobes: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_strobes +seed=1
+top-grant-rate-switch: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_rate_switch +seed=1
+top-grant-deadline: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_deadline +seed=1
+top-grant-reset: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_reset +seed=1 $(call SIM_RANDOM_INIT,6)
+top-grant-delimiter-on-time: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_delimiter_on_time +seed=1
+top-grant-delimiter-outside: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_delimiter_outside +seed=1
+top-grant-delimiter-late-short: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_delimiter_late_short +seed=1
+top-grant-delimiter-missing: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_delimiter_missing +seed=1
+top-grant-delimiter-ranging: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_delimiter_ranging +seed=1
+top-grant-delimiter-suppress: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_delimiter_suppress +seed=1

@@ -1,0 +1,96 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <memory>
+#include <vector>
+
+#include "grant_framer.h"
+#include "grant_model.h"
+
+namespace ask {
+
+class Harness;
+
+// Grant-path checker around the harness: records, strobes, windows, reports and tables.
+class GrantBench {
+ public:
+  explicit GrantBench(Harness& harness);
+
+  void reset(bool wait_init = true);
+  // Requires the first record of every map exactly at HANDOVER_CYCLE, not just from it.
+  void set_handover_exact(bool exact) { handover_exact_ = exact; }
+  // Percentage of cycles in which the framer accepts a grant record.
+  void set_ready_percent(int percent) { ready_percent_ = percent; }
+  Harness& harness() { return harness_; }
+  GrantModel& model() { return model_; }
+  GrantFramer& framer(int port) { return *framers_[port]; }
+  int ports() const;
+  uint64_t frame() const;
+  uint32_t frame_cycle() const;
+
+  // CONFIGURATION
+  // Writes land between the end of the pass and the next frame start, unless anywhere is set.
+  void wait_quiet_time();
+  void write_profile(int port, int index, const Profile& profile, bool anywhere = false);
+  void write_port(int port, uint32_t offset, uint32_t value);
+  void clear_terminal(int port, int terminal);
+  uint64_t write_register(uint32_t address, uint32_t data);
+
+  // RUNNING
+  void run_to(uint64_t frame, uint32_t frame_cycle = 0);
+
+  // CHECKS
+  void check_irq();
+  void clear_irq(uint32_t bits);
+  void check_terminal_row(int port, int terminal);
+  void check_demand_row(int port, int alloc);
+  uint32_t read_pass_cycles();
+  const std::vector<GrantRecord>* records(int port, uint64_t frame) const;
+  uint64_t maps_compared() const { return maps_compared_; }
+  uint64_t clipped_compared() const { return clipped_compared_; }
+  uint64_t grants_compared() const { return grants_compared_; }
+  uint64_t cycles_checked() const { return strobe_cycles_; }
+
+ private:
+  struct Collect {
+    std::vector<GrantRecord> records;
+    bool started = false;
+    bool done = false;
+  };
+  struct Expected {
+    bool valid = false;
+    bool rate_low = false;
+    uint32_t step = 1;
+    std::vector<int16_t> window;  // terminal whose window covers the word, or -1
+    std::vector<uint8_t> strobe;
+    uint64_t mismatches = 0;
+  };
+
+  void monitor(uint64_t cycle);
+  void sample_reports(uint64_t cycle);
+  void sample_records(int port, uint64_t cycle);
+  void finish_map(int port, uint64_t frame);
+  void compare(int port, const PortMap& map, const std::vector<GrantRecord>& seen);
+  void check_invariants(int port, const PortMap& map, const std::vector<GrantRecord>& seen);
+  void adopt(int port, PortMap* map, const std::vector<GrantRecord>& seen);
+  void expect_frame(int port, uint64_t frame);
+  void check_burst_signals(int port, uint64_t cycle);
+  void close_frame(int port, uint64_t frame);
+
+  Harness& harness_;
+  GrantModel model_;
+  std::vector<std::unique_ptr<GrantFramer>> framers_;
+  std::vector<std::map<uint64_t, Collect>> seen_;
+  std::vector<Expected> expected_;
+  bool handover_exact_ = false;
+  int ready_percent_ = 100;
+  std::vector<bool> holding_;
+  std::vector<GrantRecord> held_;
+  uint64_t maps_compared_ = 0;
+  uint64_t clipped_compared_ = 0;
+  uint64_t grants_compared_ = 0;
+  uint64_t strobe_cycles_ = 0;
+};
+
+}  // namespace ask

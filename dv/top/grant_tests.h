@@ -1,0 +1,12 @@
+#pragma once
+
+#include <string>
+
+namespace ask {
+
+class Harness;
+
+// Runs the grant-path test of that name and returns false when there is none.
+bool run_grant_test(const std::string& name, Harness& harness, int* status);
+
+}  // namespace ask

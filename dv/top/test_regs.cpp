@@ -1,0 +1,396 @@
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <vector>
+
+#include "Vask_top.h"
+#include "harness.h"
+#include "reg_map.h"
+#include "stimulus.h"
+#include "tests.h"
+
+namespace ask {
+
+namespace {
+
+constexpr uint32_t kOkay = 0;
+constexpr uint32_t kSlvErr = 2;
+
+Row random_row(std::mt19937& random) {
+  Row row;
+  for (int i = 0; i < 4; i++) row.word[i] = random();
+  return row;
+}
+
+Row all_ones() {
+  Row row;
+  for (int i = 0; i < 4; i++) row.word[i] = 0xFFFFFFFF;
+  return row;
+}
+
+std::vector<uint32_t> indices_of(int table, const Sizes& sizes) {
+  uint32_t rows = table_rows(table, sizes);
+  std::vector<uint32_t> indices = {0, rows - 1, rows / 2 + 1};
+  if (table == kTableProfile || table == kTableDemand) {
+    indices = {0, uint32_t(sizes.allocs_per_port - 1), 512u * uint32_t(sizes.num_ports - 1) + 3};
+  }
+  return indices;
+}
+
+// A write that starts in the cycle the read starts, on an idle bus.
+void same_cycle(Harness& harness, uint32_t write_address, uint32_t data, uint32_t read_address,
+                uint32_t expected_read) {
+  auto write = harness.axil().post_write(write_address, data);
+  auto read = harness.axil().post_read(read_address);
+  harness.wait_until([&] { return write->done && read->done; }, 200, "a read and a write");
+  harness.check(read->read_cycle == write->write_cycle,
+                "read and write were not accepted in one cycle (AR %llu, W %llu)",
+                (unsigned long long)read->read_cycle, (unsigned long long)write->write_cycle);
+  harness.check(read->data == expected_read,
+                "read of 0x%04x in the cycle of its write returned 0x%08x, expected old 0x%08x",
+                read_address, read->data, expected_read);
+}
+
+}  // namespace
+
+int test_regs(Harness& harness) {
+  const Sizes& sizes = harness.sizes();
+  std::mt19937& random = harness.random();
+  harness.reset();
+
+  // FIRST CYCLE
+  // A read and a write start in cycle 0, and a table command goes in before init_done.
+  auto first_read = harness.axil().post_read(kRegId);
+  auto first_write = harness.axil().post_write(kRegIrqEnable, kIrqVlanInvalid);
+  harness.step();
+  harness.check(first_read->accepted && first_read->read_cycle == 0,
+                "AR presented in cycle 0 was not accepted in cycle 0");
+  harness.wait_until([&] { return first_read->done && first_write->done; }, 100, "cycle 0 access");
+  harness.check(first_write->write_cycle == 0, "write presented in cycle 0 completed in cycle %llu",
+                (unsigned long long)first_write->write_cycle);
+  harness.check(first_read->data == kIdValue, "ID read in cycle 0 returned 0x%08x", first_read->data);
+
+  Row early = vlan_row(7, 9, 3, 5, true, false);
+  for (int i = 0; i < 4; i++) harness.write(kRegTableData0 + 4 * i, early.word[i]);
+  harness.write(kRegTableIndex, 77);
+  uint32_t status = harness.read(kRegStatus);
+  harness.check(!(status & kStatusInitDone), "init_done already set in cycle %llu",
+                (unsigned long long)harness.cycle());
+  harness.check(harness.write(kRegTableCommand, kTableVlan | kTableWrite) == kOkay,
+                "table command before init_done refused");
+  harness.check(harness.write(kRegTableCommand, kTableVlan) == kSlvErr,
+                "second table command while the first waits for init_done was accepted");
+  harness.check(harness.write(kRegTableData0, 0x12345678) == kSlvErr,
+                "TBL_DATA0 write while a command is busy was accepted");
+  harness.check(harness.write(kRegTableIndex, 3) == kSlvErr,
+                "TBL_INDEX write while a command is busy was accepted");
+
+  bool init_seen = false;
+  while (!init_seen && harness.cycle() < 12000) {
+    auto read = harness.axil().post_read(kRegStatus);
+    harness.wait_until([&] { return read->done; }, 100, "STATUS");
+    init_seen = read->data & kStatusInitDone;
+    if (!init_seen) {
+      harness.check(read->data & kStatusTableBusy,
+                    "table command reported done in cycle %llu before init_done",
+                    (unsigned long long)read->read_cycle);
+    } else {
+      harness.check(read->read_cycle <= 8192 + 8, "init_done first seen in cycle %llu",
+                    (unsigned long long)read->read_cycle);
+    }
+  }
+  harness.check(init_seen, "init_done never rose");
+  harness.wait_table_idle();
+  Row early_back = harness.table_read(kTableVlan, 77);
+  harness.check(early_back == early.masked(low_bits(31)),
+                "VLAN row written before init_done reads back 0x%08x", early_back.word[0]);
+  harness.table_write(kTableVlan, 77, Row());
+
+  // RESET VALUES
+  int count = 0;
+  const RegisterInfo* global = global_registers(&count);
+  for (int i = 0; i < count; i++) {
+    if (global[i].offset >= kRegTableData0 && global[i].offset <= kRegTableCommand) continue;
+    uint32_t value = harness.read(global[i].offset);
+    if (global[i].offset == kRegFreeCells) {
+      harness.check(value == uint32_t(sizes.num_cells), "FREE_CELLS reads %u after reset", value);
+    }
+    if (global[i].offset == kRegStatus) {
+      harness.check((value & ~kStatusTableError) == kStatusInitDone, "STATUS reads 0x%x when idle",
+                    value);
+    }
+  }
+  const RegisterInfo* port = port_registers(&count);
+  for (int p = 0; p < sizes.num_ports; p++) {
+    for (int i = 0; i < count; i++) harness.read(port_base(p) + port[i].offset);
+  }
+
+  // UNMAPPED ADDRESSES
+  std::vector<uint32_t> unmapped = {0x0028, 0x003C, 0x0058, 0x007C, 0x008C, 0x0800, 0x0FFC,
+                                    0x1024, 0x103C, 0x105C, 0x10FC, 0x2000, 0x8000, 0xFFFC};
+  if (sizes.num_ports < 16) {
+    unmapped.push_back(port_base(sizes.num_ports));
+    unmapped.push_back(port_base(sizes.num_ports) + kPortMaxLength);
+  }
+  for (uint32_t address : unmapped) {
+    uint32_t response = 0;
+    uint32_t value = harness.read(address, &response);
+    harness.check(response == kSlvErr && value == 0, "read of unmapped 0x%04x: resp %u data 0x%x",
+                  address, response, value);
+    harness.check(harness.write(address, 0xFFFFFFFF) == kSlvErr, "write of unmapped 0x%04x accepted",
+                  address);
+  }
+
+  // READ-ONLY REGISTERS
+  std::vector<uint32_t> read_only = {kRegId,         kRegStatus,           kRegFrameNumber,
+                                     kRegPassCycles, kRegFreeCells,        kRegVlanInvalidDrops,
+                                     kRegAdmitDrops, kRegRedDrops};
+  for (int p = 0; p < sizes.num_ports; p++) {
+    for (uint32_t offset = kPortRuntDrops; offset <= kPortReportsIgnored; offset += 4) {
+      read_only.push_back(port_base(p) + offset);
+    }
+  }
+  for (uint32_t address : read_only) {
+    uint32_t before = harness.read(address);
+    harness.check(harness.write(address, ~before) == kSlvErr, "write of read-only 0x%04x accepted",
+                  address);
+    if (address != kRegStatus && address != kRegFrameNumber && address != kRegPassCycles) {
+      uint32_t after = harness.read(address);
+      harness.check(after == before, "read-only 0x%04x changed from 0x%x to 0x%x by a write",
+                    address, before, after);
+    }
+  }
+
+  // READ-WRITE REGISTERS
+  global = global_registers(&count);
+  std::vector<const RegisterInfo*> writable;
+  std::vector<uint32_t> addresses;
+  for (int i = 0; i < count; i++) {
+    if (global[i].access == Access::ReadWrite) {
+      writable.push_back(&global[i]);
+      addresses.push_back(global[i].offset);
+    }
+  }
+  port = port_registers(&count);
+  for (int p = 0; p < sizes.num_ports; p++) {
+    for (int i = 0; i < count; i++) {
+      if (port[i].access == Access::ReadWrite) {
+        writable.push_back(&port[i]);
+        addresses.push_back(port_base(p) + port[i].offset);
+      }
+    }
+  }
+  for (size_t i = 0; i < writable.size(); i++) {
+    const RegisterInfo& info = *writable[i];
+    uint32_t address = addresses[i];
+    uint32_t patterns[] = {0xFFFFFFFF, 0x5A5A5A5A, 0xA5A5A5A5, uint32_t(random()), 0};
+    for (uint32_t pattern : patterns) {
+      // The model decides legality, and the read after the write checks the value.
+      harness.write(address, pattern);
+      harness.read(address);
+    }
+    harness.check(harness.write(address, info.reset) == kOkay, "restoring 0x%04x refused", address);
+    harness.read(address);
+  }
+
+  // LEGAL RANGES
+  struct Limit {
+    uint32_t offset;
+    uint32_t bad;
+    uint32_t good;
+  };
+  std::vector<Limit> global_limits = {{kRegHandoverCycle, 38880, 38879},
+                                      {kRegHandoverCycle, 0xFFFF, 0}};
+  if (sizes.num_cells <= 0x1FFF) {
+    global_limits.push_back({kRegReserveCells, uint32_t(sizes.num_cells), uint32_t(sizes.num_cells - 1)});
+  }
+  for (const Limit& limit : global_limits) {
+    uint32_t before = harness.read(limit.offset);
+    harness.check(harness.write(limit.offset, limit.bad) == kSlvErr, "0x%04x accepted %u",
+                  limit.offset, limit.bad);
+    harness.check(harness.read(limit.offset) == before, "0x%04x changed by a refused write",
+                  limit.offset);
+    harness.check(harness.write(limit.offset, limit.good) == kOkay, "0x%04x refused %u",
+                  limit.offset, limit.good);
+    harness.write(limit.offset, before);
+  }
+  std::vector<Limit> port_limits = {{kPortMaxLength, 63, 64},     {kPortMaxLength, 9601, 9600},
+                                    {kPortMaxLength, 0, 1522},    {kPortDeadline, 38880, 38879},
+                                    {kPortReportLag, 1025, 1024}, {kPortReportLag, 0xFFFF, 0}};
+  for (int p = 0; p < sizes.num_ports; p++) {
+    for (const Limit& limit : port_limits) {
+      uint32_t address = port_base(p) + limit.offset;
+      uint32_t before = harness.read(address);
+      harness.check(harness.write(address, limit.bad) == kSlvErr, "0x%04x accepted %u", address,
+                    limit.bad);
+      harness.check(harness.read(address) == before, "0x%04x changed by a refused write", address);
+      harness.check(harness.write(address, limit.good) == kOkay, "0x%04x refused %u", address,
+                    limit.good);
+      harness.write(address, before);
+    }
+  }
+
+  // BYTE STROBES
+  harness.write(kRegTableData0, 0x11223344);
+  harness.write(kRegTableData0, 0xAABBCCDD, 0x5);
+  harness.check(harness.read(kRegTableData0) == 0x11BB33DD, "TBL_DATA0 strobes 0x5 misapplied");
+  harness.write(kRegIrqEnable, 0x000F0001);
+  harness.write(kRegIrqEnable, 0x000FFFFF, 0x2);
+  harness.check(harness.read(kRegIrqEnable) == 0x000FFF01, "IRQ_ENABLE strobes 0x2 misapplied");
+  harness.write(kRegIrqEnable, 0);
+  harness.check(harness.write(kRegTableIndex, 0x1234, 0x0) == kOkay, "write with no strobes refused");
+  harness.read(kRegTableIndex);
+
+  // BACK TO BACK
+  std::vector<std::shared_ptr<AxiWrite>> burst;
+  std::vector<std::shared_ptr<AxiRead>> reads;
+  for (int i = 0; i < 12; i++) {
+    burst.push_back(harness.axil().post_write(kRegTableData0 + 4 * (i % 4), random()));
+    reads.push_back(harness.axil().post_read(kRegTableData0 + 4 * ((i + 2) % 4)));
+  }
+  harness.wait_until([&] { return harness.axil().idle(); }, 400, "back-to-back accesses");
+  for (size_t i = 1; i < burst.size(); i++) {
+    harness.check(burst[i]->write_cycle <= burst[i - 1]->write_cycle + 2,
+                  "back-to-back writes %zu apart by %llu cycles", i,
+                  (unsigned long long)(burst[i]->write_cycle - burst[i - 1]->write_cycle));
+  }
+  for (size_t i = 1; i < reads.size(); i++) {
+    harness.check(reads[i]->read_cycle <= reads[i - 1]->read_cycle + 2,
+                  "back-to-back reads %zu apart by %llu cycles", i,
+                  (unsigned long long)(reads[i]->read_cycle - reads[i - 1]->read_cycle));
+  }
+
+  // CHANNEL SKEW
+  // Address first, data first and both late, with reads of the same register racing them.
+  for (int i = 0; i < 12; i++) {
+    auto write = std::make_shared<AxiWrite>();
+    write->address = kRegTableData0 + 4 * uint32_t(i % 4);
+    write->data = uint32_t(random());
+    write->address_delay = i % 3 == 0 ? 0 : uint32_t(1 + random() % 6);
+    write->data_delay = i % 3 == 1 ? 0 : uint32_t(1 + random() % 6);
+    harness.axil().post(write);
+    harness.axil().post_read(write->address);
+    harness.axil().post_read(write->address);
+    harness.wait_until([&] { return harness.axil().idle(); }, 200, "skewed write");
+    uint64_t later = write->start_cycle + std::max(write->address_delay, write->data_delay);
+    harness.check(write->write_cycle == later, "skewed write took effect in cycle %llu, expected %llu",
+                  (unsigned long long)write->write_cycle, (unsigned long long)later);
+  }
+  harness.axil().set_random_ready(true);
+  for (int i = 0; i < 40; i++) {
+    harness.axil().post_write(kRegTableData0 + 4 * uint32_t(i % 4), uint32_t(random()));
+    harness.axil().post_read(kRegTableData0 + 4 * uint32_t(random() % 4));
+  }
+  harness.wait_until([&] { return harness.axil().idle(); }, 2000, "accesses under random ready");
+  harness.axil().set_random_ready(false);
+
+  // ONE CYCLE, ONE REGISTER
+  harness.write(kRegTableData0 + 8, 0xCAFEF00D);
+  same_cycle(harness, kRegTableData0 + 8, 0x0BADBEEF, kRegTableData0 + 8, 0xCAFEF00D);
+  harness.check(harness.read(kRegTableData0 + 8) == 0x0BADBEEF, "TBL_DATA2 lost its write");
+  same_cycle(harness, port_base(0) + kPortQuiet, 0x00100105, port_base(0) + kPortQuiet, 0);
+  harness.write(port_base(0) + kPortQuiet, 0);
+
+  // TABLES
+  for (int table = 0; table < kTableCount; table++) {
+    const TableInfo& info = table_info(table);
+    for (uint32_t index : indices_of(table, sizes)) {
+      if (!info.writable) {
+        for (int i = 0; i < 4; i++) harness.write(kRegTableData0 + 4 * i, 0);
+        harness.write(kRegTableIndex, index);
+        harness.check(harness.write(kRegTableCommand, uint32_t(table) | kTableWrite) == kSlvErr,
+                      "write to read-only table %d accepted", table);
+        Row row = harness.table_read(table, index);
+        Row expected;
+        if (table == kTablePolicerState) {
+          row.set(112, 16, 0);  // refresh ops move last
+        }
+        harness.check(row == expected, "%s row %u reads 0x%08x%08x%08x%08x after reset", info.name,
+                      index, row.word[3], row.word[2], row.word[1], row.word[0]);
+        continue;
+      }
+      Row patterns[] = {all_ones(), random_row(random)};
+      for (const Row& pattern : patterns) {
+        harness.check(harness.table_write(table, index, pattern) == kOkay,
+                      "%s row %u write refused", info.name, index);
+        Row row = harness.table_read(table, index);
+        Row expected = pattern.masked(table_read_mask(table));
+        if (table == kTablePolicerConfig) expected.set(120, 8, 0);
+        harness.check(row == expected,
+                      "%s row %u reads 0x%08x%08x%08x%08x, expected 0x%08x%08x%08x%08x", info.name,
+                      index, row.word[3], row.word[2], row.word[1], row.word[0], expected.word[3],
+                      expected.word[2], expected.word[1], expected.word[0]);
+      }
+      harness.table_write(table, index, Row());
+    }
+
+    // Indices past the end, and profile slots past ALLOCS_PER_PORT in small builds.
+    std::vector<uint32_t> bad = {table_rows(table, sizes), 0xFFFF};
+    if ((table == kTableProfile || table == kTableDemand) && sizes.allocs_per_port < 512) {
+      bad.push_back(uint32_t(sizes.allocs_per_port));
+    }
+    for (uint32_t index : bad) {
+      harness.write(kRegTableIndex, index);
+      uint32_t command = uint32_t(table) | (info.writable ? kTableWrite : 0);
+      harness.check(harness.write(kRegTableCommand, command) == kSlvErr,
+                    "%s index %u accepted", info.name, index);
+    }
+  }
+  for (uint32_t table = kTableCount; table < 16; table++) {
+    harness.write(kRegTableIndex, 0);
+    harness.check(harness.write(kRegTableCommand, table) == kSlvErr, "table %u read accepted", table);
+    harness.check(harness.write(kRegTableCommand, table | kTableWrite) == kSlvErr,
+                  "table %u write accepted", table);
+  }
+  harness.read(kRegTableCommand);
+
+  // A command acts whatever its strobes.
+  Row strobed = group_admission_row(12345, 678);
+  for (int i = 0; i < 4; i++) harness.write(kRegTableData0 + 4 * i, strobed.word[i]);
+  harness.write(kRegTableIndex, 9);
+  harness.check(harness.write(kRegTableCommand, kTableGroupAdmission | kTableWrite, 0x0) == kOkay,
+                "table command with no strobes refused");
+  harness.wait_table_idle();
+  harness.check(harness.table_read(kTableGroupAdmission, 9) == strobed,
+                "table command with no strobes did not write its row");
+  harness.table_write(kTableGroupAdmission, 9, Row());
+
+  // INTERRUPTS
+  // An untagged frame takes default VID 0, which the cleared membership row
+  // admits, and the cleared VLAN row 0 then drops it as invalid.
+  harness.write(kRegIrqStatus, 0xFFFFFFFF);
+  harness.write(kRegIrqEnable, kIrqVlanInvalid);
+  harness.check(!harness.top()->irq || (harness.read(kRegIrqStatus) & kIrqVlanInvalid) == 0,
+                "irq high with no enabled status bit");
+  FrameSpec spec;
+  spec.format = TagFormat::Untagged;
+  spec.length = 64;
+  harness.framer(0).send(frame_item(spec, build_frame(spec, random)));
+  harness.wait_until([&] { return harness.top()->irq; }, 200, "irq after a VLAN-invalid drop");
+  uint32_t irq_status = harness.read(kRegIrqStatus);
+  harness.check(irq_status & kIrqVlanInvalid, "IRQ_STATUS 0x%x lacks vlan_invalid", irq_status);
+  harness.check(harness.read(kRegVlanInvalidDrops) == 1, "VLAN_INVALID_DROPS is not 1");
+  harness.write(kRegIrqStatus, 0);
+  harness.check(harness.read(kRegIrqStatus) & kIrqVlanInvalid, "writing zero cleared vlan_invalid");
+  harness.check(harness.top()->irq, "irq fell after writing zero to IRQ_STATUS");
+  harness.write(kRegIrqEnable, 0);
+  harness.step();
+  harness.check(!harness.top()->irq, "irq high with IRQ_ENABLE zero");
+  harness.write(kRegIrqEnable, kIrqVlanInvalid);
+  harness.step();
+  harness.check(harness.top()->irq, "irq low with an enabled bit set");
+  harness.write(kRegIrqStatus, kIrqVlanInvalid);
+  harness.check(!(harness.read(kRegIrqStatus) & kIrqVlanInvalid), "W1C did not clear vlan_invalid");
+  harness.step();
+  harness.check(!harness.top()->irq, "irq still high after W1C");
+  harness.write(kRegIrqEnable, 0);
+
+  // FRAME NUMBER
+  harness.run(kFrameCycles + 10 - harness.cycle() % kFrameCycles);
+  harness.read(kRegFrameNumber);
+
+  harness.run(20);
+  return harness.finish("regs", "");
+}
+
+}  // namespace ask
