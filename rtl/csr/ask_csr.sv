@@ -80,6 +80,8 @@ module ask_csr
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   localparam logic [FRAME_CYCLE_W-1:0] LAST_FRAME_CYCLE = FRAME_CYCLE_W'(FRAME_CYCLES - 1);
+  // Leaves time to hand over a full map before the frame it belongs to
+  localparam logic [FRAME_CYCLE_W-1:0] LAST_HANDOVER_CYCLE = FRAME_CYCLE_W'(38000);
   localparam int unsigned MAX_REPORT_LAG = 1024;
 
   typedef struct packed {
@@ -290,7 +292,7 @@ module ask_csr
     write_range_error = 1'b0;
     if (write_global) begin
       case (write_addr)
-        ADDR_HANDOVER_CYCLE: write_range_error = (write_merged[15:0] > LAST_FRAME_CYCLE);
+        ADDR_HANDOVER_CYCLE: write_range_error = (write_merged[15:0] > LAST_HANDOVER_CYCLE);
         ADDR_RESERVE_CELLS: write_range_error = (32'(write_merged[CELL_W-1:0]) >= NUM_CELLS);
         default: write_range_error = 1'b0;
       endcase

@@ -211,7 +211,9 @@ int main(int argc, char** argv) {
   bench.check(bench.write(0x1004, 9601) == 2, "MAX_LENGTH above 9,600", 2, 0);
   bench.check(bench.read(0x1004) == 1522, "MAX_LENGTH unchanged", 1522, bench.read(0x1004));
   bench.check(bench.write(0x1020, 1025) == 2, "REPORT_LAG above 1,024", 2, 0);
-  bench.check(bench.write(kHandover, 38880) == 2, "HANDOVER_CYCLE at 38,880", 2, 0);
+  bench.check(bench.write(kHandover, 38001) == 2, "HANDOVER_CYCLE above 38,000", 2, 0);
+  bench.check(bench.write(kHandover, 38000) == 0, "HANDOVER_CYCLE at 38,000", 0, 0);
+  bench.write(kHandover, 36000);
   bench.check(bench.write(kCmd, 13) == 2, "unknown table", 2, 0);
   bench.write(kIndex, 4096);
   bench.check(bench.write(kCmd, 1) == 2, "VLAN index out of range", 2, 0);
