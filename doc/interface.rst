@@ -414,8 +414,9 @@ index, back to back from ``B + OH``. Its expected delimiter word is
 Handover
 ~~~~~~~~
 
-At cycle ``HANDOVER_CYCLE`` of frame ``N + 1`` each port starts handing over
-the map for frame ``N + 2``. The first record is the quiet-window record
+Each port hands over the map for frame ``N + 2`` during frame ``N + 1``. The
+first record is valid in cycle ``HANDOVER_CYCLE + 3`` of that frame, and the
+rest follow as ``ready`` allows. The first record is the quiet-window record
 (``quiet`` set, ``start`` 0, ``size = Qw``, possibly zero, ``alloc`` 0). The
 grants follow in increasing start word. The last record has ``last`` set.
 Every record of a fallback map has ``fallback`` set. The framer should accept
@@ -508,7 +509,7 @@ address    name                 access reset     fields
 ``0x0014`` ``IRQ_STATUS``       RW1C   0         see below
 ``0x0018`` ``IRQ_ENABLE``       RW     0         same bits as ``IRQ_STATUS``
 ``0x001C`` ``UPLINK``           RW     1         0 uplink_25g
-``0x0020`` ``HANDOVER_CYCLE``   RW     36000     15:0 cycle of the handover, below 38,880
+``0x0020`` ``HANDOVER_CYCLE``   RW     36000     15:0 cycle of the handover, at most 38,000
 ``0x0024`` ``RESERVE_CELLS``    RW     768       12:0 cells held back from admission, below ``NUM_CELLS``
 ``0x0040`` ``TBL_DATA0``        RW     0         row bits 31:0
 ``0x0044`` ``TBL_DATA1``        RW     0         row bits 63:32

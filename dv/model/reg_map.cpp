@@ -13,7 +13,7 @@ const RegisterInfo kGlobal[] = {
     {kRegIrqStatus, "IRQ_STATUS", Access::WriteOneClear, 0, 0xFFFFF, 0, 0xFFFFFFFF, true},
     {kRegIrqEnable, "IRQ_ENABLE", Access::ReadWrite, 0, 0xFFFFF, 0, 0xFFFFFFFF, false},
     {kRegUplink, "UPLINK", Access::ReadWrite, 1, 0x1, 0, 0xFFFFFFFF, false},
-    {kRegHandoverCycle, "HANDOVER_CYCLE", Access::ReadWrite, 36000, 0xFFFF, 0, 38879, false},
+    {kRegHandoverCycle, "HANDOVER_CYCLE", Access::ReadWrite, 36000, 0xFFFF, 0, 38000, false},
     {kRegReserveCells, "RESERVE_CELLS", Access::ReadWrite, 768, 0x1FFF, 0, 0xFFFFFFFF, false},
     {kRegTableData0, "TBL_DATA0", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
     {kRegTableData0 + 4, "TBL_DATA1", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},

@@ -146,7 +146,8 @@ void GrantBench::sample_records(int port, uint64_t cycle) {
   held_[port] = record;
 
   uint64_t map_frame = cycle / kFrameCycles + 1;
-  uint32_t handover = harness_.registers().value(kRegHandoverCycle);
+  // The first record of a map is valid three cycles after HANDOVER_CYCLE.
+  uint32_t handover = harness_.registers().value(kRegHandoverCycle) + 3;
   uint32_t frame_cycle = uint32_t(cycle % kFrameCycles);
   Collect& collect = seen_[port][map_frame];
   if (collect.done) {
@@ -159,7 +160,7 @@ void GrantBench::sample_records(int port, uint64_t cycle) {
   bool late = handover_exact_ && !collect.started && frame_cycle != handover;
   if (early || late) {
     harness_.fail(cycle, "port %d: record of the map for frame %llu at frame cycle %u, handover "
-                  "starts at %u (HANDOVER_CYCLE)", port, (unsigned long long)map_frame,
+                  "starts at %u (HANDOVER_CYCLE + 3)", port, (unsigned long long)map_frame,
                   frame_cycle, handover);
   }
   collect.started = true;

@@ -6,6 +6,7 @@
 
 #include "grant_tests.h"
 #include "harness.h"
+#include "review_tests.h"
 #include "tests.h"
 
 #ifndef ASK_NUM_PORTS
@@ -69,7 +70,8 @@ int main(int argc, char** argv) {
       status = ask::test_random(harness, 1);
     } else if (test == "random_short") {
       status = ask::test_random(harness, 2);
-    } else if (!ask::run_grant_test(test, harness, &status)) {
+    } else if (!ask::run_grant_test(test, harness, &status) &&
+               !ask::run_review_test(test, harness, &status)) {
       printf("unknown test '%s'\n", test.c_str());
       return 2;
     }

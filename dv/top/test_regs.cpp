@@ -199,7 +199,7 @@ int test_regs(Harness& harness) {
     uint32_t bad;
     uint32_t good;
   };
-  std::vector<Limit> global_limits = {{kRegHandoverCycle, 38880, 38879},
+  std::vector<Limit> global_limits = {{kRegHandoverCycle, 38001, 38000},
                                       {kRegHandoverCycle, 0xFFFF, 0}};
   if (sizes.num_cells <= 0x1FFF) {
     global_limits.push_back({kRegReserveCells, uint32_t(sizes.num_cells), uint32_t(sizes.num_cells - 1)});
