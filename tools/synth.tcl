@@ -1,0 +1,74 @@
+# ARGUMENTS
+lassign $argv file_list sdc_file out_dir threads
+
+set platform $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform/lib/NLDM
+
+# LIBRARIES
+# The cell libraries come first because the first one sets the time unit (ps).
+set cell_libs {}
+foreach group {SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               SEQ_RVT_SS_nldm_220123.lib} {
+  lappend cell_libs $lib_dir/asap7sc7p5t_$group
+}
+set macros {fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64}
+set macro_libs {}
+foreach macro $macros {
+  lappend macro_libs $lib_dir/$macro.lib
+}
+read_liberty {*}$cell_libs
+read_liberty {*}$macro_libs
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# WIRES
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach macro $macros {
+  read_lef $platform/lef/$macro.lef
+}
+flow_source $platform/setRC.tcl
+
+# SOURCES
+set sources {}
+set parameters {}
+set handle [open $file_list]
+foreach line [split [read $handle] \n] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  if {[string match "-G*" $line]} {
+    lappend parameters -parameter [string range $line 2 end]
+  } else {
+    lappend sources $line
+  }
+}
+close $handle
+read_rtl -top ask_top {*}$parameters {*}$sources
+
+# SETTINGS
+set_thread_count $threads
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+
+# Buffer nets that reach 16 or more register or macro pins here rather than
+# leave them to layout, so the report does not time a bank address driving 64
+# macros as one unbuffered net.
+set_layout_estimate -figures {pin_trees 16}
+
+# BUILD
+read_sdc $sdc_file
+synthesize -effort medium
+
+# REPORTS
+report_results > $out_dir/results.txt
+report_checks -path_count 10 > $out_dir/paths.txt
+report_checks -path_count 500 -slack_max 0 > $out_dir/failing.txt
+report_checks -path_count 5000 -format end > $out_dir/endpoints.txt
+report_checks -from [get_ports rst_n] -path_count 5 > $out_dir/reset_paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+report_self_check > $out_dir/self_check.txt
+write_netlist $out_dir/ask_top.v
