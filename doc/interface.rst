@@ -47,20 +47,20 @@ Framer upstream
 One group per port ``p`` (``NUM_PORTS`` of them). There is no ready signal, and
 the block never needs one.
 
-=========================== ===== ===================================================
-signal                      width meaning
-=========================== ===== ===================================================
-``framer_ing_valid[p]``     1     a word is present this cycle
-``framer_ing_kind[p]``      2     0 frame word, 1 queue report, 2 delimiter report
-``framer_ing_sof[p]``       1     first word of an Ethernet frame (kind 0)
-``framer_ing_eof[p]``       1     last word of an Ethernet frame (kind 0)
-``framer_ing_last_bytes[p]`` 2    valid bytes in the last word, less one (kind 0 with eof)
-``framer_ing_fcs_error[p]`` 1     FCS check failed (kind 0 with eof)
-``framer_ing_terminal[p]``  7     terminal that sent the word
-``framer_ing_alloc[p]``     9     allocation index within the port
-``framer_ing_frame_tag[p]`` 2     upstream frame in which the word was sent, mod 4
-``framer_ing_data[p]``      32    frame bytes, report words or delimiter word
-=========================== ===== ===================================================
+============================= ====== ========================================================
+signal                        width  meaning
+============================= ====== ========================================================
+``framer_ing_valid[p]``       1      a word is present this cycle
+``framer_ing_kind[p]``        2      0 frame word, 1 queue report, 2 delimiter report
+``framer_ing_sof[p]``         1      first word of an Ethernet frame (kind 0)
+``framer_ing_eof[p]``         1      last word of an Ethernet frame (kind 0)
+``framer_ing_last_bytes[p]``  2      valid bytes in the last word, less one (kind 0 with eof)
+``framer_ing_fcs_error[p]``   1      FCS check failed (kind 0 with eof)
+``framer_ing_terminal[p]``    7      terminal that sent the word
+``framer_ing_alloc[p]``       9      allocation index within the port
+``framer_ing_frame_tag[p]``   2      upstream frame in which the word was sent, mod 4
+``framer_ing_data[p]``        32     frame bytes, report words or delimiter word
+============================= ====== ========================================================
 
 Frame words carry four bytes, the first byte on the wire in bits 31:24. An end
 word with ``last_bytes = k`` carries ``k + 1`` valid bytes in its upper bytes.
@@ -387,7 +387,7 @@ the full map holds the same grants as the fallback map, and the reservations
 of terminals that received nothing stay unused.
 
 Rules for the classes not built yet
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These rules are settled so that the later classes and the model agree.
 
