@@ -498,29 +498,29 @@ All registers are 32 bits. Fields not listed read as zero and ignore writes.
 Global registers
 ~~~~~~~~~~~~~~~~
 
-========== ==================== ====== ========= ==================================================
-address    name                 access reset     fields
-========== ==================== ====== ========= ==================================================
-``0x0000`` ``ID``               RO     0x41534B31 block identifier
-``0x0004`` ``STATUS``           RO     0         0 init_done, 1 table_busy, 2 table_error
-``0x0008`` ``FRAME_NUMBER``     RO     0         current frame number
-``0x000C`` ``PASS_CYCLES``      RO     0         cycles from frame start to the last full map of the latest pass
-``0x0010`` ``FREE_CELLS``       RO     NUM_CELLS cells on the free lists
-``0x0014`` ``IRQ_STATUS``       RW1C   0         see below
-``0x0018`` ``IRQ_ENABLE``       RW     0         same bits as ``IRQ_STATUS``
-``0x001C`` ``UPLINK``           RW     1         0 uplink_25g
-``0x0020`` ``HANDOVER_CYCLE``   RW     36000     15:0 cycle of the handover, at most 38,000
-``0x0024`` ``RESERVE_CELLS``    RW     768       12:0 cells held back from admission, below ``NUM_CELLS``
-``0x0040`` ``TBL_DATA0``        RW     0         row bits 31:0
-``0x0044`` ``TBL_DATA1``        RW     0         row bits 63:32
-``0x0048`` ``TBL_DATA2``        RW     0         row bits 95:64
-``0x004C`` ``TBL_DATA3``        RW     0         row bits 127:96
-``0x0050`` ``TBL_INDEX``        RW     0         15:0 row index
-``0x0054`` ``TBL_CMD``          command 0        3:0 table, 8 write; a read returns the last command
-``0x0080`` ``VLAN_INVALID_DROPS`` RO   0         frames dropped for an invalid VLAN row
-``0x0084`` ``ADMIT_DROPS``      RO     0         frames refused by admission
-``0x0088`` ``RED_DROPS``        RO     0         red frames dropped
-========== ==================== ====== ========= ==================================================
+========== ====================== ======= ========== ===============================================================
+address    name                   access  reset      fields
+========== ====================== ======= ========== ===============================================================
+``0x0000`` ``ID``                 RO      0x41534B31 block identifier
+``0x0004`` ``STATUS``             RO      0          0 init_done, 1 table_busy, 2 table_error
+``0x0008`` ``FRAME_NUMBER``       RO      0          current frame number
+``0x000C`` ``PASS_CYCLES``        RO      0          cycles from frame start to the last full map of the latest pass
+``0x0010`` ``FREE_CELLS``         RO      NUM_CELLS  cells on the free lists
+``0x0014`` ``IRQ_STATUS``         RW1C    0          see below
+``0x0018`` ``IRQ_ENABLE``         RW      0          same bits as ``IRQ_STATUS``
+``0x001C`` ``UPLINK``             RW      1          0 uplink_25g
+``0x0020`` ``HANDOVER_CYCLE``     RW      36000      15:0 cycle of the handover, at most 38,000
+``0x0024`` ``RESERVE_CELLS``      RW      768        12:0 cells held back from admission, below ``NUM_CELLS``
+``0x0040`` ``TBL_DATA0``          RW      0          row bits 31:0
+``0x0044`` ``TBL_DATA1``          RW      0          row bits 63:32
+``0x0048`` ``TBL_DATA2``          RW      0          row bits 95:64
+``0x004C`` ``TBL_DATA3``          RW      0          row bits 127:96
+``0x0050`` ``TBL_INDEX``          RW      0          15:0 row index
+``0x0054`` ``TBL_CMD``            command 0          3:0 table, 8 write; a read returns the last command
+``0x0080`` ``VLAN_INVALID_DROPS`` RO      0          frames dropped for an invalid VLAN row
+``0x0084`` ``ADMIT_DROPS``        RO      0          frames refused by admission
+``0x0088`` ``RED_DROPS``          RO      0          red frames dropped
+========== ====================== ======= ========== ===============================================================
 
 ``IRQ_STATUS`` bits 3:0 are pass_late per port, 7:4 clipped, 11:8 delim_fault,
 15:12 ranging, 16 vlan_invalid, 17 admit_drop, 18 red_drop and 19
@@ -533,26 +533,26 @@ Port registers
 Port ``p`` has its registers at ``0x1000 + 0x100 * p``. Ports at or above
 ``NUM_PORTS`` are unmapped.
 
-======== ====================== ====== ======= ===============================================
-offset   name                   access reset   fields
-======== ====================== ====== ======= ===============================================
-``0x00`` ``PORT_CTRL``          RW     1       0 enable, 1 rate_low
-``0x04`` ``MAX_LENGTH``         RW     1522    13:0 bytes, 64 to 9,600
-``0x08`` ``OVERHEAD``           RW     0x010304 7:0 guard, 15:8 preamble, 23:16 delimiter words
-``0x0C`` ``WINDOW``             RW     0x0104  7:0 tolerance, 15:8 strobe offset in words
-``0x10`` ``QUIET``              RW     0       2:0 period_log, 14:8 phase, 31:16 length in words
-``0x14`` ``ENCAP_WORDS``        RW     0       7:0 encapsulation words per frame
-``0x18`` ``DEADLINE``           RW     34000   15:0 cycle of the pass frame, below 38,880
-``0x1C`` ``FAULT_LIMIT``        RW     3       7:0 consecutive faults, 0 never suppresses
-``0x20`` ``REPORT_LAG``         RW     64      15:0 words, at most 1,024
-``0x40`` ``RUNT_DROPS``         RO     0       runts dropped
-``0x44`` ``FCS_DROPS``          RO     0       FCS errors dropped
-``0x48`` ``OVERSIZE_DROPS``     RO     0       oversize frames dropped
-``0x4C`` ``MEMBER_DROPS``       RO     0       frames from a non-member VID dropped
-``0x50`` ``MALFORMED_DROPS``    RO     0       malformed frames and stray words
-``0x54`` ``TRUNCATED_DROPS``    RO     0       frames truncated for lack of cells
-``0x58`` ``REPORTS_IGNORED``    RO     0       reports for disabled IDs
-======== ====================== ====== ======= ===============================================
+======== =================== ====== ======== =================================================
+offset   name                access reset    fields
+======== =================== ====== ======== =================================================
+``0x00`` ``PORT_CTRL``       RW     1        0 enable, 1 rate_low
+``0x04`` ``MAX_LENGTH``      RW     1522     13:0 bytes, 64 to 9,600
+``0x08`` ``OVERHEAD``        RW     0x010304 7:0 guard, 15:8 preamble, 23:16 delimiter words
+``0x0C`` ``WINDOW``          RW     0x0104   7:0 tolerance, 15:8 strobe offset in words
+``0x10`` ``QUIET``           RW     0        2:0 period_log, 14:8 phase, 31:16 length in words
+``0x14`` ``ENCAP_WORDS``     RW     0        7:0 encapsulation words per frame
+``0x18`` ``DEADLINE``        RW     34000    15:0 cycle of the pass frame, below 38,880
+``0x1C`` ``FAULT_LIMIT``     RW     3        7:0 consecutive faults, 0 never suppresses
+``0x20`` ``REPORT_LAG``      RW     64       15:0 words, at most 1,024
+``0x40`` ``RUNT_DROPS``      RO     0        runts dropped
+``0x44`` ``FCS_DROPS``       RO     0        FCS errors dropped
+``0x48`` ``OVERSIZE_DROPS``  RO     0        oversize frames dropped
+``0x4C`` ``MEMBER_DROPS``    RO     0        frames from a non-member VID dropped
+``0x50`` ``MALFORMED_DROPS`` RO     0        malformed frames and stray words
+``0x54`` ``TRUNCATED_DROPS`` RO     0        frames truncated for lack of cells
+``0x58`` ``REPORTS_IGNORED`` RO     0        reports for disabled IDs
+======== =================== ====== ======== =================================================
 
 Tables
 ~~~~~~
