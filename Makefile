@@ -17,6 +17,7 @@ include tools/tools.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
 -include dv/top/grant.mk
+-include dv/top/review.mk
 -include dv/coverage/coverage.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk

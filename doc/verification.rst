@@ -99,6 +99,12 @@ follows:
   exact selection order.
 * Queue reports for disabled allocation IDs are counted in
   ``REPORTS_IGNORED`` whatever their frame tag.
+* Cells held for a runt or by a frame that has left are back on the free
+  lists within 64 cycles of the last framer word or uplink beat.
+* ``FREE_CELLS`` is expected to stay at or above ``RESERVE_CELLS`` in
+  ``top-yellow-flood`` only. There the yellow limit stops admission near
+  6,600 cells, well below the 7,424 that admission allows, and the frames
+  still being received hold far fewer cells than the difference.
 
 Tests
 -----
@@ -144,6 +150,24 @@ test                          what it checks                                    
 ``top-random-rinit-4``        the same from a random initial state                             R1
 ``top-layout-regs``           the register test on the layout build                            layout build
 ``top-layout-random``         a short random test on the layout build                          layout build
+``top-yellow-flood``          64-byte yellow frames from four ports into eight queues (empty   S2, admission counts cells
+                              committed buckets, or DEI on color-aware policers), yellow
+                              alpha 3, thresholds of 128 KiB, ``RESERVE_CELLS`` at reset, the
+                              uplink slower than the arrivals, then green frames for an empty
+                              queue at level 7, ``FREE_CELLS`` polled against the reserve
+``top-head-meets-admit``      one queue near empty, its head held by ``tready`` and released   release meeting admission
+                              so that a second frame's ``A`` falls at ``U + 4`` down to
+                              ``U - 1``, bound first by the queue threshold and then by the
+                              cells above the reserve, every offset seen with a pair that
+                              does not fit beside the head
+``top-runt-flood``            back-to-back runts of 16 to 60 bytes and one-word runts on       R6, runt staging, reclaim
+                              every port for over 20,000 cycles between good frames of 64 to
+                              1,518 bytes, ``RUNT_DROPS`` against the runts sent,
+                              ``FREE_CELLS`` full 64 cycles after the last event
+``top-vlan-write-race``       VLAN row writes timed so that lookups fall at ``S = W + 1`` to   VLAN write meeting a lookup
+                              ``W + 4``, each at least twice for a row turning invalid and
+                              for one turning valid again, valid rows differing in queue
+                              and re-marking
 ============================= ================================================================ ===========================
 
 Every frame test ends by comparing all drop counters, the frame-path bits of
@@ -175,6 +199,12 @@ test                          result  note
 ``top-random-rinit-4``        PASS
 ``top-layout-regs``           PASS
 ``top-layout-random``         PASS
+``top-yellow-flood``          PASS    at most 6,620 cells admitted of 7,424, lowest
+                                      ``FREE_CELLS`` 1,562, all 800 green frames out
+``top-head-meets-admit``      PASS    each offset 12 times, at least 4 of them with a pair
+                                      that fits only once the head is released
+``top-runt-flood``            PASS    4,608 runts, 343 good frames out
+``top-vlan-write-race``       PASS
 ============================= ======= ========================================================
 
 Earlier runs found three faults that are now fixed: ``IRQ_ENABLE`` kept bits

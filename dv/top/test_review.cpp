@@ -14,6 +14,7 @@ namespace ask {
 namespace {
 
 constexpr uint32_t kWordsPerMinimumFrame = 16;
+constexpr uint32_t kReserveAtReset = 768;
 
 FrameSpec tagged(int vid, uint32_t length, int terminal) {
   FrameSpec spec;
@@ -64,6 +65,7 @@ int test_yellow_flood(Harness& harness) {
   constexpr int kFloodFrames = 2100;  // per port, yellow only
   constexpr int kGreenFrames = 800;   // per port, every fourth green
 
+  harness.set_watchdog(330000);
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
@@ -89,7 +91,8 @@ int test_yellow_flood(Harness& harness) {
     harness.table_write(kTablePolicerConfig, uint32_t(i), row);
   }
   uint32_t reserve = harness.read(kRegReserveCells);
-  harness.check(reserve == 768, "RESERVE_CELLS expected its reset value 768, seen %u", reserve);
+  harness.check(reserve == kReserveAtReset, "RESERVE_CELLS expected its reset value %u, seen %u",
+                kReserveAtReset, reserve);
 
   std::mt19937& random = harness.random();
   std::vector<uint64_t> green_ids;
@@ -110,7 +113,7 @@ int test_yellow_flood(Harness& harness) {
     *peak_cells = std::max(*peak_cells, harness.model().admission().cells());
   });
 
-  // The uplink drains slowly while the yellow queues fill, then at full rate beside the green frames.
+  // Slow uplink while the yellow queues fill, full rate beside the green frames
   harness.uplink().set_mode(ReadyMode::Random);
   harness.uplink().set_ready_percent(15);
   uint64_t green_start = harness.cycle() + uint64_t(kFloodFrames) * kWordsPerMinimumFrame;
@@ -132,7 +135,8 @@ int test_yellow_flood(Harness& harness) {
   uint64_t green_out = 0;
   for (uint64_t id : green_ids) {
     Frame* frame = harness.model().frame_by_id(id);
-    bool out = frame != nullptr && frame->verdict == Verdict::Admitted && frame->first_beat_cycle != 0;
+    bool out = frame != nullptr && frame->verdict == Verdict::Admitted &&
+               frame->first_beat_cycle != 0;
     harness.check(out, "green frame %llu for the empty queue was %s", (unsigned long long)id,
                   frame == nullptr ? "never seen" : verdict_name(frame->verdict));
     green_out += out;
@@ -141,13 +145,16 @@ int test_yellow_flood(Harness& harness) {
   // The flood must reach the yellow limit and stop short of the admission cell limit
   const FrameCounters& counters = harness.model().counters();
   uint64_t cell_limit = uint64_t(harness.sizes().num_cells) - reserve;
-  harness.check(counters.admit > 0, "no yellow frame was refused, so the flood never reached its limit");
-  harness.check(*peak_cells < cell_limit, "admitted cells reached %llu of the %llu admission allows",
+  harness.check(counters.admit > 0,
+                "no yellow frame was refused, so the flood never reached its limit");
+  harness.check(*peak_cells < cell_limit,
+                "admitted cells reached %llu of the %llu admission allows",
                 (unsigned long long)*peak_cells, (unsigned long long)cell_limit);
 
   char note[240];
   snprintf(note, sizeof(note),
-           "%s, peak %llu admitted cells, lowest FREE_CELLS %u in %llu polls, %llu of %zu green out",
+           "%s, peak %llu admitted cells, lowest FREE_CELLS %u in %llu polls, "
+           "%llu of %zu green out",
            color_note(harness).c_str(), (unsigned long long)*peak_cells, lowest,
            (unsigned long long)polls, (unsigned long long)green_out, green_ids.size());
   return harness.finish("yellow_flood", note);
@@ -161,6 +168,7 @@ int test_head_meets_admit(Harness& harness) {
   constexpr uint32_t kQueueThreshold = 1600;
   constexpr uint32_t kCellRoom = 14;
 
+  harness.set_watchdog(160000);
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
@@ -170,7 +178,7 @@ int test_head_meets_admit(Harness& harness) {
 
   int seen[kOffsets] = {};
   int admitted[kOffsets] = {};
-  int misses = 0;
+  int contested[kOffsets] = {};  // the pair does not fit beside the head's depth or cells
 
   // Phase 0 is bound by the queue threshold, phase 1 by the cells left above the reserve.
   for (int phase = 0; phase < 2; phase++) {
@@ -190,8 +198,10 @@ int test_head_meets_admit(Harness& harness) {
 
       // The head waits on the uplink with tready low
       uint32_t head_length = 900 + random() % 619;
-      uint64_t head_id = send_frame(harness, int(random() % uint32_t(ports)), tagged(kVid, head_length, 0));
-      if (!harness.wait_until([&] { return harness.top_valid(); }, 4000, "the head on the uplink")) break;
+      uint64_t head_id =
+          send_frame(harness, int(random() % uint32_t(ports)), tagged(kVid, head_length, 0));
+      auto head_out = [&] { return harness.top_valid(); };
+      if (!harness.wait_until(head_out, 4000, "the head on the uplink")) break;
 
       uint32_t length = random() % 3 == 0 ? 64 + random() % 200 : 300 + random() % 1219;
       uint64_t id = send_frame(harness, int(random() % uint32_t(ports)), tagged(kVid, length, 1),
@@ -209,7 +219,6 @@ int test_head_meets_admit(Harness& harness) {
       harness.step();
       Frame* head = harness.model().frame_by_id(head_id);
       if (head == nullptr || head->first_beat_cycle != target) {
-        misses++;
         harness.fail(harness.cycle(), "head frame %llu: first beat in cycle %llu, wanted %llu",
                      (unsigned long long)head_id,
                      (unsigned long long)(head == nullptr ? 0 : head->first_beat_cycle),
@@ -220,13 +229,17 @@ int test_head_meets_admit(Harness& harness) {
       if (head != nullptr && head->first_beat_cycle != 0) {
         int64_t offset = int64_t(frame->admit_cycle) - int64_t(head->first_beat_cycle);
         if (offset >= -1 && offset <= 4) {
+          uint32_t cells =
+              AdmissionModel::cells_for(head_length) + AdmissionModel::cells_for(length);
+          bool tight = phase == 0 ? head_length + length > kQueueThreshold : cells > kCellRoom;
           seen[4 - offset]++;
           admitted[4 - offset] += frame->verdict == Verdict::Admitted;
+          contested[4 - offset] += tight;
         }
       }
       check_admit_drops(harness, "after a meeting");
     }
-    harness.write(kRegReserveCells, 768);
+    harness.write(kRegReserveCells, kReserveAtReset);
   }
   check_counters(harness);
 
@@ -234,8 +247,11 @@ int test_head_meets_admit(Harness& harness) {
   for (int i = 0; i < kOffsets; i++) {
     int offset = 4 - i;
     harness.check(seen[i] > 0, "admission at A = U + %d never occurred", offset);
-    char text[48];
-    snprintf(text, sizeof(text), " %+d seen %d admitted %d", offset, seen[i], admitted[i]);
+    harness.check(contested[i] > 0, "admission at A = U + %d never depended on the head's release",
+                  offset);
+    char text[64];
+    snprintf(text, sizeof(text), " %+d seen %d tight %d admitted %d", offset, seen[i],
+             contested[i], admitted[i]);
     note += text;
   }
   return harness.finish("head_meets_admit", note);
@@ -247,6 +263,7 @@ int test_runt_flood(Harness& harness) {
   constexpr uint64_t kFloodWords = 21000;  // per port, back to back
   constexpr uint64_t kSpareReturn = 64;
 
+  harness.set_watchdog(100000);
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
@@ -318,7 +335,8 @@ int test_runt_flood(Harness& harness) {
   harness.check(good_out + refused == good_ids.size(),
                 "%llu of %zu good frames left and %llu were refused",
                 (unsigned long long)good_out, good_ids.size(), (unsigned long long)refused);
-  harness.check(harness.uplink().frames_out() == good_out, "uplink carried %llu frames, expected %llu",
+  harness.check(harness.uplink().frames_out() == good_out,
+                "uplink carried %llu frames, expected %llu",
                 (unsigned long long)harness.uplink().frames_out(), (unsigned long long)good_out);
 
   uint64_t runt_total = 0;
@@ -339,6 +357,7 @@ int test_vlan_write_race(Harness& harness) {
   constexpr int kMaximumRounds = 64;
   constexpr uint32_t kLeadIdle = 24;
 
+  harness.set_watchdog(60000);
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
@@ -405,8 +424,8 @@ int test_vlan_write_race(Harness& harness) {
     settle(harness);
     uint32_t seen = harness.read(kRegVlanInvalidDrops);
     uint32_t expected = harness.model().counters().vlan_invalid;
-    harness.check(seen == expected, "VLAN_INVALID_DROPS after round %d expected %u, seen %u", rounds,
-                  expected, seen);
+    harness.check(seen == expected, "VLAN_INVALID_DROPS after round %d expected %u, seen %u",
+                  rounds, expected, seen);
     harness.check(harness.uplink().frames_out() == harness.model().counters().frames_admitted,
                   "after round %d the uplink carried %llu frames, the model admitted %llu", rounds,
                   (unsigned long long)harness.uplink().frames_out(),
@@ -418,7 +437,8 @@ int test_vlan_write_race(Harness& harness) {
   std::string note = std::to_string(rounds) + " writes, S - W hits (to invalid/to valid):";
   for (int k = 0; k < 4; k++) {
     harness.check(hits[0][k] >= kMinimumHits && hits[1][k] >= kMinimumHits,
-                  "S = W + %d: %d lookups across a write to invalid and %d to valid, %d each wanted",
+                  "S = W + %d: %d lookups across a write to invalid and %d to valid, "
+                  "%d each wanted",
                   k + 1, hits[0][k], hits[1][k], kMinimumHits);
     char text[40];
     snprintf(text, sizeof(text), " +%d %d/%d", k + 1, hits[0][k], hits[1][k]);
