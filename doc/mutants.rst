@@ -105,6 +105,59 @@ aims at the line:
   (``unit-qmsch-random``).
 - M23 breaks the quiet-window mask (``unit-dba-quiet``).
 
+The first run left seven rows alive. For each we first ran every other test
+of the unit on the mutated copy, and six rows now name a different test. Their
+old and new text are unchanged.
+
+- M07 survived ``unit-pol-random-init``. Counting down, the clear walk
+  reaches the last policer after two rows and stops, and ``unit-pol-reset``
+  fails on the contents of the rows it reads back after reset.
+- M11 survived ``unit-buf-read-rate``. In ``unit-buf-traffic`` the buffer
+  never drains and cells are lost.
+- M13 crashed ``unit-qmsch-random`` with a segmentation fault in the harness,
+  which counts as a survivor. ``unit-qmsch-hazard`` fails on the group yellow
+  depth and the release color.
+- M02, M25 and M30 passed every test of their unit. They name the directed
+  tests below.
+- M19 is waived, see below.
+
+Directed tests
+--------------
+
+Three survivors got tests of their own in ``dv/mutants/``. Each is a
+SystemVerilog bench around one module, clocked by a small C++ driver
+(``tb_main.cpp``) that resets it, stops it at a cycle limit and fails when the
+bench reports a failed check. The expected values come from the interface
+note and the unit notes, never from the RTL. The three tests also run in
+``make test``.
+
+============================= ===================== ================================================== ======
+test                          module                checks                                             closes
+============================= ===================== ================================================== ======
+``unit-csr-table-commands``   ``ask_csr``           A read and a write command to every table number   M30
+                                                    from 0 to 15, at index 0, the last row and one
+                                                    past the end. The response, the single request on
+                                                    the configuration bus and ``STATUS`` must follow
+                                                    the table rules (636 checks).
+``unit-tl-terminal-rows``     ``ask_tl_terminal``   Random outcomes on the older and newer inputs,     M25
+                                                    clearing writes, row reads and requests for other
+                                                    ports, in eight phases of fault limit and terminal
+                                                    spread. A model of counting, saturation,
+                                                    suppression and the ``delim_fault`` pulse checks
+                                                    every cycle (70,214 checks).
+``unit-ing-cell-banks``       ``ask_ing``           240 frames of 17 to 600 words with short and long  M02
+                                                    gaps, against a buffer stand-in that honours the
+                                                    preferred bank. A linked cell request must prefer
+                                                    the bank other than its previous cell's, and
+                                                    first-cell requests must alternate (2,442 checks).
+============================= ===================== ================================================== ======
+
+The unit tests could not reach these faults. In the grant-path test the bad
+terminal never holds the last burst of a map, so no terminal is suppressed by
+the previous frame's outcome. The ingress test does not look at the bank
+preference, which only affects buffer bandwidth. The register test issues no
+command to the policer state table.
+
 Running
 -------
 
@@ -116,6 +169,10 @@ built and run there with its own make, and the outcome goes to
 ``build/mutants/<id>.outcome`` with the build and test output in
 ``build/mutants/<id>.log``. An unmutated copy under
 ``build/mutants/baseline/`` runs every named test at the same time.
+
+Every copy gets an empty ``build/`` folder first. Some unit builds write their
+log beside their build folder before anything creates it, and in the first run
+this made every ``cls``, ``pol`` and ``csr`` row look like a build error.
 
 ====================== ==========================================================
 outcome                meaning
@@ -130,10 +187,11 @@ not judged             the test fails on the unmutated copy as well
 ====================== ==========================================================
 
 The run prints every row's outcome and closes with
-``mutants: N killed, N survived``, where time-outs and crashes count as
-survivors. It fails when a row is anything but killed, unless the row is
-waived in the table's ``waiver`` column with a reason or listed as
-``mutant-<id>`` in ``dv/known_failures.txt``. At most two rows may be waived.
+``mutants: N killed, N survived, N of them waived``, where time-outs and
+crashes count as survivors. It fails when a row is anything but killed, unless
+the row is waived in the table's ``waiver`` column with a reason or listed as
+``mutant-<id>`` in ``dv/known_failures.txt`` with a reason after the hash. At
+most two rows may be waived.
 
 The variables below can be set on the make command line.
 
@@ -151,47 +209,68 @@ its own tests first pass.
 Results
 -------
 
-Only the draw has been run so far. No mutant has been built or run yet, so
-every outcome below is open.
+We ran ``make mutants MUTANT_JOBS=8`` on an 8-core machine. The whole table
+with its baseline took 73 s of wall-clock time, and earlier full runs took
+89 to 114 s. The unmutated copy passes every named test. 29 rows are killed and
+one is waived, and the target exits with zero. No row has left the table.
 
-===== ====== ======= ============================ ================= ====================== ========
-row   unit   kind    line                         operator          test                   outcome
-===== ====== ======= ============================ ================= ====================== ========
-M01   ing    control ``ask_ing.sv:106``           drop-term         unit-ing-random        not run
-M02   ing    data    ``ask_ing.sv:337``           swap-mux          unit-ing-random        not run
-M03   ing    control ``ask_ing.sv:497``           drop-term         unit-ing-random        not run
-M04   cls    control ``ask_cls.sv:87``            invert-condition  unit-cls-random-init   not run
-M05   cls    control ``ask_cls.sv:108``           drop-not          unit-cls               not run
-M06   cls    data    ``ask_cls.sv:186``           swap-mux          unit-cls               not run
-M07   pol    data    ``ask_pol.sv:95``            add-to-sub        unit-pol-random-init   not run
-M08   pol    control ``ask_pol.sv:206``           drop-term         unit-pol-hazard        not run
-M09   pol    control ``ask_pol.sv:520``           invert-condition  unit-pol-clamp         not run
-M10   buf    data    ``ask_buf_arb.sv:19``        flip-constant     unit-buf-traffic       not run
-M11   buf    control ``ask_buf_reader.sv:93``     sub-to-add        unit-buf-read-rate     not run
-M12   buf    control ``ask_buf_reader.sv:147``    drop-term         unit-buf-traffic       not run
-M13   qm     data    ``ask_qm_adm.sv:289``        swap-mux          unit-qmsch-random      not run
-M14   qm     control ``ask_qm_list.sv:91``        and-to-or         unit-qmsch-random      not run
-M15   sch    data    ``ask_sch_drr.sv:132``       swap-mux          unit-qmsch-random      not run
-M16   sch    control ``ask_sch_drr.sv:134``       flip-constant     unit-qmsch-drr         not run
-M17   dem    control ``ask_dem.sv:115``           or-to-and         unit-mapdem-dem        not run
-M18   dem    data    ``ask_dem_bank.sv:125``      constant-plus-one unit-mapdem-dem        not run
-M19   map    data    ``ask_map.sv:50``            add-to-sub        unit-mapdem-map        not run
-M20   map    control ``ask_map.sv:201``           and-to-or         unit-mapdem-map        not run
-M21   map    data    ``ask_map.sv:256``           constant-plus-one unit-mapdem-map        not run
-M22   dba    control ``ask_dba.sv:119``           invert-condition  unit-dba-random        not run
-M23   dba    data    ``ask_dba.sv:178``           drop-invert       unit-dba-quiet         not run
-M24   dba    data    ``ask_dba_place.sv:337``     add-to-sub        unit-dba-random        not run
-M25   tl     control ``ask_tl_terminal.sv:102``   drop-not          unit-tl-grant-path     not run
-M26   tl     data    ``ask_tl_timeline.sv:100``   swap-mux          unit-tl-grant-path     not run
-M27   tl     data    ``ask_tl_timeline.sv:162``   flip-constant     unit-tl-grant-path     not run
-M28   csr    data    ``ask_csr.sv:161``           swap-mux          unit-csr               not run
-M29   csr    data    ``ask_csr.sv:206``           swap-mux          unit-csr               not run
-M30   csr    control ``ask_csr.sv:354``           le-to-lt          unit-csr               not run
-===== ====== ======= ============================ ================= ====================== ========
+===== ====== ======= ============================ ================= ========================= ========
+row   unit   kind    line                         operator          test                      outcome
+===== ====== ======= ============================ ================= ========================= ========
+M01   ing    control ``ask_ing.sv:106``           drop-term         unit-ing-random           killed
+M02   ing    data    ``ask_ing.sv:337``           swap-mux          unit-ing-cell-banks       killed
+M03   ing    control ``ask_ing.sv:497``           drop-term         unit-ing-random           killed
+M04   cls    control ``ask_cls.sv:87``            invert-condition  unit-cls-random-init      killed
+M05   cls    control ``ask_cls.sv:108``           drop-not          unit-cls                  killed
+M06   cls    data    ``ask_cls.sv:186``           swap-mux          unit-cls                  killed
+M07   pol    data    ``ask_pol.sv:95``            add-to-sub        unit-pol-reset            killed
+M08   pol    control ``ask_pol.sv:206``           drop-term         unit-pol-hazard           killed
+M09   pol    control ``ask_pol.sv:520``           invert-condition  unit-pol-clamp            killed
+M10   buf    data    ``ask_buf_arb.sv:19``        flip-constant     unit-buf-traffic          killed
+M11   buf    control ``ask_buf_reader.sv:93``     sub-to-add        unit-buf-traffic          killed
+M12   buf    control ``ask_buf_reader.sv:147``    drop-term         unit-buf-traffic          killed
+M13   qm     data    ``ask_qm_adm.sv:289``        swap-mux          unit-qmsch-hazard         killed
+M14   qm     control ``ask_qm_list.sv:91``        and-to-or         unit-qmsch-random         killed
+M15   sch    data    ``ask_sch_drr.sv:132``       swap-mux          unit-qmsch-random         killed
+M16   sch    control ``ask_sch_drr.sv:134``       flip-constant     unit-qmsch-drr            killed
+M17   dem    control ``ask_dem.sv:115``           or-to-and         unit-mapdem-dem           killed
+M18   dem    data    ``ask_dem_bank.sv:125``      constant-plus-one unit-mapdem-dem           killed
+M19   map    data    ``ask_map.sv:50``            add-to-sub        unit-mapdem-map           waived
+M20   map    control ``ask_map.sv:201``           and-to-or         unit-mapdem-map           killed
+M21   map    data    ``ask_map.sv:256``           constant-plus-one unit-mapdem-map           killed
+M22   dba    control ``ask_dba.sv:119``           invert-condition  unit-dba-random           killed
+M23   dba    data    ``ask_dba.sv:178``           drop-invert       unit-dba-quiet            killed
+M24   dba    data    ``ask_dba_place.sv:337``     add-to-sub        unit-dba-random           killed
+M25   tl     control ``ask_tl_terminal.sv:102``   drop-not          unit-tl-terminal-rows     killed
+M26   tl     data    ``ask_tl_timeline.sv:100``   swap-mux          unit-tl-grant-path        killed
+M27   tl     data    ``ask_tl_timeline.sv:162``   flip-constant     unit-tl-grant-path        killed
+M28   csr    data    ``ask_csr.sv:161``           swap-mux          unit-csr                  killed
+M29   csr    data    ``ask_csr.sv:206``           swap-mux          unit-csr                  killed
+M30   csr    control ``ask_csr.sv:354``           le-to-lt          unit-csr-table-commands   killed
+===== ====== ======= ============================ ================= ========================= ========
 
-Survivors
----------
+The line numbers are those of the draw. The ``csr`` lines have since moved
+down by two, and the run finds them by their text.
 
-None yet, because nothing has run. Each survivor will get a new test under
-``dv/mutants/``, an equivalence proof, or a waiver with its reason here and
-in the table.
+We did not use the top-level tests as row tests, and we did not time the run
+on fewer cores.
+
+Waived row
+----------
+
+M19 turns the profile row of an ID into ``512 * port - alloc``. At the shipped
+sizes (four ports of 512 IDs, and one port of 256 for layout) the table has a
+power-of-two number of rows, so the new function is a bijection of the rows.
+The reset walk clears every row before any sweep or table command is served,
+every later access to the profile and budget RAMs goes through the same
+function, and sweeps of IDs out of range are masked. Only the place of each
+row in the two RAMs changes, and no port can see that, so we waive the row as
+an equivalent mutant.
+
+We tried to prove this at two ports of four IDs. The equivalence checker,
+after a two-cycle reset and with registers paired freely, gave no answer
+within 500 s. eqy proved 522 of its 525 partitions and failed on the three
+that hold the RAM addresses (``sweep_row_s0``, the profile RAM address and the
+budget RAM write address). These differ by design, and eqy's partitions start
+from unrelated register values, so they cannot relate the permuted RAM
+contents. Neither attempt is kept as a script, because neither passes.

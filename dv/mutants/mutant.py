@@ -38,6 +38,8 @@ def copy_design(folder):
             shutil.copytree(name, os.path.join(folder, name), ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy2(name, folder)
+    # Some unit builds write their log beside the build folder before anything creates it.
+    os.makedirs(os.path.join(folder, "build"))
 
 
 def apply_fault(row, folder):
@@ -120,17 +122,21 @@ def run_baseline(args):
 
 def summary(args):
     rows = selected(read_table(args.table), args.units)
+    # A known issue counts only with its reason after the hash.
     known = set()
     if os.path.exists(args.known):
         with open(args.known) as handle:
-            known = {re.sub(r"\s*#.*", "", line).strip() for line in handle} - {""}
+            for line in handle:
+                name, _, reason = line.partition("#")
+                if name.strip() and reason.strip():
+                    known.add(name.strip())
     baseline = {}
     path = os.path.join(args.work, "baseline.outcome")
     if os.path.exists(path):
         with open(path) as handle:
             baseline = dict(line.rstrip("\n").split(" ", 1) for line in handle if line.strip())
 
-    killed = survived = unexpected = 0
+    killed = survived = unexpected = waived_survivors = 0
     waived = [row for row in read_table(args.table) if row["waiver"] != "-"]
     for row in rows:
         path = os.path.join(args.work, row["id"] + ".outcome")
@@ -145,6 +151,7 @@ def summary(args):
         if outcome != "killed":
             if row["waiver"] != "-" and outcome in ("survived", "time-out", "crash"):
                 note = " (waived: %s)" % row["waiver"]
+                waived_survivors += 1
             elif "mutant-" + row["id"] in known:
                 note = " (known issue)"
             else:
@@ -157,7 +164,7 @@ def summary(args):
     if not rows:
         print("no mutant selected")
         unexpected += 1
-    print("mutants: %d killed, %d survived" % (killed, survived))
+    print("mutants: %d killed, %d survived, %d of them waived" % (killed, survived, waived_survivors))
     return 1 if unexpected else 0
 
 

@@ -23,3 +23,37 @@ mutant-baseline:
 
 $(MUTANT_ROWS): mutant-%:
 	$(MUTANT_TOOL) --timeout $(MUTANT_TIMEOUT) run $*
+
+# DIRECTED TESTS FOR SURVIVORS
+UNIT_TESTS += unit-csr-table-commands unit-tl-terminal-rows unit-ing-cell-banks
+MUTANT_TESTS_BUILD := $(MUTANT_BUILD)/tests
+MUTANT_TESTS_FLAGS := $(SIM_FLAGS) --prefix Vtb -o Vtb -CFLAGS -std=c++17
+MUTANT_CSR_SOURCES := rtl/pkg/ask_pkg.sv rtl/csr/ask_csr.sv rtl/check/ask_csr_check.sv \
+	dv/mutants/tb_csr_tables.sv
+MUTANT_TL_SOURCES := rtl/pkg/ask_pkg.sv rtl/tl/ask_tl_terminal.sv dv/mutants/tb_tl_terminal.sv
+MUTANT_ING_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ing/ask_ing_stage.sv \
+	rtl/ing/ask_ing_member.sv rtl/ing/ask_ing.sv rtl/check/ask_ing_check.sv dv/mutants/tb_ing_banks.sv
+
+$(MUTANT_TESTS_BUILD)/csr/Vtb: $(MUTANT_CSR_SOURCES) dv/mutants/tb_main.cpp
+	mkdir -p $(@D)
+	$(SIM_VERILATE) $(MUTANT_TESTS_FLAGS) -Mdir $(@D) --top-module tb_csr_tables \
+		$(MUTANT_CSR_SOURCES) dv/mutants/tb_main.cpp >$(@D).log 2>&1 || (cat $(@D).log; false)
+
+$(MUTANT_TESTS_BUILD)/tl/Vtb: $(MUTANT_TL_SOURCES) dv/mutants/tb_main.cpp
+	mkdir -p $(@D)
+	$(SIM_VERILATE) $(MUTANT_TESTS_FLAGS) -Mdir $(@D) --top-module tb_tl_terminal \
+		$(MUTANT_TL_SOURCES) dv/mutants/tb_main.cpp >$(@D).log 2>&1 || (cat $(@D).log; false)
+
+$(MUTANT_TESTS_BUILD)/ing/Vtb: $(MUTANT_ING_SOURCES) dv/mutants/tb_main.cpp
+	mkdir -p $(@D)
+	$(SIM_VERILATE) $(MUTANT_TESTS_FLAGS) -Mdir $(@D) --top-module tb_ing_banks \
+		$(MUTANT_ING_SOURCES) dv/mutants/tb_main.cpp >$(@D).log 2>&1 || (cat $(@D).log; false)
+
+unit-csr-table-commands: $(MUTANT_TESTS_BUILD)/csr/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +cycles=20000
+
+unit-tl-terminal-rows: $(MUTANT_TESTS_BUILD)/tl/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +cycles=40000
+
+unit-ing-cell-banks: $(MUTANT_TESTS_BUILD)/ing/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +cycles=100000

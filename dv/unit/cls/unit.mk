@@ -2,6 +2,7 @@ UNIT_TESTS += unit-cls unit-cls-random-init
 CLS_BUILD := $(BUILD)/unit-cls
 
 $(CLS_BUILD)/Vtb: dv/unit/cls/tb_cls.cpp rtl/cls/ask_cls.sv rtl/pkg/ask_pkg.sv rtl/check/ask_cls_check.sv
+	mkdir -p $(BUILD)
 	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(CLS_BUILD) -o Vtb --top-module ask_cls \
 		rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/cls/ask_cls.sv rtl/check/ask_cls_check.sv \
 		dv/unit/cls/tb_cls.cpp -CFLAGS -std=c++17 >$(CLS_BUILD).log 2>&1 || (cat $(CLS_BUILD).log; false)
