@@ -74,6 +74,15 @@ prefetch queue is skipped for that cycle, so that it does not hold up the
 others. When ``first`` is clear, the link of ``prev_cell`` is written with the
 new cell in the cycle of the answer.
 
+For the first cell of a frame (``first`` set), an odd port's preferred bank is
+the opposite of the one it asks for. The upstream frames of all ports are aligned, and
+ports that receive minimum frames in step would otherwise write all their rows
+into one bank together. That holds the bank for eight cycles, longer than the
+reader's window between a selection and the frame's first beat, and costs the
+uplink about 0.1 cycle a frame at 25 Gb/s. Split over both banks, each bank is
+busy for four cycles at a time. Later cells of a chain still alternate banks
+as the port asks.
+
 Row writes
 ~~~~~~~~~~
 
@@ -99,14 +108,21 @@ Egress reader
 ~~~~~~~~~~~~~
 
 Read commands go into a two-entry queue, so two frames can wait while a third
-is being read. A frame has ``ceil(length / 32)`` rows. The reader issues one row
-read a cycle in any cycle in which no write wants the bank, and its three-entry
-output queue has room for the row once the read in flight has landed. As soon
-as a cell becomes current and the frame goes on past it, the reader reads the
-cell's link. The last row of a cell is issued only once the next cell is known,
-which is three cycles after the link read at the latest, so reads go on across
-cells and banks without a gap. The next frame loads in the cycle of the
-previous frame's last row.
+is being read. A command that arrives while the reader is idle and the queue is
+empty skips the queue, and its first row is read from the bank in the cycle of
+the command handshake. A frame has ``ceil(length / 32)`` rows. The reader
+issues one row read a cycle in any cycle in which no write wants the bank, and
+its three-entry output queue has room for the row once the read in flight has
+landed. From the cycle after a cell becomes current, when the frame goes on
+past it, the reader reads the cell's link. The last row of a cell is issued
+only once the next cell is known, which is three cycles after the link read at
+the latest, so reads go on across cells and banks without a gap. The next
+frame's first row is read in the cycle after the previous frame's last row.
+
+A row read into an empty output queue is offered on ``buf_sch_row`` straight
+from the bank in the next cycle and is queued only when the scheduler does not
+take it. The bank's read data thus reaches the scheduler's row queue through
+two multiplexers and no flop.
 
 A cell goes back to its free list in the cycle in which its last needed row is
 read from the bank. The reader's returns never wait. When the walker returns a
@@ -131,10 +147,9 @@ reclaim pulse               0     chain enters its source queue
 cell returned               0     free list push
                             1     cell counted free; in the prefetch queue on bypass
                             3     in the prefetch queue through the FIFO RAM
-read command handshake      0     command enters the queue
-                            1     frame loads into the reader (when idle)
-                            2     first row read from its bank
-                            4     first ``buf_sch_row_valid``
+read command handshake      0     first row read from its bank (reader idle,
+                                  queue empty), otherwise command queued
+                            1     first ``buf_sch_row_valid``, from the bank
 =========================== ===== ================================================
 
 After reset, the ready outputs stay low in cycle 0, and the first cell can be
@@ -189,7 +204,8 @@ not, that rows are written only into owned cells, that the reader reads only
 owned cells, and that ``buf_csr_free_cells`` matches the pushes and pops. It
 also checks every handshake (held until taken, one answer per request, an
 answer within six cycles of the request, a row write taken within six cycles),
-the rule for the other bank and for ``none``, the reclaim queues (no overflow,
+the rule for the other bank (with the odd ports' first cells swapped) and for
+``none``, the reclaim queues (no overflow,
 no underflow, pulses at least four cycles apart), the link port and bank port
 sharing, and the output queue.
 
@@ -213,7 +229,8 @@ test                             build                  result
 ``unit-buf-traffic-random-init`` 4 ports, 8,192 cells   pass from a random initial state
 ``unit-buf-exhaust``             4 ports, 8,192 cells   pass, ``none`` when empty, then recovery
 ``unit-buf-reclaim-rate``        4 ports, 8,192 cells   300 cells in 597 cycles, 0.503 cells/cycle
-``unit-buf-read-rate``           4 ports, 8,192 cells   1,857 rows in 1,857 cycles with no writes
+``unit-buf-read-rate``           4 ports, 8,192 cells   2,032 rows in 2,032 cycles with no writes,
+                                                        first row 1 cycle after the first command
 ``unit-buf-small-traffic``       1 port, 1,024 cells    pass
 ``unit-buf-small-exhaust``       1 port, 1,024 cells    pass
 ``unit-buf-small-random-init``   1 port, 1,024 cells    pass from a random initial state

@@ -26,7 +26,7 @@ port                                            dir   use
 ``qm_buf_reclaim_valid``, ``qm_buf_reclaim``    out   first cell and cell count of a dropped frame in ``A + 1``
 ``qm_csr_red_drop``, ``qm_csr_admit_drop``      out   one pulse in ``A + 1`` per red drop or refusal
 ``sch_qm_pop_valid``, ``sch_qm_pop_queue``      in    pop request in ``P``
-``qm_sch_pop_valid``, ``qm_sch_pop_desc``       out   oldest frame of the queue in ``P + 2``
+``qm_sch_pop_valid``, ``qm_sch_pop_desc``       out   oldest frame of the queue in ``P + 1``
 ``sch_qm_release_valid``, ``sch_qm_release``    in    frame whose first beat left in ``U``, pulsed in ``U + 1``
 ``qm_map_group_yellow``                         out   yellow bytes of each group, from flops
 ``csr_qm_cfg_req``, ``qm_csr_cfg_rsp``          both  tables 3, 4, 9 and 10, and ``init_done``
@@ -87,18 +87,23 @@ frame's first cell, so no descriptor allocator is needed.
 ============ =======================================================================
 cycle        pop of queue ``q``
 ============ =======================================================================
-``P``        head of ``q`` looked up; if head equals tail the list empties now
-``P + 1``    descriptor and link RAMs read at the head cell
-``P + 2``    descriptor out; the head moves to the link unless the list emptied
+``P``        descriptor and link RAMs read at the head cell of ``q``; if head equals
+             tail the list empties now
+``P + 1``    descriptor out; the head moves to the link unless the list emptied
 ============ =======================================================================
 
 A push in ``A`` writes the descriptor and, for a non-empty list, the link of
 the old tail. A pop read owns the RAM ports, so a push that meets one writes
 a cycle later. A pop and a push on the same queue in the same cycle act as pop
-first. A push that lands on a list emptied by a pop in ``P`` to ``P + 2``
-starts a new list, and the pop then leaves the head alone. The link of a head
-is always written at least two cycles before that head is popped, because the
-scheduler pops a frame no earlier than ``A + 4``.
+first. A push that lands on a list emptied by a pop in ``P`` or ``P + 1``
+starts a new list, and the pop then leaves the head alone. Pops are at least
+four cycles apart, so a push is held back only when it meets a pop, and its
+link write lands before the next pop reads it.
+
+The RAM address in ``P`` comes from the scheduler's selection through the
+256-way head lookup. This is the longest path of the pop. It was moved into
+``P`` to bring the descriptor back a cycle earlier, so that the uplink's first
+row can be read sooner after a selection.
 
 The re-marked red state travels as color red in the descriptor and in the
 egress descriptor, so the scheduler sets DEI for it.

@@ -20,7 +20,7 @@ port                                            dir   use
 =============================================== ===== =====================================================
 ``qm_sch_admit_valid``, ``qm_sch_admit``        in    admission in ``A``; only the queue is used
 ``sch_qm_pop_valid``, ``sch_qm_pop_queue``      out   selection in ``T``
-``qm_sch_pop_valid``, ``qm_sch_pop_desc``       in    the selected frame in ``T + 2``
+``qm_sch_pop_valid``, ``qm_sch_pop_desc``       in    the selected frame in ``T + 1``
 ``sch_buf_read_valid``, ``sch_buf_read``        out   ``first_cell`` and ``length``, held until ready
 ``buf_sch_row_valid``, ``buf_sch_row``          in    frame rows, ``last`` on the final one
 ``sch_mac_t*``, ``mac_sch_tready``              both  uplink stream
@@ -43,8 +43,8 @@ cycle        work
 ``A + 1``    row registered
 ``A + 3``    join applied at the clock edge, so the frame counts from ``A + 4``
 ``T``        highest busy level found, its head queue popped, busy window opens
-``T + 1``    deficit and quantum of the queue read
-``T + 2``    length in; count lowered, deficit charged, queue leaves, rotates or stays
+``T + 1``    deficit and quantum of the queue read, length in and registered
+``T + 2``    count lowered, deficit charged, queue leaves, rotates or stays
 ============ =======================================================================
 
 A queue joins when its count goes from zero to one. It is appended to the
@@ -55,13 +55,13 @@ length is taken from the deficit, and a deficit at or below zero moves the
 queue to the tail and adds its quantum.
 
 The interface applies the whole update at the selection. The unit can only
-do it when the length returns, so joins that would land in ``T`` to ``T + 2``
-are held in a one-entry register and applied at the end of ``T + 3``. They
-then follow the update, as they follow the selection in the interface. Joins
-come at least four cycles apart, so one entry is enough. The next selection
-cannot come before the first beat of this frame, which needs a row read after
-the command of ``T + 3``, so holding a join never delays a selection or a count that a
-selection could see. The checker asserts this.
+do it once the state row and the length are in, so joins that would land in
+``T`` to ``T + 2`` are held in a one-entry register and applied at the end of
+``T + 3``. They then follow the update, as they follow the selection in the
+interface. Joins come at least four cycles apart, so one entry is enough. The
+next selection cannot come before the first beat of this frame, which is at
+``T + 3`` at the earliest, so holding a join never delays a selection or a
+count that a selection could see. The checker asserts this.
 
 Reader and formatter
 --------------------
@@ -69,10 +69,17 @@ Reader and formatter
 ============ =======================================================================
 cycle        work
 ============ =======================================================================
-``T + 2``    descriptor pushed into the two-entry frame queue
-``T + 3``    read command presented until the buffer takes it
+``T + 1``    descriptor pushed into the two-entry frame queue, read command
+             presented from the descriptor, then from a register until taken
+``T + 2``    first row from the buffer when its bank was free in ``T + 1``
+``T + 3``    first beat presented, if the pacer allows
 later        rows into a two-entry row queue, beats formed from the head row
 ============ =======================================================================
+
+The first beat can therefore be presented at ``U + 4``, while the pacer lets a
+64-byte frame start only at ``U + 8`` or ``U + 9`` at 25 Gb/s. The four or five
+cycles between them absorb row writes that hold the frame's bank, which win
+over the reader.
 
 Beat ``b`` is half ``b mod 2`` of row ``b / 2``, so no byte shifting is
 needed. The last beat is number ``ceil((L - 4) / 16) - 1``, and its ``tkeep``
@@ -159,4 +166,5 @@ test                        stimulus                                            
 ``unit-qmsch-reset``        reset in mid-traffic, then jumbo frames                pass
 =========================== ====================================================== ==========
 
-``unit-qmsch-line-rate`` fails because of the clamp described under Pacer.
+At the top level, 64-byte frames from all four ports into one queue leave
+8.36 cycles apart at 25 Gb/s and 20.90 at 10 Gb/s (``top-uplink-rate``).

@@ -28,16 +28,18 @@ module ask_buf_alloc
   // the other bank has one, or when both lists are empty. Ports waiting for a refill are skipped so
   // that they do not hold up the others.
   logic                 both_empty;
+  logic [NUM_PORTS-1:0] port_bank;
   logic [NUM_PORTS-1:0] port_ready;
 
   assign both_empty = free_alloc_empty[0] && free_alloc_empty[1];
 
+  // Odd ports start their frames in the other bank. Ports whose frames line up then split their row
+  // writes over both banks instead of holding one bank for every port's rows at once.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic preferred;
-      preferred = ing_buf_cell_req[p].bank;
-      port_ready[p] = free_alloc_head_valid[preferred] ||
-          (free_alloc_empty[preferred] && free_alloc_head_valid[!preferred]) || both_empty;
+      port_bank[p] = ing_buf_cell_req[p].bank ^ (ing_buf_cell_req[p].first && (p % 2 == 1));
+      port_ready[p] = free_alloc_head_valid[port_bank[p]] ||
+          (free_alloc_empty[port_bank[p]] && free_alloc_head_valid[!port_bank[p]]) || both_empty;
     end
   end
 
@@ -47,6 +49,8 @@ module ask_buf_alloc
   logic      [NUM_PORTS-1:0] port_grant;
   logic                      grant_fire;
   cell_req_t                 granted_req;
+  logic                      granted_odd;
+  logic                      granted_bank;
 
   assign port_eligible = running ? (ing_buf_cell_req_valid & ~buf_ing_cell_rsp_valid & port_ready) : '0;
 
@@ -62,20 +66,24 @@ module ask_buf_alloc
 
   always_comb begin
     granted_req = '0;
+    granted_odd = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_grant[p]) begin
         granted_req = ing_buf_cell_req[p];
+        granted_odd = (p % 2 == 1);
       end
     end
   end
+
+  assign granted_bank = granted_req.bank ^ (granted_req.first && granted_odd);
 
   // BANK CHOICE
   logic answer_none;
   logic chosen_bank;
 
   assign answer_none = both_empty;
-  assign chosen_bank = free_alloc_head_valid[granted_req.bank] ? granted_req.bank : !granted_req.bank;
-  assign grant_fire = (port_grant != '0);
+  assign chosen_bank = free_alloc_head_valid[granted_bank] ? granted_bank : !granted_bank;
+  assign grant_fire  = (port_grant != '0);
 
   always_comb begin
     alloc_free_pop = '0;

@@ -39,18 +39,30 @@ module ask_buf_reader
   } frame_cmd_t;
 
   // COMMAND QUEUE
+  // A command that finds the reader idle and the queue empty skips the queue, so its first row is
+  // addressed in the cycle it is accepted.
   frame_cmd_t       cmd_in;
   frame_cmd_t       cmd_head;
+  frame_cmd_t       cmd_next;
+  logic             cmd_accept;
+  logic             cmd_avail;
+  logic             cmd_bypass;
   logic             cmd_push;
   logic             cmd_pop;
   logic             cmd_empty;
   logic             cmd_full;
   logic       [1:0] cmd_count;
+  logic             frame_load;
 
   assign cmd_in.first_cell = sch_buf_read.first_cell[CELL_IDX_W-1:0];
   assign cmd_in.rows = FRAME_ROW_W'(((LEN_W + 1)'(sch_buf_read.length) + (LEN_W + 1)'(ROW_BYTES - 1)) >> 5);
   assign buf_sch_read_ready = running && !cmd_full;
-  assign cmd_push = sch_buf_read_valid && buf_sch_read_ready;
+  assign cmd_accept = sch_buf_read_valid && buf_sch_read_ready;
+  assign cmd_avail = !cmd_empty || cmd_accept;
+  assign cmd_next = cmd_empty ? cmd_in : cmd_head;
+  assign cmd_bypass = frame_load && cmd_empty;
+  assign cmd_push = cmd_accept && !cmd_bypass;
+  assign cmd_pop = frame_load && !cmd_empty;
 
   ask_buf_fifo #(
       .WIDTH($bits(frame_cmd_t)),
@@ -68,6 +80,8 @@ module ask_buf_reader
   );
 
   // ROW ADDRESS STATE
+  // The registered state holds the frame being read. A frame loaded in this cycle is read from the
+  // command directly.
   logic                     frame_active;
   logic [   CELL_IDX_W-1:0] cur_cell;
   logic [ROW_IN_CELL_W-1:0] cur_row;
@@ -75,6 +89,11 @@ module ask_buf_reader
   logic [   CELL_IDX_W-1:0] next_cell;
   logic                     next_valid;
   logic                     link_wait;
+
+  logic                     view_active;
+  logic [   CELL_IDX_W-1:0] view_cell;
+  logic [ROW_IN_CELL_W-1:0] view_row;
+  logic [  FRAME_ROW_W-1:0] view_rows_left;
 
   logic [    OUT_CNT_W-1:0] reader_out_count;
   logic                     out_room;
@@ -86,34 +105,35 @@ module ask_buf_reader
   logic                     row_last_of_cell;
   logic                     continues_past_cell;
   logic                     row_issue;
-  logic                     frame_load;
 
-  assign row_last_of_frame = (rows_left == FRAME_ROW_W'(1));
-  assign row_last_of_cell = row_last_of_frame || (cur_row == ROW_IN_CELL_W'(ROWS_PER_CELL - 1));
-  assign continues_past_cell = rows_left > FRAME_ROW_W'(ROWS_PER_CELL - 32'(cur_row));
+  assign frame_load = !frame_active && cmd_avail;
+  assign view_active = frame_active || frame_load;
+  assign view_cell = frame_active ? cur_cell : cmd_next.first_cell;
+  assign view_row = frame_active ? cur_row : '0;
+  assign view_rows_left = frame_active ? rows_left : cmd_next.rows;
+
+  assign row_last_of_frame = (view_rows_left == FRAME_ROW_W'(1));
+  assign row_last_of_cell = row_last_of_frame || (view_row == ROW_IN_CELL_W'(ROWS_PER_CELL - 1));
+  assign continues_past_cell = view_rows_left > FRAME_ROW_W'(ROWS_PER_CELL - 32'(view_row));
   assign out_room = (OUT_CNT_W'(reader_out_count) + OUT_CNT_W'(in_flight_s1)) < OUT_CNT_W'(OUT_DEPTH);
 
   // A cell's last row waits for the next link so that the address can move on in the same step.
-  assign row_issue = frame_active && out_room && !write_reader_bank_busy[cur_cell[0]] &&
+  assign row_issue = view_active && out_room && !write_reader_bank_busy[view_cell[0]] &&
       (!row_last_of_cell || row_last_of_frame || next_valid);
-  assign frame_load = !cmd_empty && (!frame_active || (row_issue && row_last_of_frame));
-  assign cmd_pop = frame_load;
 
   assign reader_bank_read_valid = row_issue;
-  assign reader_bank_read_bank = cur_cell[0];
-  assign reader_bank_read_addr = {cur_cell[CELL_IDX_W-1:1], cur_row};
+  assign reader_bank_read_bank = view_cell[0];
+  assign reader_bank_read_addr = {view_cell[CELL_IDX_W-1:1], view_row};
 
   // Cells go back to their free list when their last needed row is read.
   assign reader_free_return_valid = row_issue && row_last_of_cell;
-  assign reader_free_return_cell = cur_cell;
+  assign reader_free_return_cell = view_cell;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_active <= 1'b0;
-    end else if (frame_load) begin
-      frame_active <= 1'b1;
-    end else if (row_issue && row_last_of_frame) begin
-      frame_active <= 1'b0;
+    end else begin
+      frame_active <= view_active && !(row_issue && row_last_of_frame);
     end
   end
 
@@ -121,26 +141,27 @@ module ask_buf_reader
     if (!rst_n) begin
       cur_row   <= '0;
       rows_left <= '0;
-    end else if (frame_load) begin
-      cur_row   <= '0;
-      rows_left <= cmd_head.rows;
     end else if (row_issue) begin
-      cur_row   <= cur_row + ROW_IN_CELL_W'(1);
-      rows_left <= rows_left - FRAME_ROW_W'(1);
+      cur_row   <= view_row + ROW_IN_CELL_W'(1);
+      rows_left <= view_rows_left - FRAME_ROW_W'(1);
+    end else if (frame_load) begin
+      cur_row   <= view_row;
+      rows_left <= view_rows_left;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_cell <= '0;
-    end else if (frame_load) begin
-      cur_cell <= cmd_head.first_cell;
     end else if (row_issue && row_last_of_cell) begin
       cur_cell <= next_cell;
+    end else if (frame_load) begin
+      cur_cell <= view_cell;
     end
   end
 
   // LINK PREFETCH
+  // Fetched from the cycle after the load, which is still three rows ahead of the cell's end.
   logic link_needed;
 
   assign link_needed = frame_active && continues_past_cell && !next_valid && !link_wait;
@@ -182,18 +203,23 @@ module ask_buf_reader
 
   always_ff @(posedge clk) begin
     if (row_issue) begin
-      in_flight_bank_s1 <= cur_cell[0];
+      in_flight_bank_s1 <= view_cell[0];
       in_flight_last_s1 <= row_last_of_frame;
     end
   end
 
   // OUTPUT QUEUE
+  // A row read into an empty queue is offered straight from the bank and queued only when the
+  // scheduler does not take it.
   read_row_t out_in;
+  read_row_t out_head;
   logic      out_empty;
+  logic      out_pop;
 
   assign out_in.last = in_flight_last_s1;
   assign out_in.data = bank_reader_rdata[in_flight_bank_s1];
-  assign reader_out_push = in_flight_s1;
+  assign reader_out_push = in_flight_s1 && !(out_empty && sch_buf_row_ready);
+  assign out_pop = !out_empty && sch_buf_row_ready;
 
   ask_buf_fifo #(
       .WIDTH($bits(read_row_t)),
@@ -203,14 +229,15 @@ module ask_buf_reader
       .rst_n    (rst_n),
       .push     (reader_out_push),
       .push_data(out_in),
-      .pop      (buf_sch_row_valid && sch_buf_row_ready),
-      .head     (buf_sch_row),
+      .pop      (out_pop),
+      .head     (out_head),
       .count    (reader_out_count),
       .empty    (out_empty),
       .full     (reader_out_full)
   );
 
-  assign buf_sch_row_valid = !out_empty;
+  assign buf_sch_row_valid = !out_empty || in_flight_s1;
+  assign buf_sch_row = out_empty ? out_in : out_head;
 
   logic unused_cmd_count;
   assign unused_cmd_count = ^cmd_count;

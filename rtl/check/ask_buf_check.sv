@@ -138,10 +138,13 @@ module ask_buf_check
   // CELL ALLOCATION
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [3:0] alloc_wait;
+    logic       preferred_bank;
     logic       preferred_empty;
     logic [3:0] row_wait;
 
-    assign preferred_empty = (free_count[ing_buf_cell_req[p].bank] == '0);
+    // odd ports start frames in the other bank
+    assign preferred_bank  = ing_buf_cell_req[p].bank ^ (ing_buf_cell_req[p].first && (p % 2 == 1));
+    assign preferred_empty = (free_count[preferred_bank] == '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -183,7 +186,7 @@ module ask_buf_check
     ));
     assert property (@(posedge clk) disable iff (!rst_n)
         buf_ing_cell_rsp_valid[p] && !buf_ing_cell_rsp[p].none &&
-        (buf_ing_cell_rsp[p].cell_index[0] != ing_buf_cell_req[p].bank) |->
+        (buf_ing_cell_rsp[p].cell_index[0] != preferred_bank) |->
         $past(
         preferred_empty
     ));

@@ -98,9 +98,9 @@ module ask_qm_check
   ));
   assert property (@(posedge clk) disable iff (in_reset)
       sch_qm_pop_valid |-> list_nonempty[sch_qm_pop_queue]);
-  assert property (@(posedge clk) disable iff (in_reset) sch_qm_pop_valid |-> ##2 qm_sch_pop_valid);
+  assert property (@(posedge clk) disable iff (in_reset) sch_qm_pop_valid |=> qm_sch_pop_valid);
   assert property (@(posedge clk) disable iff (in_reset) qm_sch_pop_valid |-> $past(
-      sch_qm_pop_valid, 2
+      sch_qm_pop_valid
   ));
 
   // RELEASES

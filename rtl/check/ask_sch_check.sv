@@ -10,6 +10,7 @@ module ask_sch_check
     input logic                                      sch_qm_release_valid,
     input logic                                      sch_buf_read_valid,
     input logic                                      buf_sch_read_ready,
+    input logic                                      read_hold,
     input read_cmd_t                                 sch_buf_read,
     input logic                                      buf_sch_row_valid,
     input logic                                      sch_buf_row_ready,
@@ -47,7 +48,7 @@ module ask_sch_check
   assign in_reset = !rst_n;
 
   // SELECTION
-  assert property (@(posedge clk) disable iff (in_reset) sch_qm_pop_valid |-> ##2 qm_sch_pop_valid);
+  assert property (@(posedge clk) disable iff (in_reset) sch_qm_pop_valid |=> qm_sch_pop_valid);
   // The first beat comes well after the length returns, so held joins and the
   // deficit update never delay a selection.
   assert property (@(posedge clk) disable iff (in_reset)
@@ -93,8 +94,7 @@ module ask_sch_check
       sch_buf_read_valid && !buf_sch_read_ready |=> sch_buf_read_valid && $stable(
       sch_buf_read
   ));
-  assert property (@(posedge clk) disable iff (in_reset)
-      qm_sch_pop_valid |-> !sch_buf_read_valid || buf_sch_read_ready);
+  assert property (@(posedge clk) disable iff (in_reset) qm_sch_pop_valid |-> !read_hold);
 
   // FRAME AND ROW QUEUES
   assert property (@(posedge clk) disable iff (in_reset)
@@ -124,6 +124,7 @@ bind ask_sch ask_sch_check u_sch_check (
     .sch_qm_release_valid(sch_qm_release_valid),
     .sch_buf_read_valid  (sch_buf_read_valid),
     .buf_sch_read_ready  (buf_sch_read_ready),
+    .read_hold           (u_tx.read_hold_q),
     .sch_buf_read        (sch_buf_read),
     .buf_sch_row_valid   (buf_sch_row_valid),
     .sch_buf_row_ready   (sch_buf_row_ready),

@@ -74,7 +74,7 @@ package ask_pkg;
   localparam int unsigned ADMIT_LATENCY = 12;  // slot to admission decision
   localparam int unsigned SCH_VISIBLE_LATENCY = 4;  // decision to scheduler visibility
   localparam int unsigned RELEASE_LATENCY = 4;  // first beat to admission visibility
-  localparam int unsigned POP_LATENCY = 2;  // pop request to head descriptor
+  localparam int unsigned POP_LATENCY = 1;  // pop request to head descriptor
 
   // FRAMER STREAM
   typedef enum logic [1:0] {

@@ -34,38 +34,30 @@ module ask_qm_list
   logic [    CELL_W-1:0]             link_rdata;
 
   // POP, CYCLE P
+  // The head cell addresses both RAMs in P, so the descriptor and the next head are back in P + 1.
   logic                              pop_last;
+  logic [    CELL_W-1:0]             pop_cell;
   logic                              pop_valid_p1;
   logic [   QUEUE_W-1:0]             pop_queue_p1;
   logic [    CELL_W-1:0]             pop_cell_p1;
   logic                              pop_last_p1;
-  logic                              pop_valid_p2;
-  logic [   QUEUE_W-1:0]             pop_queue_p2;
-  logic [    CELL_W-1:0]             pop_cell_p2;
-  logic                              pop_last_p2;
 
-  assign pop_last = head_cell_q[sch_qm_pop_queue] == tail_cell_q[sch_qm_pop_queue];
+  assign pop_cell = head_cell_q[sch_qm_pop_queue];
+  assign pop_last = pop_cell == tail_cell_q[sch_qm_pop_queue];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_valid_p1 <= 1'b0;
-      pop_valid_p2 <= 1'b0;
     end else begin
       pop_valid_p1 <= sch_qm_pop_valid;
-      pop_valid_p2 <= pop_valid_p1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sch_qm_pop_valid) begin
       pop_queue_p1 <= sch_qm_pop_queue;
-      pop_cell_p1  <= head_cell_q[sch_qm_pop_queue];
+      pop_cell_p1  <= pop_cell;
       pop_last_p1  <= pop_last;
-    end
-    if (pop_valid_p1) begin
-      pop_queue_p2 <= pop_queue_p1;
-      pop_cell_p2  <= pop_cell_p1;
-      pop_last_p2  <= pop_last_p1;
     end
   end
 
@@ -88,8 +80,8 @@ module ask_qm_list
       if (sch_qm_pop_valid && pop_last) begin
         nonempty_q[sch_qm_pop_queue] <= 1'b0;
       end
-      if (pop_valid_p2 && !pop_last_p2) begin
-        head_cell_q[pop_queue_p2] <= link_rdata;
+      if (pop_valid_p1 && !pop_last_p1) begin
+        head_cell_q[pop_queue_p1] <= link_rdata;
       end
       if (adm_list_push_valid) begin
         tail_cell_q[adm_list_push.queue_id] <= adm_list_push.first_cell;
@@ -137,13 +129,13 @@ module ask_qm_list
       write_hold_q <= 1'b0;
       write_link_hold_q <= 1'b0;
     end else begin
-      write_hold_q <= write_now && pop_valid_p1;
-      write_link_hold_q <= write_now && pop_valid_p1 && write_link_now;
+      write_hold_q <= write_now && sch_qm_pop_valid;
+      write_link_hold_q <= write_now && sch_qm_pop_valid && write_link_now;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_now && pop_valid_p1) begin
+    if (write_now && sch_qm_pop_valid) begin
       write_cell_hold_q <= write_cell_now;
       write_desc_hold_q <= write_desc_now;
       write_link_cell_hold_q <= write_link_cell_now;
@@ -157,10 +149,10 @@ module ask_qm_list
   logic                    link_ram_en;
   logic       [ADDR_W-1:0] link_ram_addr;
 
-  assign desc_ram_en   = pop_valid_p1 || write_now;
-  assign desc_ram_addr = ADDR_W'(pop_valid_p1 ? pop_cell_p1 : write_cell_now);
-  assign link_ram_en   = pop_valid_p1 || (write_now && write_link_now);
-  assign link_ram_addr = ADDR_W'(pop_valid_p1 ? pop_cell_p1 : write_link_cell_now);
+  assign desc_ram_en   = sch_qm_pop_valid || write_now;
+  assign desc_ram_addr = ADDR_W'(sch_qm_pop_valid ? pop_cell : write_cell_now);
+  assign link_ram_en   = sch_qm_pop_valid || (write_now && write_link_now);
+  assign link_ram_addr = ADDR_W'(sch_qm_pop_valid ? pop_cell : write_link_cell_now);
 
   ask_ram_1p #(
       .WIDTH($bits(list_desc_t)),
@@ -168,7 +160,7 @@ module ask_qm_list
   ) u_desc_ram (
       .clk  (clk),
       .en   (desc_ram_en),
-      .we   (!pop_valid_p1),
+      .we   (!sch_qm_pop_valid),
       .addr (desc_ram_addr),
       .wdata(write_desc_now),
       .rdata(desc_rdata)
@@ -180,16 +172,16 @@ module ask_qm_list
   ) u_link_ram (
       .clk  (clk),
       .en   (link_ram_en),
-      .we   (!pop_valid_p1),
+      .we   (!sch_qm_pop_valid),
       .addr (link_ram_addr),
       .wdata(write_cell_now),
       .rdata(link_rdata)
   );
 
-  // POP RESULT, CYCLE P + 2
-  assign qm_sch_pop_valid = pop_valid_p2;
+  // POP RESULT, CYCLE P + 1
+  assign qm_sch_pop_valid = pop_valid_p1;
   assign qm_sch_pop_desc = '{
-          queue_id: pop_queue_p2,
+          queue_id: pop_queue_p1,
           group: desc_rdata.group,
           color: desc_rdata.color,
           traffic_class: desc_rdata.traffic_class,
@@ -197,7 +189,7 @@ module ask_qm_list
           remark_dei: desc_rdata.remark_dei,
           tag_fmt: desc_rdata.tag_fmt,
           length: desc_rdata.length,
-          first_cell: pop_cell_p2,
+          first_cell: pop_cell_p1,
           cell_count: desc_rdata.cell_count
       };
 

@@ -134,9 +134,9 @@ module ask_sch_drr
   assign join_new   = frame_count_q[join_now.queue_id] == '0;
 
   // SELECTION, CYCLE T
-  // The list update waits for the frame length at T + 2. Joins that would
-  // land in T to T + 2 are held so that they follow the update, as they
-  // follow the selection.
+  // The list update waits for the state row and the frame length at T + 2.
+  // Joins that would land in T to T + 2 are held so that they follow the
+  // update, as they follow the selection.
   logic               sel_pending_q;
   logic               sel_valid_t1;
   logic               sel_valid_t2;
@@ -201,13 +201,21 @@ module ask_sch_drr
   drr_state_t                  state_ram_rdata;
 
   // DEFICIT UPDATE, CYCLE T + 2
+  // The length returns at T + 1 with the read command and is held a cycle for the state row.
+  logic        [    LEN_W-1:0] pop_length_t2;
   logic signed [DEFICIT_W-1:0] deficit_spent;
   logic signed [DEFICIT_W-1:0] deficit_refilled;
   logic                        drr_leave;
   logic                        drr_move;
   logic                        drr_rotate;
 
-  assign deficit_spent = state_ram_rdata.deficit - $signed({2'b0, qm_sch_pop_length});
+  always_ff @(posedge clk) begin
+    if (sel_valid_t1) begin
+      pop_length_t2 <= qm_sch_pop_length;
+    end
+  end
+
+  assign deficit_spent = state_ram_rdata.deficit - $signed({2'b0, pop_length_t2});
   assign deficit_refilled = deficit_spent + $signed({2'b0, state_ram_rdata.quantum});
   assign drr_leave = frame_count_q[sel_queue_t2] == COUNT_W'(1);
   assign drr_move = deficit_spent <= 0;

@@ -81,19 +81,27 @@ module ask_sch_tx
   end
 
   // READ COMMAND
+  // The command goes out in the cycle the descriptor returns and is held only while the reader is
+  // full, so the first row can be addressed in the same cycle.
+  logic      read_hold_q;
+  read_cmd_t read_held_q;
+  read_cmd_t read_new;
+
+  assign read_new = '{first_cell: qm_sch_pop_desc.first_cell, length: qm_sch_pop_desc.length};
+  assign sch_buf_read_valid = qm_sch_pop_valid || read_hold_q;
+  assign sch_buf_read = read_hold_q ? read_held_q : read_new;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_buf_read_valid <= 1'b0;
-    end else if (qm_sch_pop_valid) begin
-      sch_buf_read_valid <= 1'b1;
-    end else if (buf_sch_read_ready) begin
-      sch_buf_read_valid <= 1'b0;
+      read_hold_q <= 1'b0;
+    end else begin
+      read_hold_q <= sch_buf_read_valid && !buf_sch_read_ready;
     end
   end
 
   always_ff @(posedge clk) begin
     if (qm_sch_pop_valid) begin
-      sch_buf_read <= '{first_cell: qm_sch_pop_desc.first_cell, length: qm_sch_pop_desc.length};
+      read_held_q <= read_new;
     end
   end
 
