@@ -597,7 +597,7 @@ struct Bench {
         for (int r = 0; r < rows; ++r) rows_waiting.push_back({it->second, r});
       }
     }
-    if (top->buf_sch_row_valid && top->sch_buf_row_ready) {
+    if (top->buf_sch_row_valid && top->sch_buf_row_ready && !rows_waiting.empty()) {
       int id = rows_waiting.front().first;
       int r = rows_waiting.front().second;
       rows_waiting.pop_front();
@@ -711,7 +711,16 @@ struct Bench {
     if (row_offered) {
       int id = rows_waiting.front().first;
       int r = rows_waiting.front().second;
-      const Frame& f = frames[id];
+      auto known = frames.find(id);
+      check(known != frames.end(), "row offered for a frame the buffer model holds", 1, 0);
+      if (known == frames.end()) {
+        row_offered = false;
+        rows_waiting.pop_front();
+        top->buf_sch_row_valid = 0;
+        top->m_axis_tready = uniform() < opt.tready_prob;
+        return;
+      }
+      const Frame& f = known->second;
       uint32_t* w = top->buf_sch_row.data();
       for (int k = 0; k < 32; ++k) {
         int index = 32 * r + k;
@@ -1000,6 +1009,7 @@ struct Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   Options opt;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
