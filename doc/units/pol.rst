@@ -45,9 +45,10 @@ stage    work
 ``T+2``  elapsed time ``d = t - last``, clamped at 2^31
 ``T+3``  four partial products per rate (17 or 18 by 16 bits)
 ``T+4``  two partial sums
-``T+5``  product, saturated at 2^56
-``T+6``  refill: buckets plus tokens, saturated at ``CBS`` and ``PBS``
-``T+7``  color and debit, or clamp and fill for a configuration write
+``T+5``  product, saturated at 2^56, and the forwarding select of the buckets
+``T+6``  refill sum: buckets plus tokens, unclamped
+``T+7``  clamp at ``CBS`` and ``PBS``, then color and debit, or clamp and fill
+         for a configuration write
 ``T+8``  result and table response registered out
 ``T+9``  state RAM write-back
 ======== ===================================================================
@@ -80,10 +81,11 @@ and picks the newest match.
 - The time stamp of the newest match replaces ``last`` from RAM. Since every
   op's time is its own issue cycle, the elapsed time to the matching op is
   known at ``T + 2``.
-- The buckets of the newest match replace those from RAM at ``T + 6``. The
-  op issued at ``T - 2`` has its result registered at that moment, and the
-  older three sit in a three-entry history that shifts on even cycles and
-  also feeds the write-back.
+- The buckets of the newest match replace those from RAM at ``T + 5``. The
+  op issued at ``T - 2`` is in its last logic stage at that moment, and its
+  result is taken before the register. The older three sit in a three-entry
+  history that shifts on even cycles and also feeds the write-back. Because
+  ``T + 5`` is odd, the history holds still until the choice is registered.
 
 Because the product is exact and saturating refills compose, a refresh in
 between two ops on a context never changes the second op's result.
@@ -141,7 +143,9 @@ Assertions
 writes keep to their phases, and that every op writes back its own row nine
 cycles after issue. It also keeps its own list of pending write-backs and
 checks that every state read of a row with a pending write takes the newest
-such op as its forwarding source. On the configuration bus it checks one
+such op as its forwarding source, that stage 5 falls on odd cycles, when the
+history holds still, and that an op forwarded from two cycles back is in
+stage 7 at that moment. On the configuration bus it checks one
 acknowledge per request, within 14 cycles, while the request is held.
 
 Verification
@@ -182,11 +186,39 @@ context and requires all four forwarding distances (2, 4, 6 and 8 cycles).
 The clamp test jumps the cycle count given to the unit, because a real idle
 time of 2^31 cycles is too long to simulate.
 
+Timing
+------
+
+The refill is spread over stages 6 and 7 so that no compare waits for a sum.
+Stage 6 only
+adds, as a carry-select pair split at the binary point, because synthesis
+built the whole 57-bit sum as one ripple chain that missed the clock. Stage
+7 computes the compare with the bucket size, both debits (from the sum and
+from the size) and both compares with a new size side by side, and the clamp
+then only selects among them.
+
+Each multiplier holds the rate and two copies of the elapsed time in its own
+input registers, one copy for each rate half, so every elapsed bit drives one
+partial-product array. The copies carry the ``keep`` attribute, without which
+synthesis joins them again.
+
+The table gives the worst setup slack of any path inside the engine, with the
+old and the new engine synthesized beside the same revision of the other
+units. An earlier full build had missed by 176 ps in the refill stage.
+
+============= ================ ================ ========================================
+build         old engine       new engine       worst path of the new engine
+============= ================ ================ ========================================
+full          +57 ps           +155 ps          final product sum (``mul_out_tokens_s4``)
+layout        +93 ps           +101 ps          refill sum (``sum_c_s7``)
+============= ================ ================ ========================================
+
+The margins stay small in every build because synthesis spends spare time on
+area, mostly by building adders as ripple chains. Before the carry-select
+split, the plain 57-bit sum of stage 6 missed by 97 ps in the full build for
+this reason.
+
 Not built yet
 -------------
 
-The engine is complete for the current interface. A synthesis estimate of a
-16-context build meets the clock, with the partial products at ``T + 3`` as
-the latest path. The full-size unit has not been timed, and the refill at
-``T + 6`` (a five-way bucket select, then a 58-bit add and compare) should be
-watched there.
+The engine is complete for the current interface.

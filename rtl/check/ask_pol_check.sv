@@ -16,6 +16,9 @@ module ask_pol_check
     input logic                 req_ours,
     input logic                 req_open,
     input logic                 issue_valid_s0,
+    input logic                 op_valid_s5,
+    input logic                 op_valid_s7,
+    input logic                 near_fwd_s5,
     input logic     [CTX_W-1:0] issue_policer_s0,
     input logic     [      2:0] issue_fwd_s0,
     input logic                 state_ram_en,
@@ -103,6 +106,11 @@ module ask_pol_check
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid_s0 |-> !odd_age_match && issue_fwd_s0 == expected_fwd);
 
+  // Stage 5 falls on odd cycles, when the history does not shift, and the
+  // op two cycles ahead is then in stage 7.
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid_s5 |-> phase[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) near_fwd_s5 |-> op_valid_s7);
+
   // CONFIGURATION HANDSHAKE
   assert property (@(posedge clk) disable iff (!rst_n) pol_csr_cfg_rsp.ack |-> req_ours);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -120,5 +128,8 @@ bind ask_pol ask_pol_check #(
     .NUM_POLICERS(NUM_POLICERS)
 ) u_ask_pol_check (
     .issue_fwd_s0(3'(issue_fwd_s0)),
+    .op_valid_s5 (op_valid_s[5]),
+    .op_valid_s7 (op_valid_s[7]),
+    .near_fwd_s5 (op_valid_s[5] && (op_tag_s[5].fwd == FWD_AGE2)),
     .*
 );

@@ -20,6 +20,7 @@ module ask_pol
   localparam int unsigned STATE_ROW_W = $bits(pol_state_row_t);
   localparam int unsigned LAST_STAGE = 8;
   localparam int unsigned LAST_REPORT_W = 16;
+  localparam int unsigned WHOLE_W = BUCKET_W + 1 - RATE_FRAC_W;  // whole bytes of a refill sum
   localparam logic [CTX_W-1:0] LAST_POLICER = CTX_W'(NUM_POLICERS - 1);
   localparam logic [NOW_W-1:0] ELAPSED_MAX = NOW_W'(1) << (NOW_W - 1);
 
@@ -398,28 +399,29 @@ module ask_pol
   assign elapsed_s2 = (elapsed_raw_s2 > ELAPSED_MAX) ? ELAPSED_MAX : elapsed_raw_s2;
 
   // STAGES 3 TO 5 MULTIPLY
-  logic        [ NOW_W-1:0] elapsed_s3;
-  logic        [RATE_W-1:0] cir_s3;
-  logic        [RATE_W-1:0] pir_s3;
-  cfg_limits_t [       6:3] limits_s;
-  buckets_t    [       6:3] stored_s;
+  cfg_limits_t [       7:3] limits_s;
+  buckets_t    [       5:3] stored_s;
   logic        [BUCKET_W:0] tokens_c_s6;
   logic        [BUCKET_W:0] tokens_p_s6;
 
   always_ff @(posedge clk) begin
     if (op_valid_s[2]) begin
-      elapsed_s3 <= elapsed_s2;
-      cir_s3 <= cfg_s2.cir;
-      pir_s3 <= cfg_s2.pir;
       limits_s[3] <= {cfg_s2.color_aware, cfg_s2.red_drop, cfg_s2.pbs, cfg_s2.cbs};
       stored_s[3] <= {state_s2.tp, state_s2.tc};
     end
   end
 
-  for (genvar k = 4; k <= 6; k++) begin : g_carry
+  for (genvar k = 4; k <= 7; k++) begin : g_limits
     always_ff @(posedge clk) begin
       if (op_valid_s[k-1]) begin
         limits_s[k] <= limits_s[k-1];
+      end
+    end
+  end
+
+  for (genvar k = 4; k <= 5; k++) begin : g_stored
+    always_ff @(posedge clk) begin
+      if (op_valid_s[k-1]) begin
         stored_s[k] <= stored_s[k-1];
       end
     end
@@ -427,78 +429,145 @@ module ask_pol
 
   ask_pol_mul u_mul_c (
       .clk              (clk),
-      .mul_in_valid_s0  (op_valid_s[3]),
-      .mul_in_rate_s0   (cir_s3),
-      .mul_in_elapsed_s0(elapsed_s3),
-      .mul_in_valid_s1  (op_valid_s[4]),
-      .mul_in_valid_s2  (op_valid_s[5]),
-      .mul_out_tokens_s3(tokens_c_s6)
+      .mul_in_valid_s0  (op_valid_s[2]),
+      .mul_in_rate_s0   (cfg_s2.cir),
+      .mul_in_elapsed_s0(elapsed_s2),
+      .mul_in_valid_s1  (op_valid_s[3]),
+      .mul_in_valid_s2  (op_valid_s[4]),
+      .mul_in_valid_s3  (op_valid_s[5]),
+      .mul_out_tokens_s4(tokens_c_s6)
   );
 
   ask_pol_mul u_mul_p (
       .clk              (clk),
-      .mul_in_valid_s0  (op_valid_s[3]),
-      .mul_in_rate_s0   (pir_s3),
-      .mul_in_elapsed_s0(elapsed_s3),
-      .mul_in_valid_s1  (op_valid_s[4]),
-      .mul_in_valid_s2  (op_valid_s[5]),
-      .mul_out_tokens_s3(tokens_p_s6)
+      .mul_in_valid_s0  (op_valid_s[2]),
+      .mul_in_rate_s0   (cfg_s2.pir),
+      .mul_in_elapsed_s0(elapsed_s2),
+      .mul_in_valid_s1  (op_valid_s[3]),
+      .mul_in_valid_s2  (op_valid_s[4]),
+      .mul_in_valid_s3  (op_valid_s[5]),
+      .mul_out_tokens_s4(tokens_p_s6)
   );
 
-  // STAGE 6 REFILL
-  buckets_t                start_s6;
-  logic     [BUCKET_W-1:0] cap_c_s6;
-  logic     [BUCKET_W-1:0] cap_p_s6;
-  logic     [BUCKET_W+1:0] sum_c_s6;
-  logic     [BUCKET_W+1:0] sum_p_s6;
-  buckets_t                refill_s6;
+  // STAGE 5 FORWARDING SELECT
+  // Every forwarding source is known by stage 5, so the select is done here
+  // and stage 6 holds only the add. The op two cycles ahead is in stage 7 at
+  // that moment and is taken from its unregistered result.
+  buckets_t result_s7;
+  buckets_t start_far_s5;
+  buckets_t start_s5;
+  buckets_t start_s6;
 
   always_comb begin
-    unique case (op_tag_s[6].fwd)
-      FWD_AGE2: start_s6 = result_buckets_s8;
-      FWD_AGE4: start_s6 = hist_buckets[0];
-      FWD_AGE6: start_s6 = hist_buckets[1];
-      FWD_AGE8: start_s6 = hist_buckets[2];
-      default:  start_s6 = stored_s[6];
+    unique case (op_tag_s[5].fwd)
+      FWD_AGE4: start_far_s5 = hist_buckets[0];
+      FWD_AGE6: start_far_s5 = hist_buckets[1];
+      FWD_AGE8: start_far_s5 = hist_buckets[2];
+      default:  start_far_s5 = stored_s[5];
     endcase
   end
 
-  assign cap_c_s6 = {limits_s[6].cbs, RATE_FRAC_W'(0)};
-  assign cap_p_s6 = {limits_s[6].pbs, RATE_FRAC_W'(0)};
-  assign sum_c_s6 = (BUCKET_W + 2)'(start_s6.tc) + (BUCKET_W + 2)'(tokens_c_s6);
-  assign sum_p_s6 = (BUCKET_W + 2)'(start_s6.tp) + (BUCKET_W + 2)'(tokens_p_s6);
-  assign refill_s6.tc = (sum_c_s6 > (BUCKET_W + 2)'(cap_c_s6)) ? cap_c_s6 : sum_c_s6[BUCKET_W-1:0];
-  assign refill_s6.tp = (sum_p_s6 > (BUCKET_W + 2)'(cap_p_s6)) ? cap_p_s6 : sum_p_s6[BUCKET_W-1:0];
+  assign start_s5 = (op_tag_s[5].fwd == FWD_AGE2) ? result_s7 : start_far_s5;
 
-  // STAGE 7 COLOR AND DEBIT
+  always_ff @(posedge clk) begin
+    if (op_valid_s[5]) begin
+      start_s6 <= start_s5;
+    end
+  end
+
+  // STAGE 6 REFILL SUM
+  // The add is split at the binary point into a carry-select pair. Written
+  // as one 57-bit sum, synthesis built a single ripple chain that missed the
+  // clock in the full build.
+  logic [RATE_FRAC_W:0] frac_c_s6;
+  logic [RATE_FRAC_W:0] frac_p_s6;
+  logic [  WHOLE_W-1:0] whole_c_s6;
+  logic [  WHOLE_W-1:0] whole_p_s6;
+  logic [  WHOLE_W-1:0] whole_carry_c_s6;
+  logic [  WHOLE_W-1:0] whole_carry_p_s6;
+  logic [   BUCKET_W:0] sum_c_s6;
+  logic [   BUCKET_W:0] sum_p_s6;
+
+  // Fraction
+  assign frac_c_s6 = {1'b0, start_s6.tc[RATE_FRAC_W-1:0]} + {1'b0, tokens_c_s6[RATE_FRAC_W-1:0]};
+  assign frac_p_s6 = {1'b0, start_s6.tp[RATE_FRAC_W-1:0]} + {1'b0, tokens_p_s6[RATE_FRAC_W-1:0]};
+
+  // Whole bytes, with and without the carry
+  assign whole_c_s6 = WHOLE_W'(start_s6.tc[BUCKET_W-1:RATE_FRAC_W]) +
+      tokens_c_s6[BUCKET_W:RATE_FRAC_W];
+  assign whole_p_s6 = WHOLE_W'(start_s6.tp[BUCKET_W-1:RATE_FRAC_W]) +
+      tokens_p_s6[BUCKET_W:RATE_FRAC_W];
+  assign whole_carry_c_s6 = WHOLE_W'(start_s6.tc[BUCKET_W-1:RATE_FRAC_W]) +
+      tokens_c_s6[BUCKET_W:RATE_FRAC_W] + 1'b1;
+  assign whole_carry_p_s6 = WHOLE_W'(start_s6.tp[BUCKET_W-1:RATE_FRAC_W]) +
+      tokens_p_s6[BUCKET_W:RATE_FRAC_W] + 1'b1;
+
+  assign sum_c_s6 = {
+    frac_c_s6[RATE_FRAC_W] ? whole_carry_c_s6 : whole_c_s6, frac_c_s6[RATE_FRAC_W-1:0]
+  };
+  assign sum_p_s6 = {
+    frac_p_s6[RATE_FRAC_W] ? whole_carry_p_s6 : whole_p_s6, frac_p_s6[RATE_FRAC_W-1:0]
+  };
+
+  // STAGE 7 CLAMP, COLOR AND DEBIT
+  // The clamp at the bucket size, the debit and the clamp at a new size are
+  // computed side by side from the unclamped sum and from the size, and the
+  // clamp only picks among them, so no compare waits for another.
+  logic     [  BUCKET_W:0] sum_c_s7;
+  logic     [  BUCKET_W:0] sum_p_s7;
+  logic     [BUCKET_W-1:0] cap_c_s7;
+  logic     [BUCKET_W-1:0] cap_p_s7;
+  logic                    over_c_s7;
+  logic                    over_p_s7;
   buckets_t                refill_s7;
-  logic                    color_aware_s7;
-  logic                    red_drop_s7;
   logic     [BUCKET_W-1:0] frame_bytes_s7;
-  logic     [  BUCKET_W:0] debit_c_s7;
-  logic     [  BUCKET_W:0] debit_p_s7;
+  logic     [BUCKET_W+1:0] debit_sum_c_s7;
+  logic     [BUCKET_W+1:0] debit_sum_p_s7;
+  logic     [  BUCKET_W:0] debit_cap_c_s7;
+  logic     [  BUCKET_W:0] debit_cap_p_s7;
+  logic     [BUCKET_W-1:0] debit_c_s7;
+  logic     [BUCKET_W-1:0] debit_p_s7;
   logic                    short_c_s7;
   logic                    short_p_s7;
   logic     [BUCKET_W-1:0] new_cap_c_s7;
   logic     [BUCKET_W-1:0] new_cap_p_s7;
+  logic                    above_new_c_s7;
+  logic                    above_new_p_s7;
   color_e                  color_s7;
-  buckets_t                result_s7;
 
   always_ff @(posedge clk) begin
     if (op_valid_s[6]) begin
-      refill_s7 <= refill_s6;
-      color_aware_s7 <= limits_s[6].color_aware;
-      red_drop_s7 <= limits_s[6].red_drop;
+      sum_c_s7 <= sum_c_s6;
+      sum_p_s7 <= sum_p_s6;
     end
   end
 
+  // Refill
+  assign cap_c_s7 = {limits_s[7].cbs, RATE_FRAC_W'(0)};
+  assign cap_p_s7 = {limits_s[7].pbs, RATE_FRAC_W'(0)};
+  assign over_c_s7 = sum_c_s7 > (BUCKET_W + 1)'(cap_c_s7);
+  assign over_p_s7 = sum_p_s7 > (BUCKET_W + 1)'(cap_p_s7);
+  assign refill_s7.tc = over_c_s7 ? cap_c_s7 : sum_c_s7[BUCKET_W-1:0];
+  assign refill_s7.tp = over_p_s7 ? cap_p_s7 : sum_p_s7[BUCKET_W-1:0];
+
+  // Debit
   assign frame_bytes_s7 = {(BURST_W - LEN_W)'(0), op_tag_s[7].length, RATE_FRAC_W'(0)};
-  assign debit_c_s7 = {1'b0, refill_s7.tc} - {1'b0, frame_bytes_s7};
-  assign debit_p_s7 = {1'b0, refill_s7.tp} - {1'b0, frame_bytes_s7};
-  assign short_c_s7 = debit_c_s7[BUCKET_W];
-  assign short_p_s7 = debit_p_s7[BUCKET_W];
+  assign debit_sum_c_s7 = {1'b0, sum_c_s7} - (BUCKET_W + 2)'(frame_bytes_s7);
+  assign debit_sum_p_s7 = {1'b0, sum_p_s7} - (BUCKET_W + 2)'(frame_bytes_s7);
+  assign debit_cap_c_s7 = {1'b0, cap_c_s7} - {1'b0, frame_bytes_s7};
+  assign debit_cap_p_s7 = {1'b0, cap_p_s7} - {1'b0, frame_bytes_s7};
+  assign short_c_s7 = over_c_s7 ? debit_cap_c_s7[BUCKET_W] : debit_sum_c_s7[BUCKET_W+1];
+  assign short_p_s7 = over_p_s7 ? debit_cap_p_s7[BUCKET_W] : debit_sum_p_s7[BUCKET_W+1];
+  assign debit_c_s7 = over_c_s7 ? debit_cap_c_s7[BUCKET_W-1:0] : debit_sum_c_s7[BUCKET_W-1:0];
+  assign debit_p_s7 = over_p_s7 ? debit_cap_p_s7[BUCKET_W-1:0] : debit_sum_p_s7[BUCKET_W-1:0];
+
+  // Clamp at new sizes
   assign new_cap_c_s7 = {req_row.cbs, RATE_FRAC_W'(0)};
   assign new_cap_p_s7 = {req_row.pbs, RATE_FRAC_W'(0)};
+  assign above_new_c_s7 = over_c_s7 ? (cap_c_s7 > new_cap_c_s7) :
+      (sum_c_s7 > (BUCKET_W + 1)'(new_cap_c_s7));
+  assign above_new_p_s7 = over_p_s7 ? (cap_p_s7 > new_cap_p_s7) :
+      (sum_p_s7 > (BUCKET_W + 1)'(new_cap_p_s7));
 
   always_comb begin
     color_s7  = COLOR_GREEN;
@@ -507,20 +576,20 @@ module ask_pol
       OP_FRAME: begin
         if (short_p_s7) begin
           color_s7 = COLOR_RED;
-        end else if (short_c_s7 || (color_aware_s7 && op_tag_s[7].dei)) begin
+        end else if (short_c_s7 || (limits_s[7].color_aware && op_tag_s[7].dei)) begin
           color_s7 = COLOR_YELLOW;
-          result_s7.tp = debit_p_s7[BUCKET_W-1:0];
+          result_s7.tp = debit_p_s7;
         end else begin
-          result_s7.tp = debit_p_s7[BUCKET_W-1:0];
-          result_s7.tc = debit_c_s7[BUCKET_W-1:0];
+          result_s7.tp = debit_p_s7;
+          result_s7.tc = debit_c_s7;
         end
       end
       OP_CFG_WRITE: begin
         // The request stays on the bus until this op acknowledges it
-        if (req_row.fill || (refill_s7.tc > new_cap_c_s7)) begin
+        if (req_row.fill || above_new_c_s7) begin
           result_s7.tc = new_cap_c_s7;
         end
-        if (req_row.fill || (refill_s7.tp > new_cap_p_s7)) begin
+        if (req_row.fill || above_new_p_s7) begin
           result_s7.tp = new_cap_p_s7;
         end
       end
@@ -537,7 +606,7 @@ module ask_pol
     if (op_valid_s[7]) begin
       result_buckets_s8 <= result_s7;
       color_s8 <= color_s7;
-      drop_s8 <= (color_s7 == COLOR_RED) && red_drop_s7;
+      drop_s8 <= (color_s7 == COLOR_RED) && limits_s[7].red_drop;
     end
   end
 
