@@ -377,23 +377,28 @@ Planned tests
 These cases belong to parts that are not built yet. They are kept here so
 that the tests are written with the parts.
 
-=========================== ===================================================================== ==========
-case                        test to write                                                         source
-=========================== ===================================================================== ==========
-traffic-monitoring collapse a backlogged traffic-monitoring ID sending minimum frames keeps its  R5
-                            assured grant and grows toward its maximum with ``ENCAP_WORDS`` set
-idle monitoring ID          an idle traffic-monitoring ID without fixed words reaches an          S4
-                            estimate of zero and is still granted its probe in the first frame
-                            of each interval, then regains its assured words when traffic returns
-overhead reservation order  28 terminals with 38,500 guaranteed words and 8-word overheads beside R7
-                            100 best-effort-only terminals: every guaranteed word is granted and
-                            no clipped bit is raised
-counter window              64-bit per-VLAN and per-ID counter reads that race counter updates,  R9
-                            checking both halves of the snapshot
-fill remainder              a directed map that ends with exactly one overhead left: the last     R10
-                            open grant is extended and fewer than one overhead stays unallocated
-unmet non-assured first     three IDs of equal weight with non-assured requests of 100, 3,100    S5
-                            and 10,000 words and 9,000 words left after guaranteed grants: the
-                            third ID receives the 1,350 words left after the two rounds before
-                            best effort receives any
-=========================== ===================================================================== ==========
+.. list-table::
+   :header-rows: 1
+   :widths: 20 65 15
+
+   * - case
+     - test to write
+     - source
+   * - traffic-monitoring collapse
+     - A backlogged traffic-monitoring ID sending minimum frames keeps its assured grant and grows toward its maximum with ``ENCAP_WORDS`` set.
+     - R5
+   * - idle monitoring ID
+     - An idle traffic-monitoring ID without fixed words reaches an estimate of zero and is still granted its probe in the first frame of each interval, then regains its assured words when traffic returns.
+     - S4
+   * - overhead reservation order
+     - 28 terminals with 38,500 guaranteed words and 8-word overheads beside 100 best-effort-only terminals: every guaranteed word is granted and no clipped bit is raised.
+     - R7
+   * - counter window
+     - 64-bit per-VLAN and per-ID counter reads that race counter updates, checking both halves of the snapshot.
+     - R9
+   * - fill remainder
+     - A directed map that ends with exactly one overhead left: the last open grant is extended and fewer than one overhead stays unallocated.
+     - R10
+   * - unmet non-assured first
+     - Three IDs of equal weight with non-assured requests of 100, 3,100 and 10,000 words and 9,000 words left after guaranteed grants: the third ID receives the 1,350 words left after the two rounds before best effort receives any.
+     - S5
