@@ -136,6 +136,38 @@ is open at word 0. A window is clipped at word 0 and at the frame end only.
 It can reach into the quiet window, but a report there still counts as
 ranging.
 
+Walker registers
+~~~~~~~~~~~~~~~~
+
+Every walker (strobe, window, the window's start walker and the two outcome
+walkers below) holds three bursts of its table in registers:
+
+======== ============================ ==========================================
+entry    holds                        refilled on a step from
+======== ============================ ==========================================
+current  valid, terminal, start word  next
+next     valid, terminal, start word  after, with its start word read from the
+                                      table
+after    valid, terminal              a search of the table above after
+======== ============================ ==========================================
+
+A walker decides from current and next alone, so its compare reads only
+registers, and a step costs one 128-terminal search and one 128-way read, each
+from a register. A walker can still step in every cycle, which short bursts
+with zero overhead need. For the window walker, and for its start walker
+before any window is open, current is empty and next holds the map's first
+burst.
+
+The cycle of the next clock, which all walkers compare against, is held in a
+register set from the timer one cycle earlier.
+
+The first three bursts of the handed-over map and the start words of the first
+two are found by a three-stage pipeline that runs all the time. The
+handed-over table changes only at the rotation, so the pipeline has settled
+four cycles later and holds until the next rotation. At the rotation the
+strobe walker and the newer outcome walker load from it, and the start walker
+is cleared and loads from it at frame cycle 7.
+
 Delimiter checks
 ----------------
 
@@ -146,17 +178,21 @@ is the current or the previous frame. A report is handled as follows:
    ``tl_csr_ranging`` in ``c + 1``. A report at or beyond the frame's last word,
    or for a map with no bursts, is dropped.
 #. Split (``c + 1``): every burst of ``X`` compares its start word with the
-   report word plus the delimiter words, and the last burst at or before the
-   report and the first burst after it are found by priority encoders.
+   report word plus the delimiter words, a sum registered on arrival, and the
+   last burst at or before the report and the first burst after it are found
+   by priority encoders.
 #. Owner (``c + 2``): the nearer expected delimiter wins, the earlier burst on
    a tie, which reproduces the midpoint spans. The report is on time when it
-   is within ``D +- TOLERANCE`` of its owner.
+   is within ``D +- TOLERANCE`` of its owner. Both candidates are compared with
+   the window bounds in parallel, and the owner picks the result.
 #. Record (``c + 3``): the owner's seen bit, and its on-time bit when on time,
    are set in the bit set of ``X``'s parity.
 
 Two outcome walkers, one for the active and one for the previous frame, close
-bursts in time order. Burst ``k`` is due in the last cycle ``T`` of word
-``span end + REPORT_LAG`` of its frame. Its bits are read in ``T + 4``, so
+bursts in time order. They use the walker registers described above, and at
+the rotation the newer walker's three entries pass to the older one. Burst
+``k`` is due in the last cycle ``T`` of word ``span end + REPORT_LAG`` of its
+frame. Its bits are read in ``T + 4``, so
 exactly the reports presented up to ``T`` count. The outcome is on time,
 out of window or missing, and it reaches the terminal row at the end of
 ``T + 5``. Two outcomes can land in one cycle, and the previous frame's is
@@ -192,6 +228,7 @@ store           rows                     width   wrapper        macros per bank
 map bank (x4)   ``ALLOCS_PER_PORT``      42      ``ask_ram_1p`` fakeram7_256x32, 2 wide, 2 deep
                                                                 at 512 rows and 1 deep at 256
 burst tables    5 x 128 terminals        17      flops
+walkers         5 walkers and the head   56      flops
 outcome bits    2 x 128 terminals        2       flops
 terminal rows   128                      11      flops
 =============== ======================== ======= ============== ===================================
@@ -234,9 +271,15 @@ test                                 run                                        
                                      initial state, then 18 frames
 ==================================== ================================================ ==========
 
-All four pass. Synthesis of one ask_tl at full size against the slow ASAP7
-corner gives 65,301 cells, 13,727 of them registers, and meets 3.215 ns by the
-layout estimate. Most of the area is the burst tables and their 128-way
+All four pass. The checker also asserts in every cycle that each walker's
+entries are neighbouring bursts of its table with the table's start words, and
+at the rotation that the head is the first burst of the handed-over map.
+
+Searches use a pairwise tree of depth seven rather than lowest-bit isolation
+by a carry, which synthesis turned into a 128-cell ripple chain. The worst
+setup path inside ask_tl now runs from the owner stage to the record stage of
+the delimiter checks, with 417 ps of slack in the full build and 386 ps in the
+layout build. Most of the area is the burst tables and their 128-way
 multiplexers.
 
 Not built yet

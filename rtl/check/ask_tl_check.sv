@@ -3,46 +3,60 @@ module ask_tl_check
   import ask_pkg::*;
 #(
     parameter int unsigned PORT = 0,
-    parameter int unsigned ALLOCS_PER_PORT = 512
+    parameter int unsigned ALLOCS_PER_PORT = 512,
+    parameter int unsigned CURSORS = 6
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     frame_last,
-    input logic                     rotate,
-    input logic                     dba_tl_write_valid,
-    input logic [       PORT_W-1:0] write_port,
-    input logic [   MAP_SLOT_W-1:0] write_slot,
-    input logic                     dba_tl_done_valid,
-    input logic [       PORT_W-1:0] done_port,
-    input logic [     MAP_SLOT_W:0] done_count,
-    input logic                     selected_q,
-    input logic                     charge_busy_q,
-    input logic                     tl_dem_charge_valid,
-    input logic [              3:0] bank_write,
-    input logic [              3:0] bank_charge,
-    input logic [              3:0] bank_stream,
-    input logic [              1:0] role_active_q,
-    input logic [              1:0] role_handed_q,
-    input logic [              1:0] role_full_q,
-    input logic [              1:0] role_fallback_q,
-    input logic [              2:0] stream_fill_q,
-    input logic                     stream_push,
-    input logic                     stream_pop,
-    input logic                     tl_framer_grant_valid,
-    input logic                     tl_framer_grant_ready,
-    input logic [      ALLOC_W-1:0] tl_framer_grant_alloc,
-    input logic [   WORD_POS_W-1:0] tl_framer_grant_start,
-    input logic [GRANT_WORDS_W-1:0] tl_framer_grant_size,
-    input logic                     tl_framer_grant_report_req,
-    input logic                     tl_framer_grant_quiet,
-    input logic                     tl_framer_grant_last,
-    input logic                     tl_framer_grant_fallback,
-    input logic                     tl_framer_burst_window,
-    input logic [       TERM_W-1:0] tl_framer_burst_terminal,
-    input logic                     tl_csr_pass_late,
-    input logic                     cfg_req_valid,
-    input logic                     cfg_ack,
-    input logic                     cfg_error
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input logic                                                         frame_last,
+    input logic [FRAME_CYCLE_W-1:0]                                     frame_cycle,
+    input logic [FRAME_CYCLE_W-1:0]                                     ahead_cycle_q,
+    input logic                                                         rotate,
+    input logic                                                         dba_tl_write_valid,
+    input logic [       PORT_W-1:0]                                     write_port,
+    input logic [   MAP_SLOT_W-1:0]                                     write_slot,
+    input logic                                                         dba_tl_done_valid,
+    input logic [       PORT_W-1:0]                                     done_port,
+    input logic [     MAP_SLOT_W:0]                                     done_count,
+    input logic                                                         selected_q,
+    input logic                                                         charge_busy_q,
+    input logic                                                         tl_dem_charge_valid,
+    input logic [              3:0]                                     bank_write,
+    input logic [              3:0]                                     bank_charge,
+    input logic [              3:0]                                     bank_stream,
+    input logic [              1:0]                                     role_active_q,
+    input logic [              1:0]                                     role_handed_q,
+    input logic [              1:0]                                     role_full_q,
+    input logic [              1:0]                                     role_fallback_q,
+    input logic [              2:0]                                     stream_fill_q,
+    input logic                                                         stream_push,
+    input logic                                                         stream_pop,
+    input logic                                                         tl_framer_grant_valid,
+    input logic                                                         tl_framer_grant_ready,
+    input logic [      ALLOC_W-1:0]                                     tl_framer_grant_alloc,
+    input logic [   WORD_POS_W-1:0]                                     tl_framer_grant_start,
+    input logic [GRANT_WORDS_W-1:0]                                     tl_framer_grant_size,
+    input logic                                                         tl_framer_grant_report_req,
+    input logic                                                         tl_framer_grant_quiet,
+    input logic                                                         tl_framer_grant_last,
+    input logic                                                         tl_framer_grant_fallback,
+    input logic                                                         tl_framer_burst_window,
+    input logic [       TERM_W-1:0]                                     tl_framer_burst_terminal,
+    input logic                                                         tl_csr_pass_late,
+    input logic                                                         cfg_req_valid,
+    input logic                                                         cfg_ack,
+    input logic                                                         cfg_error,
+    input logic [      CURSORS-1:0]                                     cursor_enable,
+    input logic [      CURSORS-1:0][TERMS_PER_PORT-1:0]                 cursor_table_valid,
+    input logic [      CURSORS-1:0][TERMS_PER_PORT-1:0][WORD_POS_W-1:0] cursor_table_start,
+    input logic [      CURSORS-1:0]                                     cursor_current_valid,
+    input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_current_terminal,
+    input logic [      CURSORS-1:0][    WORD_POS_W-1:0]                 cursor_current_start,
+    input logic [      CURSORS-1:0]                                     cursor_next_valid,
+    input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_next_terminal,
+    input logic [      CURSORS-1:0][    WORD_POS_W-1:0]                 cursor_next_start,
+    input logic [      CURSORS-1:0]                                     cursor_after_valid,
+    input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_after_terminal
 );
 
   localparam int unsigned STREAM_DEPTH = 4;
@@ -96,6 +110,11 @@ module ask_tl_check
       (role_handed_q != role_fallback_q) && (role_full_q != role_fallback_q))
   else $error("bank roles overlap");
 
+  // TIMEBASE
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_cycle_q == (frame_last ? '0 : frame_cycle + 1'b1))
+  else $error("registered next cycle out of step with the timer");
+
   // DEADLINE AND CHARGES
   assert property (@(posedge clk) disable iff (!rst_n) rotate |-> selected_q)
   else $error("frame ended without a map selection");
@@ -125,6 +144,85 @@ module ask_tl_check
       !tl_framer_burst_window |-> tl_framer_burst_terminal == '0)
   else $error("window terminal driven while closed");
 
+  // BURST WALKERS
+  // Every walker holds its burst, the next burst and the one after, and they
+  // must be the neighbouring bursts of its table, with their start words.
+  // The head of the handed-over map is checked where it is loaded.
+  function automatic logic none_between(input logic [TERMS_PER_PORT-1:0] valid,
+                                        input logic low_valid, input logic [TERM_W-1:0] low,
+                                        input logic high_valid, input logic [TERM_W-1:0] high);
+    for (int t = 0; t < TERMS_PER_PORT; t++) begin
+      if (valid[t] && (!low_valid || (TERM_W'(t) > low)) && (!high_valid || (TERM_W'(t) < high)))
+      begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  for (genvar c = 0; c < CURSORS; c++) begin : g_cursor
+    logic [TERMS_PER_PORT-1:0] table_valid;
+    logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] table_start;
+
+    assign table_valid = cursor_table_valid[c];
+    assign table_start = cursor_table_start[c];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cursor_enable[c] && cursor_current_valid[c] |->
+        table_valid[cursor_current_terminal[c]] &&
+        (table_start[cursor_current_terminal[c]] == cursor_current_start[c]))
+    else $error("walker %0d holds a burst that is not in its table", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cursor_enable[c] && cursor_next_valid[c] |->
+        table_valid[cursor_next_terminal[c]] &&
+        (table_start[cursor_next_terminal[c]] == cursor_next_start[c]))
+    else $error("walker %0d next burst is not in its table", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cursor_enable[c] && cursor_next_valid[c] |->
+        none_between(
+        table_valid,
+        cursor_current_valid[c],
+        cursor_current_terminal[c],
+        1'b1,
+        cursor_next_terminal[c]
+    ) && (!cursor_current_valid[c] || (cursor_next_terminal[c] > cursor_current_terminal[c])))
+    else $error("walker %0d next burst skips a burst", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cursor_enable[c] && cursor_after_valid[c] |->
+        cursor_next_valid[c] && table_valid[cursor_after_terminal[c]] &&
+        (cursor_after_terminal[c] > cursor_next_terminal[c]) &&
+        none_between(
+        table_valid, 1'b1, cursor_next_terminal[c], 1'b1, cursor_after_terminal[c]
+    ))
+    else $error("walker %0d burst after next skips a burst", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cursor_enable[c] && cursor_next_valid[c] && !cursor_after_valid[c] |->
+        none_between(
+        table_valid, 1'b1, cursor_next_terminal[c], 1'b0, '0
+    ))
+    else $error("walker %0d lost the burst after next", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cursor_enable[c] && cursor_current_valid[c] && !cursor_next_valid[c] |->
+        none_between(
+        table_valid, 1'b1, cursor_current_terminal[c], 1'b0, '0
+    ))
+    else $error("walker %0d lost its next burst", c);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rotate |-> none_between(
+      cursor_table_valid[CURSORS-1],
+      1'b0,
+      '0,
+      cursor_current_valid[CURSORS-1],
+      cursor_current_terminal[CURSORS-1]
+  ))
+  else $error("head of the handed-over map is not its first burst");
+
   // CONFIGURATION BUS
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |=> !cfg_ack)
   else $error("terminal table ack longer than one cycle");
@@ -140,42 +238,115 @@ bind ask_tl ask_tl_check #(
     .PORT           (PORT),
     .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
 ) u_tl_check (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .frame_last                (frame_last),
-    .rotate                    (rotate),
-    .dba_tl_write_valid        (dba_tl_write_valid),
-    .write_port                (dba_tl_write.port),
-    .write_slot                (dba_tl_write.slot),
-    .dba_tl_done_valid         (dba_tl_done_valid),
-    .done_port                 (dba_tl_done.port),
-    .done_count                (dba_tl_done.count),
-    .selected_q                (selected_q),
-    .charge_busy_q             (charge_busy_q),
-    .tl_dem_charge_valid       (tl_dem_charge_valid),
-    .bank_write                (bank_write),
-    .bank_charge               (bank_charge),
-    .bank_stream               (bank_stream),
-    .role_active_q             (role_active_q),
-    .role_handed_q             (role_handed_q),
-    .role_full_q               (role_full_q),
-    .role_fallback_q           (role_fallback_q),
-    .stream_fill_q             (stream_fill_q),
-    .stream_push               (stream_push),
-    .stream_pop                (stream_pop),
-    .tl_framer_grant_valid     (tl_framer_grant_valid),
-    .tl_framer_grant_ready     (tl_framer_grant_ready),
-    .tl_framer_grant_alloc     (tl_framer_grant_alloc),
-    .tl_framer_grant_start     (tl_framer_grant_start),
-    .tl_framer_grant_size      (tl_framer_grant_size),
+    .clk(clk),
+    .rst_n(rst_n),
+    .frame_last(frame_last),
+    .frame_cycle(timer_tl_frame_cycle),
+    .ahead_cycle_q(ahead_cycle_q),
+    .rotate(rotate),
+    .dba_tl_write_valid(dba_tl_write_valid),
+    .write_port(dba_tl_write.port),
+    .write_slot(dba_tl_write.slot),
+    .dba_tl_done_valid(dba_tl_done_valid),
+    .done_port(dba_tl_done.port),
+    .done_count(dba_tl_done.count),
+    .selected_q(selected_q),
+    .charge_busy_q(charge_busy_q),
+    .tl_dem_charge_valid(tl_dem_charge_valid),
+    .bank_write(bank_write),
+    .bank_charge(bank_charge),
+    .bank_stream(bank_stream),
+    .role_active_q(role_active_q),
+    .role_handed_q(role_handed_q),
+    .role_full_q(role_full_q),
+    .role_fallback_q(role_fallback_q),
+    .stream_fill_q(stream_fill_q),
+    .stream_push(stream_push),
+    .stream_pop(stream_pop),
+    .tl_framer_grant_valid(tl_framer_grant_valid),
+    .tl_framer_grant_ready(tl_framer_grant_ready),
+    .tl_framer_grant_alloc(tl_framer_grant_alloc),
+    .tl_framer_grant_start(tl_framer_grant_start),
+    .tl_framer_grant_size(tl_framer_grant_size),
     .tl_framer_grant_report_req(tl_framer_grant_report_req),
-    .tl_framer_grant_quiet     (tl_framer_grant_quiet),
-    .tl_framer_grant_last      (tl_framer_grant_last),
-    .tl_framer_grant_fallback  (tl_framer_grant_fallback),
-    .tl_framer_burst_window    (tl_framer_burst_window),
-    .tl_framer_burst_terminal  (tl_framer_burst_terminal),
-    .tl_csr_pass_late          (tl_csr_pass_late),
-    .cfg_req_valid             (csr_tl_cfg_req.valid),
-    .cfg_ack                   (tl_csr_cfg_rsp.ack),
-    .cfg_error                 (tl_csr_cfg_rsp.error)
+    .tl_framer_grant_quiet(tl_framer_grant_quiet),
+    .tl_framer_grant_last(tl_framer_grant_last),
+    .tl_framer_grant_fallback(tl_framer_grant_fallback),
+    .tl_framer_burst_window(tl_framer_burst_window),
+    .tl_framer_burst_terminal(tl_framer_burst_terminal),
+    .tl_csr_pass_late(tl_csr_pass_late),
+    .cfg_req_valid(csr_tl_cfg_req.valid),
+    .cfg_ack(tl_csr_cfg_rsp.ack),
+    .cfg_error(tl_csr_cfg_rsp.error),
+    .cursor_enable({rotate, 5'b11111}),
+    .cursor_table_valid({
+      handed_valid_q, prev_valid_q, active_valid_q, active_valid_q, handed_valid_q, active_valid_q
+    }),
+    .cursor_table_start({
+      handed_start_q, prev_start_q, active_start_q, active_start_q, handed_start_q, active_start_q
+    }),
+    .cursor_current_valid({
+      handed_first_valid,
+      u_delim.older_q.current.valid,
+      u_delim.newer_q.current.valid,
+      u_timeline.window_q.current.valid,
+      u_timeline.prime_q.current.valid,
+      u_timeline.strobe_q.current.valid
+    }),
+    .cursor_current_terminal({
+      handed_first_terminal,
+      u_delim.older_q.current.terminal,
+      u_delim.newer_q.current.terminal,
+      u_timeline.window_q.current.terminal,
+      u_timeline.prime_q.current.terminal,
+      u_timeline.strobe_q.current.terminal
+    }),
+    .cursor_current_start({
+      handed_first_start,
+      u_delim.older_q.current.start,
+      u_delim.newer_q.current.start,
+      u_timeline.window_q.current.start,
+      u_timeline.prime_q.current.start,
+      u_timeline.strobe_q.current.start
+    }),
+    .cursor_next_valid({
+      handed_second_valid,
+      u_delim.older_q.next.valid,
+      u_delim.newer_q.next.valid,
+      u_timeline.window_q.next.valid,
+      u_timeline.prime_q.next.valid,
+      u_timeline.strobe_q.next.valid
+    }),
+    .cursor_next_terminal({
+      handed_second_terminal,
+      u_delim.older_q.next.terminal,
+      u_delim.newer_q.next.terminal,
+      u_timeline.window_q.next.terminal,
+      u_timeline.prime_q.next.terminal,
+      u_timeline.strobe_q.next.terminal
+    }),
+    .cursor_next_start({
+      handed_second_start,
+      u_delim.older_q.next.start,
+      u_delim.newer_q.next.start,
+      u_timeline.window_q.next.start,
+      u_timeline.prime_q.next.start,
+      u_timeline.strobe_q.next.start
+    }),
+    .cursor_after_valid({
+      handed_third_valid,
+      u_delim.older_q.after.valid,
+      u_delim.newer_q.after.valid,
+      u_timeline.window_q.after.valid,
+      u_timeline.prime_q.after.valid,
+      u_timeline.strobe_q.after.valid
+    }),
+    .cursor_after_terminal({
+      handed_third_terminal,
+      u_delim.older_q.after.terminal,
+      u_delim.newer_q.after.terminal,
+      u_timeline.window_q.after.terminal,
+      u_timeline.prime_q.after.terminal,
+      u_timeline.strobe_q.after.terminal
+    })
 );

@@ -91,13 +91,27 @@ module ask_tl
   // outputs for word 0 come from the new map.
   logic                     frame_last;
   logic                     rotate;
-  logic [FRAME_CYCLE_W-1:0] ahead_cycle;
+  logic [FRAME_CYCLE_W-1:0] ahead_cycle_q;
   logic                     ahead_parity;
 
   assign frame_last = (timer_tl_frame_cycle == LAST_CYCLE);
   assign rotate = (timer_tl_frame_cycle == ROTATE_CYCLE);
-  assign ahead_cycle = frame_last ? '0 : timer_tl_frame_cycle + 1'b1;
   assign ahead_parity = timer_tl_frame_number[0] ^ frame_last;
+
+  // The walkers' cycle of the next clock is registered to keep the increment
+  // off their compare paths. It resets to 1 because the timer restarts at
+  // cycle 0 with the same reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_cycle_q <= FRAME_CYCLE_W'(1);
+    end else if (rotate) begin
+      ahead_cycle_q <= '0;
+    end else if (frame_last) begin
+      ahead_cycle_q <= FRAME_CYCLE_W'(1);
+    end else begin
+      ahead_cycle_q <= timer_tl_frame_cycle + FRAME_CYCLE_W'(2);
+    end
+  end
 
   // MAP INTAKE
   logic      selected_q;
@@ -325,18 +339,6 @@ module ask_tl
       prev_start_q   <= active_start_q;
     end
   end
-
-  // FIRST BURST OF THE NEXT MAP
-  logic              handed_first_valid;
-  logic [TERM_W-1:0] handed_first_terminal;
-
-  ask_tl_next u_handed_first (
-      .burst_valid  (handed_valid_q),
-      .from_valid   (1'b0),
-      .from_terminal('0),
-      .next_valid   (handed_first_valid),
-      .next_terminal(handed_first_terminal)
-  );
 
   // CHARGE STREAM
   logic                            charge_busy_q;
@@ -575,10 +577,21 @@ module ask_tl
   assign tl_framer_grant_fallback = stream_fifo_q[stream_rd_q].fallback;
 
   // STROBES AND WINDOWS
+  // The timeline also finds the first three bursts of the handed-over map,
+  // where both walkers of the new frame start.
+  logic                  handed_first_valid;
+  logic [    TERM_W-1:0] handed_first_terminal;
+  logic [WORD_POS_W-1:0] handed_first_start;
+  logic                  handed_second_valid;
+  logic [    TERM_W-1:0] handed_second_terminal;
+  logic [WORD_POS_W-1:0] handed_second_start;
+  logic                  handed_third_valid;
+  logic [    TERM_W-1:0] handed_third_terminal;
+
   ask_tl_timeline u_timeline (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .tl_line_ahead_cycle     (ahead_cycle),
+      .tl_line_ahead_cycle     (ahead_cycle_q),
       .tl_line_rotate          (rotate),
       .active_valid            (active_valid_q),
       .active_start            (active_start_q),
@@ -593,6 +606,12 @@ module ask_tl
       .handed_tolerance        (handed_regs_q.tolerance),
       .handed_first_valid      (handed_first_valid),
       .handed_first_terminal   (handed_first_terminal),
+      .handed_first_start      (handed_first_start),
+      .handed_second_valid     (handed_second_valid),
+      .handed_second_terminal  (handed_second_terminal),
+      .handed_second_start     (handed_second_start),
+      .handed_third_valid      (handed_third_valid),
+      .handed_third_terminal   (handed_third_terminal),
       .tl_framer_burst_reset   (tl_framer_burst_reset),
       .tl_framer_burst_window  (tl_framer_burst_window),
       .tl_framer_burst_terminal(tl_framer_burst_terminal),
@@ -612,7 +631,7 @@ module ask_tl
       .rst_n                 (rst_n),
       .tl_delim_frame_tag    (timer_tl_frame_number[FRAME_TAG_W-1:0]),
       .tl_delim_frame_last   (frame_last),
-      .tl_delim_ahead_cycle  (ahead_cycle),
+      .tl_delim_ahead_cycle  (ahead_cycle_q),
       .tl_delim_ahead_parity (ahead_parity),
       .tl_delim_rotate       (rotate),
       .active_valid          (active_valid_q),
@@ -632,6 +651,12 @@ module ask_tl
       .older_quiet_length    (older_quiet_q),
       .handed_first_valid    (handed_first_valid),
       .handed_first_terminal (handed_first_terminal),
+      .handed_first_start    (handed_first_start),
+      .handed_second_valid   (handed_second_valid),
+      .handed_second_terminal(handed_second_terminal),
+      .handed_second_start   (handed_second_start),
+      .handed_third_valid    (handed_third_valid),
+      .handed_third_terminal (handed_third_terminal),
       .ing_tl_delim_valid    (ing_tl_delim_valid),
       .ing_tl_delim          (ing_tl_delim),
       .tl_csr_ranging        (tl_csr_ranging),

@@ -26,6 +26,12 @@ module ask_tl_delim
     input logic [WORD_POS_W-1:0] older_quiet_length,
     input logic handed_first_valid,
     input logic [TERM_W-1:0] handed_first_terminal,
+    input logic [WORD_POS_W-1:0] handed_first_start,
+    input logic handed_second_valid,
+    input logic [TERM_W-1:0] handed_second_terminal,
+    input logic [WORD_POS_W-1:0] handed_second_start,
+    input logic handed_third_valid,
+    input logic [TERM_W-1:0] handed_third_terminal,
     input logic ing_tl_delim_valid,
     input delim_event_t ing_tl_delim,
     output logic tl_csr_ranging,
@@ -45,8 +51,34 @@ module ask_tl_delim
   // report that arrived by then has passed the attribution pipeline.
   localparam int unsigned OUTCOME_DELAY = 5;
 
+  typedef struct packed {
+    logic valid;
+    logic [TERM_W-1:0] terminal;
+    logic [WORD_POS_W-1:0] start;
+  } burst_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [TERM_W-1:0] terminal;
+  } pointer_t;
+
+  // Same walker layout as the timeline: current and next burst with their
+  // start words, and the terminal of the burst after that.
+  typedef struct packed {
+    burst_t   current;
+    burst_t   next;
+    pointer_t after;
+  } cursor_t;
+
   function automatic logic [CLOCK_W-1:0] frame_words(input logic rate_low);
     return rate_low ? WORDS_LOW : WORDS_HIGH;
+  endfunction
+
+  function automatic burst_t read_burst(input pointer_t position,
+                                        input logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] start);
+    read_burst.valid = position.valid;
+    read_burst.terminal = position.terminal;
+    read_burst.start = start[position.terminal];
   endfunction
 
   // ARRIVAL
@@ -98,14 +130,16 @@ module ask_tl_delim
 
   // STAGE 1, SPLIT THE TABLE AT THE REPORT WORD
   // Every stage moves a report from the active to the previous table at the
-  // rotation and drops one that was already on the previous table.
+  // rotation and drops one that was already on the previous table. The key,
+  // report word plus delimiter words, is formed on arrival. After a rotation
+  // in the arrival cycle the report's table is the previous one, whose
+  // delimiter words are those of the active table at arrival.
   logic                                      s1_valid_q;
   logic                                      s1_prev_q;
   logic                                      s1_set_q;
-  logic [    WORD_POS_W-1:0]                 s1_word_q;
+  logic [         KEY_W-1:0]                 s1_key_q;
   logic [TERMS_PER_PORT-1:0]                 s1_table_valid;
   logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] s1_table_start;
-  logic [         KEY_W-1:0]                 s1_key;
   logic [TERMS_PER_PORT-1:0]                 s1_below;
   logic [TERMS_PER_PORT-1:0]                 s1_after;
   logic [TERMS_PER_PORT-1:0]                 s1_below_reversed;
@@ -119,24 +153,23 @@ module ask_tl_delim
       s1_valid_q <= 1'b0;
       s1_prev_q  <= 1'b0;
       s1_set_q   <= 1'b0;
-      s1_word_q  <= '0;
+      s1_key_q   <= '0;
     end else begin
       s1_valid_q <= (hit_active || hit_prev) && !hit_quiet && hit_frame &&
           !(tl_delim_rotate && hit_prev);
       s1_prev_q <= hit_prev || tl_delim_rotate;
       s1_set_q <= ing_tl_delim.frame_tag[0];
-      s1_word_q <= ing_tl_delim.word;
+      s1_key_q <= KEY_W'(ing_tl_delim.word) +
+          KEY_W'((hit_prev && !tl_delim_rotate) ? prev_delimiter_words : active_delimiter_words);
     end
   end
 
   assign s1_table_valid = s1_prev_q ? prev_valid : active_valid;
   assign s1_table_start = s1_prev_q ? prev_start : active_start;
-  assign s1_key = KEY_W'(s1_word_q) +
-      KEY_W'(s1_prev_q ? prev_delimiter_words : active_delimiter_words);
 
   always_comb begin
     for (int t = 0; t < TERMS_PER_PORT; t++) begin
-      s1_below[t] = s1_table_valid[t] && (KEY_W'(s1_table_start[t]) <= s1_key);
+      s1_below[t] = s1_table_valid[t] && (KEY_W'(s1_table_start[t]) <= s1_key_q);
       s1_below_reversed[TERM_W'(TERMS_PER_PORT-1-t)] = s1_below[t];
     end
   end
@@ -163,18 +196,20 @@ module ask_tl_delim
   logic                                      s2_valid_q;
   logic                                      s2_prev_q;
   logic                                      s2_set_q;
-  logic [    WORD_POS_W-1:0]                 s2_word_q;
+  logic [         KEY_W-1:0]                 s2_key_q;
   logic                                      s2_earlier_valid_q;
   logic [        TERM_W-1:0]                 s2_earlier_q;
   logic                                      s2_later_valid_q;
   logic [        TERM_W-1:0]                 s2_later_q;
   logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] s2_table_start;
-  logic [         KEY_W-1:0]                 s2_key;
   logic [         KEY_W-1:0]                 s2_tolerance;
   logic [         KEY_W-1:0]                 s2_earlier_start;
   logic [         KEY_W-1:0]                 s2_later_start;
   logic                                      s2_pick_earlier;
-  logic [         KEY_W-1:0]                 s2_owner_start;
+  logic [         KEY_W-1:0]                 s2_low;
+  logic [         KEY_W-1:0]                 s2_high;
+  logic                                      s2_earlier_on_time;
+  logic                                      s2_later_on_time;
   logic                                      s2_on_time;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,7 +217,7 @@ module ask_tl_delim
       s2_valid_q <= 1'b0;
       s2_prev_q <= 1'b0;
       s2_set_q <= 1'b0;
-      s2_word_q <= '0;
+      s2_key_q <= '0;
       s2_earlier_valid_q <= 1'b0;
       s2_earlier_q <= '0;
       s2_later_valid_q <= 1'b0;
@@ -192,7 +227,7 @@ module ask_tl_delim
           !(tl_delim_rotate && s1_prev_q);
       s2_prev_q <= s1_prev_q || tl_delim_rotate;
       s2_set_q <= s1_set_q;
-      s2_word_q <= s1_word_q;
+      s2_key_q <= s1_key_q;
       s2_earlier_valid_q <= s1_earlier_valid;
       s2_earlier_q <= TERM_W'(TERMS_PER_PORT - 1) - s1_earlier_reversed;
       s2_later_valid_q <= s1_later_valid;
@@ -201,18 +236,21 @@ module ask_tl_delim
   end
 
   assign s2_table_start = s2_prev_q ? prev_start : active_start;
-  assign s2_key = KEY_W'(s2_word_q) +
-      KEY_W'(s2_prev_q ? prev_delimiter_words : active_delimiter_words);
   assign s2_tolerance = KEY_W'(s2_prev_q ? prev_tolerance : active_tolerance);
   assign s2_earlier_start = KEY_W'(s2_table_start[s2_earlier_q]);
   assign s2_later_start = KEY_W'(s2_table_start[s2_later_q]);
 
   // A report exactly between two expected delimiters belongs to the earlier burst.
   assign s2_pick_earlier = !s2_later_valid_q ||
-      (s2_earlier_valid_q && ({s2_key[KEY_W-2:0], 1'b0} <= (s2_earlier_start + s2_later_start)));
-  assign s2_owner_start = s2_pick_earlier ? s2_earlier_start : s2_later_start;
-  assign s2_on_time = (s2_owner_start <= (s2_key + s2_tolerance)) &&
-      (s2_key <= (s2_owner_start + s2_tolerance));
+      (s2_earlier_valid_q && ({s2_key_q[KEY_W-2:0], 1'b0} <= (s2_earlier_start + s2_later_start)));
+
+  // Both candidates are judged against window bounds taken from registers,
+  // so no adder follows the table reads.
+  assign s2_high = s2_key_q + s2_tolerance;
+  assign s2_low = (s2_key_q > s2_tolerance) ? (s2_key_q - s2_tolerance) : '0;
+  assign s2_earlier_on_time = (s2_low <= s2_earlier_start) && (s2_earlier_start <= s2_high);
+  assign s2_later_on_time = (s2_low <= s2_later_start) && (s2_later_start <= s2_high);
+  assign s2_on_time = s2_pick_earlier ? s2_earlier_on_time : s2_later_on_time;
 
   // STAGE 3, RECORD THE REPORT
   logic                      s3_valid_q;
@@ -275,51 +313,81 @@ module ask_tl_delim
        CLOCK_W'(tl_delim_ahead_cycle));
   assign older_last_cycle = !prev_rate_low || (tl_delim_ahead_cycle[1:0] == 2'b11);
 
-  logic              newer_valid_q;
-  logic [TERM_W-1:0] newer_terminal_q;
-  logic              newer_next_valid;
-  logic [TERM_W-1:0] newer_next_terminal;
-  logic [ KEY_W-1:0] newer_close;
-  logic [ KEY_W-1:0] newer_now;
-  logic              newer_due;
-  logic              older_valid_q;
-  logic [TERM_W-1:0] older_terminal_q;
-  logic              older_next_valid;
-  logic [TERM_W-1:0] older_next_terminal;
-  logic [ KEY_W-1:0] older_close;
-  logic [ KEY_W-1:0] older_now;
-  logic              older_due;
+  cursor_t              head;
+  cursor_t              newer_q;
+  cursor_t              newer_step;
+  logic                 newer_after_found;
+  logic    [TERM_W-1:0] newer_after_terminal;
+  logic    [ KEY_W-1:0] newer_close;
+  logic    [ KEY_W-1:0] newer_now;
+  logic                 newer_due;
+  cursor_t              older_q;
+  cursor_t              older_step;
+  logic                 older_after_found;
+  logic    [TERM_W-1:0] older_after_terminal;
+  logic    [ KEY_W-1:0] older_close;
+  logic    [ KEY_W-1:0] older_now;
+  logic                 older_due;
 
-  ask_tl_next u_newer_next (
+  assign head = '{
+          current: '{
+              valid: handed_first_valid,
+              terminal: handed_first_terminal,
+              start: handed_first_start
+          },
+          next: '{
+              valid: handed_second_valid,
+              terminal: handed_second_terminal,
+              start: handed_second_start
+          },
+          after: '{valid: handed_third_valid, terminal: handed_third_terminal}
+      };
+
+  ask_tl_next u_newer_after (
       .burst_valid  (active_valid),
-      .from_valid   (newer_valid_q),
-      .from_terminal(newer_terminal_q),
-      .next_valid   (newer_next_valid),
-      .next_terminal(newer_next_terminal)
+      .from_valid   (1'b1),
+      .from_terminal(newer_q.after.terminal),
+      .next_valid   (newer_after_found),
+      .next_terminal(newer_after_terminal)
   );
 
-  ask_tl_next u_older_next (
+  ask_tl_next u_older_after (
       .burst_valid  (prev_valid),
-      .from_valid   (older_valid_q),
-      .from_terminal(older_terminal_q),
-      .next_valid   (older_next_valid),
-      .next_terminal(older_next_terminal)
+      .from_valid   (1'b1),
+      .from_terminal(older_q.after.terminal),
+      .next_valid   (older_after_found),
+      .next_terminal(older_after_terminal)
   );
+
+  assign newer_step = '{
+          current: newer_q.next,
+          next: read_burst(newer_q.after, active_start),
+          after: '{
+              valid: newer_q.after.valid && newer_after_found,
+              terminal: newer_after_terminal
+          }
+      };
+  assign older_step = '{
+          current: older_q.next,
+          next: read_burst(older_q.after, prev_start),
+          after: '{
+              valid: older_q.after.valid && older_after_found,
+              terminal: older_after_terminal
+          }
+      };
 
   // Both sides carry the delimiter words. The last burst owns the words to
   // the end of its frame.
   always_comb begin
-    if (newer_next_valid) begin
-      newer_close = ((KEY_W'(active_start[newer_terminal_q]) +
-                      KEY_W'(active_start[newer_next_terminal])) >> 1) +
+    if (newer_q.next.valid) begin
+      newer_close = ((KEY_W'(newer_q.current.start) + KEY_W'(newer_q.next.start)) >> 1) +
           KEY_W'(active_report_lag);
     end else begin
       newer_close = KEY_W'(frame_words(active_rate_low)) - 1'b1 + KEY_W'(active_delimiter_words) +
           KEY_W'(active_report_lag);
     end
-    if (older_next_valid) begin
-      older_close = ((KEY_W'(prev_start[older_terminal_q]) +
-                      KEY_W'(prev_start[older_next_terminal])) >> 1) +
+    if (older_q.next.valid) begin
+      older_close = ((KEY_W'(older_q.current.start) + KEY_W'(older_q.next.start)) >> 1) +
           KEY_W'(prev_report_lag);
     end else begin
       older_close = KEY_W'(frame_words(prev_rate_low)) - 1'b1 + KEY_W'(prev_delimiter_words) +
@@ -329,28 +397,24 @@ module ask_tl_delim
 
   assign newer_now = KEY_W'(newer_clock) + KEY_W'(active_delimiter_words);
   assign older_now = KEY_W'(older_clock) + KEY_W'(prev_delimiter_words);
-  assign newer_due = newer_valid_q && newer_last_cycle && (newer_now >= newer_close);
-  assign older_due = older_valid_q && older_last_cycle && (older_now >= older_close);
+  assign newer_due = newer_q.current.valid && newer_last_cycle && (newer_now >= newer_close);
+  assign older_due = older_q.current.valid && older_last_cycle && (older_now >= older_close);
 
+  // At the rotation the newer walker's position passes to the older one and
+  // the newer one starts on the handed-over map.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      newer_valid_q <= 1'b0;
-      newer_terminal_q <= '0;
-      older_valid_q <= 1'b0;
-      older_terminal_q <= '0;
+      newer_q <= '0;
+      older_q <= '0;
     end else if (tl_delim_rotate) begin
-      newer_valid_q <= handed_first_valid;
-      newer_terminal_q <= handed_first_terminal;
-      older_valid_q <= newer_due ? newer_next_valid : newer_valid_q;
-      older_terminal_q <= newer_due ? newer_next_terminal : newer_terminal_q;
+      newer_q <= head;
+      older_q <= newer_due ? newer_step : newer_q;
     end else begin
       if (newer_due) begin
-        newer_valid_q <= newer_next_valid;
-        newer_terminal_q <= newer_next_terminal;
+        newer_q <= newer_step;
       end
       if (older_due) begin
-        older_valid_q <= older_next_valid;
-        older_terminal_q <= older_next_terminal;
+        older_q <= older_step;
       end
     end
   end
@@ -374,10 +438,10 @@ module ask_tl_delim
       end
     end else begin
       due_q[0].older_due <= older_due;
-      due_q[0].older_terminal <= older_terminal_q;
+      due_q[0].older_terminal <= older_q.current.terminal;
       due_q[0].older_set <= !tl_delim_ahead_parity;
       due_q[0].newer_due <= newer_due;
-      due_q[0].newer_terminal <= newer_terminal_q;
+      due_q[0].newer_terminal <= newer_q.current.terminal;
       due_q[0].newer_set <= tl_delim_ahead_parity;
       for (int d = 1; d < OUTCOME_DELAY; d++) begin
         due_q[d] <= due_q[d-1];

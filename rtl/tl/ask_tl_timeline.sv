@@ -17,8 +17,14 @@ module ask_tl_timeline
     input logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] handed_start,
     input logic [OVERHEAD_W-1:0] handed_delimiter_words,
     input logic [OVERHEAD_W-1:0] handed_tolerance,
-    input logic handed_first_valid,
-    input logic [TERM_W-1:0] handed_first_terminal,
+    output logic handed_first_valid,
+    output logic [TERM_W-1:0] handed_first_terminal,
+    output logic [WORD_POS_W-1:0] handed_first_start,
+    output logic handed_second_valid,
+    output logic [TERM_W-1:0] handed_second_terminal,
+    output logic [WORD_POS_W-1:0] handed_second_start,
+    output logic handed_third_valid,
+    output logic [TERM_W-1:0] handed_third_terminal,
     output logic tl_framer_burst_reset,
     output logic tl_framer_burst_window,
     output logic [TERM_W-1:0] tl_framer_burst_terminal,
@@ -26,6 +32,35 @@ module ask_tl_timeline
 );
 
   localparam int unsigned KEY_W = WORD_POS_W + 2;
+  // Late enough for the head of a map handed over at the rotation to settle.
+  localparam logic [FRAME_CYCLE_W-1:0] PRIME_LOAD_CYCLE = FRAME_CYCLE_W'(8);
+
+  typedef struct packed {
+    logic valid;
+    logic [TERM_W-1:0] terminal;
+    logic [WORD_POS_W-1:0] start;
+  } burst_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [TERM_W-1:0] terminal;
+  } pointer_t;
+
+  // A cursor holds its burst, the next one with its start word and the one
+  // after that, so that moving on needs one search and one table read, each
+  // from a register, and the compare reads only registers.
+  typedef struct packed {
+    burst_t   current;
+    burst_t   next;
+    pointer_t after;
+  } cursor_t;
+
+  function automatic burst_t read_burst(input pointer_t position,
+                                        input logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] start);
+    read_burst.valid = position.valid;
+    read_burst.terminal = position.terminal;
+    read_burst.start = start[position.terminal];
+  endfunction
 
   // WORD OF THE NEXT CYCLE
   logic [WORD_POS_W-1:0] word;
@@ -35,117 +70,228 @@ module ask_tl_timeline
       tl_line_ahead_cycle;
   assign word_first_cycle = !active_rate_low || (tl_line_ahead_cycle[1:0] == 2'b00);
 
-  // STROBE WALKER
-  logic              strobe_valid_q;
-  logic [TERM_W-1:0] strobe_terminal_q;
-  logic              strobe_next_valid;
-  logic [TERM_W-1:0] strobe_next_terminal;
-  logic [ KEY_W-1:0] strobe_word;
-  logic [ KEY_W-1:0] strobe_now;
-  logic              strobe_fire;
-  logic              strobe_passed;
+  // HEAD OF THE HANDED-OVER MAP
+  // The handed-over table changes only at the rotation, so these settle a few
+  // cycles later and hold until the next one.
+  pointer_t                  head_first_q;
+  pointer_t                  head_second_q;
+  pointer_t                  head_third_q;
+  logic     [WORD_POS_W-1:0] head_first_start_q;
+  logic     [WORD_POS_W-1:0] head_second_start_q;
+  logic                      head_first_valid;
+  logic     [    TERM_W-1:0] head_first_terminal;
+  logic                      head_second_found;
+  logic     [    TERM_W-1:0] head_second_terminal;
+  logic                      head_third_found;
+  logic     [    TERM_W-1:0] head_third_terminal;
 
-  ask_tl_next u_strobe_next (
-      .burst_valid  (active_valid),
-      .from_valid   (strobe_valid_q),
-      .from_terminal(strobe_terminal_q),
-      .next_valid   (strobe_next_valid),
-      .next_terminal(strobe_next_terminal)
+  ask_tl_next u_head_first (
+      .burst_valid  (handed_valid),
+      .from_valid   (1'b0),
+      .from_terminal('0),
+      .next_valid   (head_first_valid),
+      .next_terminal(head_first_terminal)
   );
 
-  // Both sides carry the overhead so that B + offset never goes negative.
-  assign strobe_word = KEY_W'(active_start[strobe_terminal_q]) + KEY_W'(active_strobe_offset);
-  assign strobe_now = KEY_W'(word) + KEY_W'(active_overhead);
-  assign strobe_fire = strobe_valid_q && word_first_cycle && (strobe_word == strobe_now);
-  assign strobe_passed = strobe_valid_q && (strobe_word <= strobe_now);
+  ask_tl_next u_head_second (
+      .burst_valid  (handed_valid),
+      .from_valid   (1'b1),
+      .from_terminal(head_first_q.terminal),
+      .next_valid   (head_second_found),
+      .next_terminal(head_second_terminal)
+  );
+
+  ask_tl_next u_head_third (
+      .burst_valid  (handed_valid),
+      .from_valid   (1'b1),
+      .from_terminal(head_second_q.terminal),
+      .next_valid   (head_third_found),
+      .next_terminal(head_third_terminal)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      strobe_valid_q <= 1'b0;
-      strobe_terminal_q <= '0;
+      head_first_q <= '0;
+      head_second_q <= '0;
+      head_third_q <= '0;
+      head_first_start_q <= '0;
+      head_second_start_q <= '0;
+    end else begin
+      head_first_q <= '{valid: head_first_valid, terminal: head_first_terminal};
+      head_second_q <= '{
+          valid: head_first_q.valid && head_second_found,
+          terminal: head_second_terminal
+      };
+      head_third_q <= '{
+          valid: head_second_q.valid && head_third_found,
+          terminal: head_third_terminal
+      };
+      head_first_start_q <= handed_start[head_first_q.terminal];
+      head_second_start_q <= handed_start[head_second_q.terminal];
+    end
+  end
+
+  cursor_t head;
+
+  assign head = '{
+          current: '{
+              valid: head_first_q.valid,
+              terminal: head_first_q.terminal,
+              start: head_first_start_q
+          },
+          next: '{
+              valid: head_second_q.valid,
+              terminal: head_second_q.terminal,
+              start: head_second_start_q
+          },
+          after: head_third_q
+      };
+
+  assign handed_first_valid = head.current.valid;
+  assign handed_first_terminal = head.current.terminal;
+  assign handed_first_start = head.current.start;
+  assign handed_second_valid = head.next.valid;
+  assign handed_second_terminal = head.next.terminal;
+  assign handed_second_start = head.next.start;
+  assign handed_third_valid = head.after.valid;
+  assign handed_third_terminal = head.after.terminal;
+
+  // STROBE WALKER
+  cursor_t              strobe_q;
+  cursor_t              strobe_step;
+  logic                 strobe_after_found;
+  logic    [TERM_W-1:0] strobe_after_terminal;
+  logic    [ KEY_W-1:0] strobe_word;
+  logic    [ KEY_W-1:0] strobe_now;
+  logic                 strobe_fire;
+  logic                 strobe_passed;
+
+  ask_tl_next u_strobe_after (
+      .burst_valid  (active_valid),
+      .from_valid   (1'b1),
+      .from_terminal(strobe_q.after.terminal),
+      .next_valid   (strobe_after_found),
+      .next_terminal(strobe_after_terminal)
+  );
+
+  assign strobe_step = '{
+          current: strobe_q.next,
+          next: read_burst(strobe_q.after, active_start),
+          after: '{
+              valid: strobe_q.after.valid && strobe_after_found,
+              terminal: strobe_after_terminal
+          }
+      };
+
+  // Both sides carry the overhead so that B + offset never goes negative.
+  assign strobe_word = KEY_W'(strobe_q.current.start) + KEY_W'(active_strobe_offset);
+  assign strobe_now = KEY_W'(word) + KEY_W'(active_overhead);
+  assign strobe_fire = strobe_q.current.valid && word_first_cycle && (strobe_word == strobe_now);
+  assign strobe_passed = strobe_q.current.valid && (strobe_word <= strobe_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_q <= '0;
     end else if (tl_line_rotate) begin
-      strobe_valid_q <= handed_first_valid;
-      strobe_terminal_q <= handed_first_terminal;
+      strobe_q <= head;
     end else if (strobe_passed) begin
-      strobe_valid_q <= strobe_next_valid;
-      strobe_terminal_q <= strobe_next_terminal;
+      strobe_q <= strobe_step;
+    end
+  end
+
+  // WINDOWS OPEN AT WORD 0
+  // Several windows can already be open at word 0, so the next map is walked
+  // ahead of time and the window walker starts from that burst. The walk
+  // restarts from the head once it has settled after the rotation.
+  cursor_t              prime_q;
+  cursor_t              prime_step;
+  logic                 prime_load;
+  logic                 prime_after_found;
+  logic    [TERM_W-1:0] prime_after_terminal;
+  logic                 prime_opens;
+
+  ask_tl_next u_prime_after (
+      .burst_valid  (handed_valid),
+      .from_valid   (1'b1),
+      .from_terminal(prime_q.after.terminal),
+      .next_valid   (prime_after_found),
+      .next_terminal(prime_after_terminal)
+  );
+
+  assign prime_load = (tl_line_ahead_cycle == PRIME_LOAD_CYCLE);
+  assign prime_step = '{
+          current: prime_q.next,
+          next: read_burst(prime_q.after, handed_start),
+          after: '{
+              valid: prime_q.after.valid && prime_after_found,
+              terminal: prime_after_terminal
+          }
+      };
+  assign prime_opens = prime_q.next.valid &&
+      (KEY_W'(prime_q.next.start) <= (KEY_W'(handed_delimiter_words) + KEY_W'(handed_tolerance)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prime_q <= '0;
+    end else if (tl_line_rotate) begin
+      prime_q <= '0;
+    end else if (prime_load) begin
+      prime_q.current <= '0;
+      prime_q.next <= head.current;
+      prime_q.after <= '{valid: head.next.valid, terminal: head.next.terminal};
+    end else if (prime_opens) begin
+      prime_q <= prime_step;
     end
   end
 
   // WINDOW WALKER
-  // The window shows the latest burst whose window has opened, until it closes.
-  logic              window_valid_q;
-  logic [TERM_W-1:0] window_terminal_q;
-  logic              window_next_valid;
-  logic [TERM_W-1:0] window_next_terminal;
-  logic [ KEY_W-1:0] window_reach;
-  logic              window_opens;
-  logic              window_valid;
-  logic [TERM_W-1:0] window_terminal;
-  logic [ KEY_W-1:0] window_close;
-  logic              window_open;
+  // The window shows the latest burst whose window has opened, until it
+  // closes. Before the first burst opens, next holds the map's first burst.
+  cursor_t              window_q;
+  cursor_t              window_step;
+  logic                 window_after_found;
+  logic    [TERM_W-1:0] window_after_terminal;
+  logic    [ KEY_W-1:0] window_edge;
+  logic    [ KEY_W-1:0] window_reach;
+  logic                 window_opens;
+  logic                 window_open_next;
+  logic                 window_open_current;
+  logic                 window_open;
+  logic    [TERM_W-1:0] window_terminal;
 
-  ask_tl_next u_window_next (
+  ask_tl_next u_window_after (
       .burst_valid  (active_valid),
-      .from_valid   (window_valid_q),
-      .from_terminal(window_terminal_q),
-      .next_valid   (window_next_valid),
-      .next_terminal(window_next_terminal)
+      .from_valid   (1'b1),
+      .from_terminal(window_q.after.terminal),
+      .next_valid   (window_after_found),
+      .next_terminal(window_after_terminal)
   );
 
-  assign window_reach = KEY_W'(word) + KEY_W'(active_delimiter_words) + KEY_W'(active_tolerance);
-  assign window_opens = window_next_valid &&
-      (KEY_W'(active_start[window_next_terminal]) <= window_reach);
-  assign window_valid = window_opens || window_valid_q;
-  assign window_terminal = window_opens ? window_next_terminal : window_terminal_q;
-  assign window_close = KEY_W'(active_start[window_terminal]) + KEY_W'(active_tolerance);
-  assign window_open = window_valid &&
-      ((KEY_W'(word) + KEY_W'(active_delimiter_words)) <= window_close);
+  assign window_step = '{
+          current: window_q.next,
+          next: read_burst(window_q.after, active_start),
+          after: '{
+              valid: window_q.after.valid && window_after_found,
+              terminal: window_after_terminal
+          }
+      };
 
-  // WINDOWS OPEN AT WORD 0
-  // Several windows can already be open at word 0, so the next map is walked
-  // ahead of time and the walker starts from that burst.
-  logic              prime_valid_q;
-  logic [TERM_W-1:0] prime_terminal_q;
-  logic              prime_next_valid;
-  logic [TERM_W-1:0] prime_next_terminal;
-  logic              prime_opens;
-
-  ask_tl_next u_prime_next (
-      .burst_valid  (handed_valid),
-      .from_valid   (prime_valid_q),
-      .from_terminal(prime_terminal_q),
-      .next_valid   (prime_next_valid),
-      .next_terminal(prime_next_terminal)
-  );
-
-  assign prime_opens = prime_next_valid &&
-      (KEY_W'(handed_start[prime_next_terminal]) <=
-       (KEY_W'(handed_delimiter_words) + KEY_W'(handed_tolerance)));
+  assign window_edge = KEY_W'(word) + KEY_W'(active_delimiter_words);
+  assign window_reach = window_edge + KEY_W'(active_tolerance);
+  assign window_opens = window_q.next.valid && (KEY_W'(window_q.next.start) <= window_reach);
+  assign window_open_next = window_edge <= (KEY_W'(window_q.next.start) + KEY_W'(active_tolerance));
+  assign window_open_current = window_q.current.valid &&
+      (window_edge <= (KEY_W'(window_q.current.start) + KEY_W'(active_tolerance)));
+  assign window_open = window_opens ? window_open_next : window_open_current;
+  assign window_terminal = window_opens ? window_q.next.terminal : window_q.current.terminal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prime_valid_q <= 1'b0;
-      prime_terminal_q <= '0;
+      window_q <= '0;
     end else if (tl_line_rotate) begin
-      prime_valid_q <= 1'b0;
-      prime_terminal_q <= '0;
-    end else if (prime_opens) begin
-      prime_valid_q <= 1'b1;
-      prime_terminal_q <= prime_next_terminal;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_valid_q <= 1'b0;
-      window_terminal_q <= '0;
-    end else if (tl_line_rotate) begin
-      window_valid_q <= prime_valid_q;
-      window_terminal_q <= prime_terminal_q;
-    end else begin
-      window_valid_q <= window_valid;
-      window_terminal_q <= window_terminal;
+      window_q <= prime_q;
+    end else if (window_opens) begin
+      window_q <= window_step;
     end
   end
 
@@ -163,5 +309,9 @@ module ask_tl_timeline
       tl_framer_rate_low <= active_rate_low;
     end
   end
+
+  // UNUSED FIELDS
+  logic unused_fields;
+  assign unused_fields = ^strobe_q.current.terminal;
 
 endmodule
