@@ -6,11 +6,13 @@ notice them. The faults are deliberate test bugs. They live only in
 ``dv/mutants/mutants.tsv`` and in copies under ``build/mutants/``, and the
 design itself never carries a switch for them.
 
-The table holds 30 rows drawn once across the eleven units, 15 in control
-logic and 15 in data paths. Every row gives the line, the old and new text and
-the test that should catch it. The table is committed before any mutant is
-run. A row leaves it only if its fault does not build or its line is gone, and
-later draws only add rows.
+The table holds 30 live rows across the eleven units, 15 in control logic and
+15 in data paths. Every row gives the line, the old and new text and the test
+that should catch it. The table is committed before any mutant is run. A row
+leaves it only if its fault does not build or its line is gone, and later
+draws only add rows. The first draw gave M01 to M30. The timing and uplink-rate
+changes removed the lines of four rows, and a second draw added M31 to M34 in
+their place.
 
 Drawing the lines
 -----------------
@@ -39,7 +41,8 @@ other candidate is a data path line.
 All control candidates are shuffled by one ``shuf`` call and all data
 candidates by another. The units then take turns in the order above, each
 taking its next line in shuffled order. Control turns start at ``ing`` and
-data turns start at ``csr``, so every unit gets two or three rows.
+data turns start at ``csr``, so the first draw gave every unit two or three
+rows.
 
 The random source for ``shuf`` is 1 MiB of SHA-256 blocks of the seed, a tag
 and a block number, written to ``build/mutants/draw/``. The first draw used
@@ -49,8 +52,19 @@ seed 1:
 
    dv/mutants/draw.py --seed 1
 
-A later draw appends rows with new numbers and skips lines already in the
-table, for example ``dv/mutants/draw.py --seed 2 --control 2 --data 2``.
+A later draw appends rows and skips lines already in the table. Its rows are
+numbered on from the highest id in the table, not from the row count, so the
+ids of rows that left are not given out again. The second draw asked for
+three control rows and one data row, the kinds of the four rows that had
+left:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --seed 2 --control 3 --data 1
+
+The turns start at ``ing`` and ``csr`` again, so the new rows are in ``ing``,
+``cls``, ``pol`` and ``csr`` rather than in the units that lost rows. ``qm``
+is left with one row (M13), and ``ing``, ``cls`` and ``csr`` have four each.
 
 Fault operators
 ---------------
@@ -104,6 +118,20 @@ aims at the line:
 - M15 swaps the held join in the scheduler, which needs long random traffic
   (``unit-qmsch-random``).
 - M23 breaks the quiet-window mask (``unit-dba-quiet``).
+
+M09 has since left the table. The four rows of the second draw keep the
+default test of their file, because each of those tests checks the signal the
+line drives:
+
+- M31 inverts the S-tag match, and ``unit-ing-random`` sends 802.1ad frames
+  with and without a C-tag.
+- M32 raises ``cls_csr_vlan_invalid`` on every lookup, and ``unit-cls``
+  checks that pulse on every descriptor.
+- M33 moves the policer's finished-op history to odd cycles, which changes
+  when state is written back. ``unit-pol-random`` reads the state rows back
+  against its model.
+- M34 swaps the read response, and ``unit-csr`` expects ``SLVERR`` from an
+  unmapped read and ``OKAY`` from the others.
 
 The first run left seven rows alive. For each we first ran every other test
 of the unit on the mutated copy, and six rows now name a different test. Their
@@ -206,8 +234,52 @@ variable           default                 use
 A unit's rows can join CI through ``MUTANT_UNITS`` from the landing in which
 its own tests first pass.
 
+Rows that left the table
+------------------------
+
+Four lines were gone after the timing and uplink-rate changes, so their rows
+left the table. Their ids are not reused.
+
+===== ====== ======= ============================ ================= ==================================================
+row   unit   kind    line                         operator          reason
+===== ====== ======= ============================ ================= ==================================================
+M09   pol    control ``ask_pol.sv:520``           invert-condition  line gone after the policer timing change
+                                                                    (3265287), which compares the split refill sum
+                                                                    against the new capacity a stage earlier
+M11   buf    control ``ask_buf_reader.sv:93``     sub-to-add        line gone after the 25 Gb/s first-beat change
+                                                                    (de4c55e), whose reader bypass computes it from
+                                                                    the bypassed row count
+M14   qm     control ``ask_qm_list.sv:91``        and-to-or         line gone after the 25 Gb/s first-beat change
+                                                                    (de4c55e), whose one-cycle pop removed the
+                                                                    second pop stage
+M26   tl     data    ``ask_tl_timeline.sv:100``   swap-mux          line gone after the burst timeline timing change
+                                                                    (d7871e0), which takes the window terminal from
+                                                                    registered entries
+===== ====== ======= ============================ ================= ==================================================
+
+The same changes moved the text of seven rows without changing it. Their line
+numbers in the table were updated, and their old and new text are as drawn.
+
+===== =============================== ========= ========
+row   file                            old line  new line
+===== =============================== ========= ========
+M07   ``rtl/pol/ask_pol.sv``          95        96
+M08   ``rtl/pol/ask_pol.sv``          206       207
+M12   ``rtl/buf/ask_buf_reader.sv``   147       168
+M27   ``rtl/tl/ask_tl_timeline.sv``   162       308
+M28   ``rtl/csr/ask_csr.sv``          161       163
+M29   ``rtl/csr/ask_csr.sv``          206       208
+M30   ``rtl/csr/ask_csr.sv``          354       356
+===== =============================== ========= ========
+
+The old text of M22 is also on line 124 of ``ask_dba.sv``. The run changes the
+copy nearest the recorded line 119, which is the drawn one.
+
 Results
 -------
+
+The table of the second draw has not been run yet. The figures below are
+those of the first table.
 
 We ran ``make mutants MUTANT_JOBS=8`` on an 8-core machine. The whole table
 with its baseline took 73 s of wall-clock time, and earlier full runs took

@@ -341,7 +341,8 @@ def main():
 
     # FAULT PER LINE
     rows = []
-    next_id = len(table) + 1
+    # Count on from the highest id, not the row count, because rows that left the table keep their ids.
+    next_id = max([int(row["id"][1:]) for row in table] + [0]) + 1
     for unit, path, number, kind, old, faults in sorted(drawn, key=lambda r: (UNITS.index(r[0]), r[1], r[2])):
         tag = "%s:%d" % (path, number)
         choice = shuffle([f[0] for f in faults], random_source(args.seed, tag.replace("/", "."), args.work))[0]
