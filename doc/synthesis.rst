@@ -42,96 +42,50 @@ for example) stay timed, and all of them meet with at least 895 ps to spare.
 Results
 -------
 
-Figures from ``make synth``. Area is in square microns and includes the
-macros. Slack is setup slack, timed on the netlist with ideal clocks and wire
-loads estimated from fan-out. Nets that reach 16 or more register or macro
-pins are buffered in synthesis, so a bank address that drives 64 macros is
-not timed as one bare net. The last row is the synthesis tool's own estimate
-of the layout (placement wires, clock tree and port buffers).
+Figures from ``make synth`` on the current RTL. Area is in square microns and
+includes the macros. Slack is setup slack, timed on the netlist with ideal
+clocks and wire loads estimated from fan-out. Nets that reach 16 or more
+register or macro pins are buffered in synthesis, so a bank address that
+drives 64 macros is not timed as one bare net. The last row is the synthesis
+tool's own estimate of the layout (placement wires, clock tree and port
+buffers).
 
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           517,784        223,726
-registers                       104,769        49,620
-area                            693,696        121,311
+cells                           518,393        221,956
+registers                       106,083        50,056
+area                            693,611        121,264
 ``fakeram7_256x256``            172            22
 ``fakeram7_256x32``             72             27
 ``fakeram7_2048x39``            11             2
 ``fakeregfile_128x64``          294            38
-worst setup slack               -436 ps        -286 ps
-total negative slack            -27,851 ps     -3,553 ps
-failing endpoints               191            23
-slack by the layout estimate    +82 ps         +118 ps
+worst setup slack               +196 ps        +144 ps
+total negative slack            0              0
+slack by the layout estimate    +120 ps        +19 ps
 =============================== ============== ==============
 
-``make synth`` fails both builds, because it passes a build only when both
-slacks are zero or better and every report is present. The two slacks
-disagree because the estimate assumes sizing and buffering that layout has
-yet to do. We close against the netlist timing with wire loads, so the
-failing paths go back to the RTL. The whole target took 2 min 18 s on 8
-threads.
+Both builds pass. The worst paths are in the policer's refill and product
+sums, whose margin stays small because the synthesis tool spends spare time
+on area and builds ripple adders where they still fit. The layout build has
+221,956 cells, well above the 40,000 cells at which a block is laid out unit
+by unit.
 
-The slack moves from run to run. Over three runs with these settings, made
-while other units were being edited, the worst slack of the full build ranged
-from -296 to -436 ps and that of the layout build from -140 to -286 ps. The
-worst path was always in ``ask_tl``, so the table below ranks the paths
-rather than fixing their margins.
+Paths closed
+------------
 
-The layout build has 223,726 cells, well above the 40,000 cells at which a
-block is laid out unit by unit.
+The first runs missed the clock in two places, which were fixed in the RTL:
 
-Failing paths
--------------
-
-Nearly all failing endpoints lie in the burst timeline (``ask_tl``), in its
-delimiter checker (``u_delim``) and its strobe and window logic
-(``u_timeline``). The rest are in the policer (``u_pol``). The worst path to
-each group of registers in the last run is:
-
-========================================== ======= ======= ====================================
-end                                        full    layout  start of the worst path
-========================================== ======= ======= ====================================
-``u_timeline.tl_framer_burst_terminal``    -436 ps -286 ps ``u_timeline.window_valid_q``
-``u_timeline.tl_framer_burst_window``      -359 ps -256 ps ``u_timeline.window_valid_q``
-``u_timeline.strobe_terminal_q``           -290 ps -179 ps ``u_timeline.strobe_valid_q``
-``u_timeline.prime_valid_q``               -229 ps met     ``u_timeline.prime_terminal_q``
-``u_timeline.prime_terminal_q``            -222 ps -21 ps  ``u_timeline.prime_terminal_q``
-``u_delim.older_terminal_q``               -215 ps met     ``u_delim.older_terminal_q``
-``u_delim.older_valid_q``                  -209 ps met     ``u_delim.older_terminal_q``
-``u_pol.refill_s7``                        -176 ps met     ``u_pol.op_tag_s``
-``u_delim.newer_terminal_q``               -146 ps met     ``u_tl.handed_valid_q``
-``u_delim.s2_earlier_q``, ``s2_later_q``   met     -60 ps  ``u_delim.s1_prev_q``
-``u_delim.due_q``                          -41 ps  met     ``u_delim.older_terminal_q``
-``u_delim.newer_valid_q``                  -24 ps  met     ``u_delim.newer_terminal_q``
-========================================== ======= ======= ====================================
-
-The worst path of the full build is in ``g_port[0]`` and passes 53 cells. That
-of the layout build passes 58. ``failing.txt`` in each report folder lists
-every failing path cell by cell.
-
-Most timeline paths come from one loop, repeated in five cursors (strobe,
-window, prime, and the newer and older delimiter cursors). A cursor register
-holds a terminal, and in one cycle the logic finds the lowest valid burst
-above it among 128 terminals (``ask_tl_next``), reads that burst's start word
-through a 128-way multiplexer, adds an offset and compares the sum with the
-current word to decide whether the cursor moves. The delimiter cursors also
-average two start words. The search and the 128-way read take most of the
-period before the adder starts.
-
-One way to cut the loop without moving any output cycle is to find each
-cursor's next terminal and its start word one step ahead and hold them in
-registers, so that the compare reads only registers. The ``s2`` registers of
-the delimiter checker are not in a loop, but they take the same 128-terminal
-search followed by a compare in one stage.
-
-The policer path is the refill stage. The forwarding select
-(``op_tag_s[6].fwd``) picks one of five bucket pairs through nets of about 25
-loads, and the 58-bit sum of bucket and tokens is then compared with the
-bucket size and clamped, all in one cycle. In an earlier run the first
-multiply stage (``elapsed_s3`` to ``part_*_s1``) also missed, by up to 133 ps,
-because each bit of ``elapsed_s3`` drives the partial products of both
-multipliers through nets of 30 to 40 loads.
+- the burst timeline's cursors (worst -436 ps in the full build). Each cursor
+  searched 128 terminals for the next burst, read its start word through a
+  128-way multiplexer and compared the sum in one cycle, and the search was
+  built as a 58-cell carry chain. The search is now a tree, and each walker
+  holds its current burst, the next burst with its start word and the terminal
+  after that in registers, so a step does one search or one read;
+- the policer's refill stage (-176 ps) and first multiply stage (-133 ps).
+  The forwarding select moved a stage earlier, the refill sum is split at the
+  binary point, the clamp has its own stage, and each multiplier half has its
+  own copy of the elapsed time.
 
 What was not run
 ----------------
