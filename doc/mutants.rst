@@ -278,54 +278,63 @@ copy nearest the recorded line 119, which is the drawn one.
 Results
 -------
 
-The table of the second draw has not been run yet. The figures below are
-those of the first table.
+We ran ``make mutants MUTANT_JOBS=6`` twice on an 8-core machine after the
+second draw was committed. The whole table with its baseline took 29 s and
+31 s of wall-clock time. The unmutated copy passes all 19 named tests. 29 rows
+are killed and M19 is waived, and the target exits with zero. Every mutated
+copy differs from the RTL in exactly the line recorded in the table.
 
-We ran ``make mutants MUTANT_JOBS=8`` on an 8-core machine. The whole table
-with its baseline took 73 s of wall-clock time, and earlier full runs took
-89 to 114 s. The unmutated copy passes every named test. 29 rows are killed and
-one is waived, and the target exits with zero. No row has left the table.
+===== ====== ======= =============================== ================= ========================= ========
+row   unit   kind    line                            operator          test                      outcome
+===== ====== ======= =============================== ================= ========================= ========
+M01   ing    control ``ask_ing.sv:106``              drop-term         unit-ing-random           killed
+M02   ing    data    ``ask_ing.sv:337``              swap-mux          unit-ing-cell-banks       killed
+M03   ing    control ``ask_ing.sv:497``              drop-term         unit-ing-random           killed
+M04   cls    control ``ask_cls.sv:87``               invert-condition  unit-cls-random-init      killed
+M05   cls    control ``ask_cls.sv:108``              drop-not          unit-cls                  killed
+M06   cls    data    ``ask_cls.sv:186``              swap-mux          unit-cls                  killed
+M07   pol    data    ``ask_pol.sv:96``               add-to-sub        unit-pol-reset            killed
+M08   pol    control ``ask_pol.sv:207``              drop-term         unit-pol-hazard           killed
+M10   buf    data    ``ask_buf_arb.sv:19``           flip-constant     unit-buf-traffic          killed
+M12   buf    control ``ask_buf_reader.sv:168``       drop-term         unit-buf-traffic          killed
+M13   qm     data    ``ask_qm_adm.sv:289``           swap-mux          unit-qmsch-hazard         killed
+M15   sch    data    ``ask_sch_drr.sv:132``          swap-mux          unit-qmsch-random         killed
+M16   sch    control ``ask_sch_drr.sv:134``          flip-constant     unit-qmsch-drr            killed
+M17   dem    control ``ask_dem.sv:115``              or-to-and         unit-mapdem-dem           killed
+M18   dem    data    ``ask_dem_bank.sv:125``         constant-plus-one unit-mapdem-dem           killed
+M19   map    data    ``ask_map.sv:50``               add-to-sub        unit-mapdem-map           waived
+M20   map    control ``ask_map.sv:201``              and-to-or         unit-mapdem-map           killed
+M21   map    data    ``ask_map.sv:256``              constant-plus-one unit-mapdem-map           killed
+M22   dba    control ``ask_dba.sv:119``              invert-condition  unit-dba-random           killed
+M23   dba    data    ``ask_dba.sv:178``              drop-invert       unit-dba-quiet            killed
+M24   dba    data    ``ask_dba_place.sv:337``        add-to-sub        unit-dba-random           killed
+M25   tl     control ``ask_tl_terminal.sv:102``      drop-not          unit-tl-terminal-rows     killed
+M27   tl     data    ``ask_tl_timeline.sv:308``      flip-constant     unit-tl-grant-path        killed
+M28   csr    data    ``ask_csr.sv:163``              swap-mux          unit-csr                  killed
+M29   csr    data    ``ask_csr.sv:208``              swap-mux          unit-csr                  killed
+M30   csr    control ``ask_csr.sv:356``              le-to-lt          unit-csr-table-commands   killed
+M31   ing    control ``ask_ing.sv:451``              invert-condition  unit-ing-random           killed
+M32   cls    control ``ask_cls.sv:260``              drop-term         unit-cls                  killed
+M33   pol    control ``ask_pol.sv:271``              invert-condition  unit-pol-random           killed
+M34   csr    data    ``ask_csr.sv:675``              swap-mux          unit-csr                  killed
+===== ====== ======= =============================== ================= ========================= ========
 
-===== ====== ======= ============================ ================= ========================= ========
-row   unit   kind    line                         operator          test                      outcome
-===== ====== ======= ============================ ================= ========================= ========
-M01   ing    control ``ask_ing.sv:106``           drop-term         unit-ing-random           killed
-M02   ing    data    ``ask_ing.sv:337``           swap-mux          unit-ing-cell-banks       killed
-M03   ing    control ``ask_ing.sv:497``           drop-term         unit-ing-random           killed
-M04   cls    control ``ask_cls.sv:87``            invert-condition  unit-cls-random-init      killed
-M05   cls    control ``ask_cls.sv:108``           drop-not          unit-cls                  killed
-M06   cls    data    ``ask_cls.sv:186``           swap-mux          unit-cls                  killed
-M07   pol    data    ``ask_pol.sv:95``            add-to-sub        unit-pol-reset            killed
-M08   pol    control ``ask_pol.sv:206``           drop-term         unit-pol-hazard           killed
-M09   pol    control ``ask_pol.sv:520``           invert-condition  unit-pol-clamp            killed
-M10   buf    data    ``ask_buf_arb.sv:19``        flip-constant     unit-buf-traffic          killed
-M11   buf    control ``ask_buf_reader.sv:93``     sub-to-add        unit-buf-traffic          killed
-M12   buf    control ``ask_buf_reader.sv:147``    drop-term         unit-buf-traffic          killed
-M13   qm     data    ``ask_qm_adm.sv:289``        swap-mux          unit-qmsch-hazard         killed
-M14   qm     control ``ask_qm_list.sv:91``        and-to-or         unit-qmsch-random         killed
-M15   sch    data    ``ask_sch_drr.sv:132``       swap-mux          unit-qmsch-random         killed
-M16   sch    control ``ask_sch_drr.sv:134``       flip-constant     unit-qmsch-drr            killed
-M17   dem    control ``ask_dem.sv:115``           or-to-and         unit-mapdem-dem           killed
-M18   dem    data    ``ask_dem_bank.sv:125``      constant-plus-one unit-mapdem-dem           killed
-M19   map    data    ``ask_map.sv:50``            add-to-sub        unit-mapdem-map           waived
-M20   map    control ``ask_map.sv:201``           and-to-or         unit-mapdem-map           killed
-M21   map    data    ``ask_map.sv:256``           constant-plus-one unit-mapdem-map           killed
-M22   dba    control ``ask_dba.sv:119``           invert-condition  unit-dba-random           killed
-M23   dba    data    ``ask_dba.sv:178``           drop-invert       unit-dba-quiet            killed
-M24   dba    data    ``ask_dba_place.sv:337``     add-to-sub        unit-dba-random           killed
-M25   tl     control ``ask_tl_terminal.sv:102``   drop-not          unit-tl-terminal-rows     killed
-M26   tl     data    ``ask_tl_timeline.sv:100``   swap-mux          unit-tl-grant-path        killed
-M27   tl     data    ``ask_tl_timeline.sv:162``   flip-constant     unit-tl-grant-path        killed
-M28   csr    data    ``ask_csr.sv:161``           swap-mux          unit-csr                  killed
-M29   csr    data    ``ask_csr.sv:206``           swap-mux          unit-csr                  killed
-M30   csr    control ``ask_csr.sv:354``           le-to-lt          unit-csr-table-commands   killed
-===== ====== ======= ============================ ================= ========================= ========
+The four new rows were killed on the first run, so no directed test or new
+waiver was needed:
 
-The line numbers are those of the draw. The ``csr`` lines have since moved
-down by two, and the run finds them by their text.
+- M31 fails the descriptor checks of ``unit-ing-random`` from the first frame
+  on, because untagged and S-tagged frames are parsed with the wrong tag
+  format.
+- M32 fails the invalid-pulse check of ``unit-cls`` on a frame that is not
+  dropped.
+- M33 fires the writeback assertion in the policer checker, because a frame
+  op is not written back at its age.
+- M34 fails the unmapped-read check of ``unit-csr``.
 
-We did not use the top-level tests as row tests, and we did not time the run
-on fewer cores.
+``ask_map.sv`` has not changed since M19 was waived, so the argument below
+still holds. The first table took 73 s to 114 s with eight rows at once, and
+we did not look into why the new runs are faster. We did not use the
+top-level tests as row tests, and we did not time the run on fewer cores.
 
 Waived row
 ----------
