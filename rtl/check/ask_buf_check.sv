@@ -146,6 +146,12 @@ module ask_buf_check
     assign preferred_bank  = ing_buf_cell_req[p].bank ^ (ing_buf_cell_req[p].first && (p % 2 == 1));
     assign preferred_empty = (free_count[preferred_bank] == '0);
 
+    // Registered here rather than taken with $past, which one simulator sampled stale on this net
+    logic preferred_empty_q;
+    always_ff @(posedge clk) begin
+      preferred_empty_q <= preferred_empty;
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         alloc_wait <= '0;
@@ -187,9 +193,7 @@ module ask_buf_check
     assert property (@(posedge clk) disable iff (!rst_n)
         buf_ing_cell_rsp_valid[p] && !buf_ing_cell_rsp[p].none &&
         (buf_ing_cell_rsp[p].cell_index[0] != preferred_bank) |->
-        $past(
-        preferred_empty
-    ));
+        preferred_empty_q);
     assert property (@(posedge clk) disable iff (!rst_n)
         buf_ing_cell_rsp_valid[p] |-> CELL_W'(CELL_IDX_W'(buf_ing_cell_rsp[p].cell_index)) == buf_ing_cell_rsp[p].cell_index);
 

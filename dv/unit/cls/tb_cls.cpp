@@ -124,5 +124,6 @@ int main(int argc, char** argv) {
     top.clk = 1; top.eval(); ctx.timeInc(1);
   }
   printf("classifier: %d checks, %d failures\n", checks, fails);
+  top.final();
   return fails || !checks;
 }

@@ -292,5 +292,6 @@ int main(int argc, char** argv) {
   }
 
   std::printf("%d checks, %d failures\n", bench.checks, bench.failures);
+  bench.top.final();
   return (bench.failures == 0 && bench.checks > 0) ? 0 : 1;
 }
