@@ -81,8 +81,8 @@ module ask_buf_free #(
   logic                   fill_room;
   logic                   fill_new;
 
-  assign fill_room = (FREE_W'(free_prefetch_count) + FREE_W'(fill_valid_s1) + FREE_W'(bypass)) <
-      FREE_W'(PREFETCH_DEPTH);
+  // Counted in four bits, so the compare holds at the smallest bank sizes too
+  assign fill_room = (4'(free_prefetch_count) + 4'(fill_valid_s1) + 4'(bypass)) < 4'(PREFETCH_DEPTH);
   assign ram_read = fill_room && (free_ram_count != '0);
   assign fill_new = fill_room && (free_ram_count == '0) && (never_used != FREE_W'(BANK_CELLS));
 
