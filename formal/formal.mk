@@ -1,0 +1,57 @@
+# Formal proofs at small sizes and the simulation runs of their concurrent twins.
+
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_RESULTS := $(FORMAL_BUILD)/results
+FORMAL_PKG := build/formal/pkg/ask_pkg.sv
+FORMAL_PROOFS := formal-grant-map formal-cells
+FORMAL_TWINS := formal-grant-map-twin formal-cells-twin
+
+FORMAL_MAP_RTL := rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_cut.sv \
+	rtl/dba/ask_dba_place.sv rtl/dba/ask_dba.sv
+FORMAL_CELLS_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
+	rtl/buf/ask_buf_arb.sv rtl/buf/ask_buf_fifo.sv rtl/buf/ask_buf_free.sv rtl/buf/ask_buf_alloc.sv \
+	rtl/buf/ask_buf_reclaim.sv rtl/buf/ask_buf_reader.sv rtl/buf/ask_buf.sv
+
+.PHONY: formal formal-run $(FORMAL_PROOFS) $(FORMAL_TWINS)
+
+formal:
+	rm -rf $(FORMAL_RESULTS)
+	-$(MAKE) -k -j$(JOBS) formal-run
+	dv/summary.sh $(FORMAL_RESULTS) dv/known_failures.txt $(FORMAL_PROOFS) $(FORMAL_TWINS) \
+		>$(FORMAL_BUILD)/summary.txt; status=$$?; sed 's/^tests:/formal:/' $(FORMAL_BUILD)/summary.txt; \
+		exit $$status
+
+formal-run: $(FORMAL_PROOFS) $(FORMAL_TWINS)
+
+# The terminal count is a package constant, so the map proof reads a copy with four terminals.
+$(FORMAL_PKG): rtl/pkg/ask_pkg.sv
+	mkdir -p $(dir $@)
+	sed -e 's/TERMS_PER_PORT = 128;/TERMS_PER_PORT = 4;/' -e 's/TERM_W = 7;/TERM_W = 2;/' $< >$@.tmp
+	grep -q 'TERMS_PER_PORT = 4;' $@.tmp && grep -q 'TERM_W = 2;' $@.tmp
+	mv $@.tmp $@
+
+# PROOFS
+formal-grant-map: $(FORMAL_PKG)
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_map.sby bmc $(FORMAL_BUILD)/grant_map
+
+formal-cells:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby bmc $(FORMAL_BUILD)/cells
+
+# TWINS IN SIMULATION
+$(FORMAL_BUILD)/grant_map_twin/Vtb: formal/twins/tb_grant_map.cpp formal/twins/ask_grant_map_proof_check.sv \
+		formal/grant_map/ask_grant_map_proof.sv $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_map_proof \
+		rtl/pkg/ask_pkg.sv $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv formal/grant_map/ask_grant_map_proof.sv \
+		formal/twins/ask_grant_map_proof_check.sv formal/twins/tb_grant_map.cpp
+
+$(FORMAL_BUILD)/cells_twin/Vtb: formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
+		formal/cells/ask_cells_proof.sv $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_cells_proof \
+		$(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv formal/cells/ask_cells_proof.sv \
+		formal/twins/ask_cells_proof_check.sv formal/twins/tb_cells.cpp
+
+formal-grant-map-twin: $(FORMAL_BUILD)/grant_map_twin/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=4000000
+
+formal-cells-twin: $(FORMAL_BUILD)/cells_twin/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=1000000

@@ -1,0 +1,30 @@
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 130
+prove: mode prove
+multiclock off
+
+[engines]
+bmc: abc bmc3
+prove: abc pdr
+
+[script]
+read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_dba_cut.sv ask_dba_place.sv ask_dba.sv ask_grant_map_proof.sv --top ask_grant_map_proof -G ALLOCS_PER_PORT=4
+prep -top ask_grant_map_proof
+
+[files]
+build/formal/pkg/ask_pkg.sv
+rtl/ram/ask_ram_1p.sv
+rtl/ram/ask_ram_2p.sv
+rtl/ram/macros/fakeram7_256x32.sv
+rtl/ram/macros/fakeram7_2048x39.sv
+rtl/ram/macros/fakeram7_256x256.sv
+rtl/ram/macros/fakeregfile_128x64.sv
+rtl/dba/ask_dba_cut.sv
+rtl/dba/ask_dba_place.sv
+rtl/dba/ask_dba.sv
+formal/grant_map/ask_grant_map_proof.sv

@@ -1,0 +1,95 @@
+// Random run of the cell proof harness with its concurrent twins.
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vask_cells_proof.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int NUM_CELLS = 8;
+constexpr uint64_t RESET_EVERY = 5000;  // new picked cell
+
+struct Bench {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vask_cells_proof> dut;
+  std::mt19937_64 random;
+
+  explicit Bench(uint64_t seed) : context(new VerilatedContext), random(seed) {
+    dut.reset(new Vask_cells_proof(context.get()));
+  }
+
+  uint64_t draw(uint64_t limit) { return random() % limit; }
+
+  // Inputs have settled before the rising edge.
+  void step() {
+    dut->clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    dut->clk = 0;
+    dut->eval();
+    context->timeInc(1);
+  }
+
+  // Each stretch leans toward filling, draining or mixing so that the lists run empty at times.
+  void drive(int mood) {
+    dut->env_cell_req = draw(4) < static_cast<uint64_t>(mood == 0 ? 3 : 1);
+    dut->env_bank = draw(2);
+    dut->env_row = draw(2);
+    dut->env_row_index = draw(4);
+    dut->env_close_good = draw(4) == 0;
+    dut->env_close_bad = draw(8) == 0;
+    dut->env_drop = draw(4) == 0;
+    dut->env_send = draw(4) < static_cast<uint64_t>(mood == 0 ? 1 : 3);
+    dut->env_tail_bytes = draw(128);
+    dut->env_row_ready = draw(2);
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  uint64_t cycles = 400000;
+  for (int i = 1; i < argc; i++) {
+    std::string arg(argv[i]);
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
+    if (arg.rfind("+cycles=", 0) == 0) cycles = std::strtoull(arg.c_str() + 8, nullptr, 10);
+  }
+  Verilated::commandArgs(argc, argv);
+  Bench bench(seed);
+
+  uint64_t handouts = 0;
+  uint64_t returns = 0;
+  uint64_t releases = 0;
+  int mood = 0;
+  for (uint64_t cycle = 0; cycle < cycles; cycle++) {
+    bool in_reset = (cycle % RESET_EVERY) < 4;
+    bench.dut->rst_n = !in_reset;
+    if ((cycle % RESET_EVERY) == 0) bench.dut->pick_cell = bench.draw(NUM_CELLS);
+    if ((cycle % 300) == 0) mood = static_cast<int>(bench.draw(3));
+    bench.drive(mood);
+    bench.dut->eval();
+    if (!in_reset) {
+      handouts += bench.dut->proof_handout;
+      returns += bench.dut->proof_return;
+      releases += bench.dut->proof_release;
+    }
+    bench.step();
+    if (bench.context->gotFinish()) break;
+  }
+  bench.dut->final();
+  std::printf("picked cell handed out %llu, given up %llu, returned %llu\n",
+              static_cast<unsigned long long>(handouts), static_cast<unsigned long long>(releases),
+              static_cast<unsigned long long>(returns));
+  if (handouts == 0 || returns == 0) {
+    std::printf("FAIL the picked cell never went round\n");
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
