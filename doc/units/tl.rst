@@ -286,6 +286,8 @@ Not built yet
 -------------
 
 - The cut of a handover that runs past its frame is not exercised by a test.
-- Report timing is taken at ``ing_tl_delim``. The ingress latency adds to it
-  at the framer port, and the top-level model must allow for that.
-- There is no formal proof of the map invariants yet.
+- Report timing is taken at ``ing_tl_delim``, one cycle after the framer
+  port, which the interface note states as the ``T - 1`` cut-off.
+- The formal proof of the map invariants covers the allocation engine's
+  records and is undecided within its time limit. ``ask_tl`` itself is not in
+  it.
