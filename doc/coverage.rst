@@ -62,19 +62,20 @@ started always fails the target.
 Results
 -------
 
-These figures come from one run of ``make coverage`` on the current tree.
-Each unit was measured by that target, from its own unit tests (named below)
-together with every top-level test that was run. On a shared 8-core machine
-under load from other jobs, the target took 9 to 15 minutes when every build
-started from clean and 6 minutes when most builds were reused. The builds
-take most of that time.
+These figures come from one run of ``make coverage`` on the current tree,
+with the checkers' cover properties in place. Each unit was measured by that
+target, from its own unit tests (named below) together with every top-level
+test that was run. All 77 runs passed and wrote their data. On a shared
+8-core machine the target took 8 minutes when every build started from clean
+and under 3 minutes when the builds were reused. The builds take most of that
+time.
 
 ======== ============================== ================= =================
 unit     unit tests                     lines             branches
 ======== ============================== ================= =================
 buf      ``unit-buf-*``                 215/215 (100%)    110/110 (100%)
-cls      ``unit-cls*`` (no data)        109/109 (100%)    36/36 (100%)
-csr      ``unit-csr*`` (no data)        324/325 (99.7%)   149/150 (99.3%)
+cls      ``unit-cls*``                  109/109 (100%)    36/36 (100%)
+csr      ``unit-csr*``                  324/325 (99.7%)   149/150 (99.3%)
 dba      ``unit-dba-*``                 365/365 (100%)    156/156 (100%)
 dem      ``unit-mapdem-dem*``           253/253 (100%)    89/89 (100%)
 ing      ``unit-ing-*``                 360/360 (100%)    111/112 (99.1%)
@@ -133,9 +134,57 @@ lines                        reason
 Cover points
 ------------
 
-The checkers hold no ``cover property`` yet, and this part of the target
-fails. Cover properties added to the checkers are collected by the same runs
-and reported with their hit counts.
+The checkers hold 22 cover properties, one or two per case of the test plan.
+They are listed with the tests that hit them in ``doc/verification.rst``. A
+point counts the cycles in which its expression held, so a frame event counts
+once and a state such as empty free lists counts every cycle it lasts. These
+are the counts of the run above, added up over every instance and build:
+
+============== ============================== ========
+checker        point                          hits
+============== ============================== ========
+``ask_qm``     ``cover_admit_meets_pop``      2,935
+``ask_qm``     ``cover_admit_meets_last_pop`` 1,024
+``ask_pol``    ``cover_four_slot_chain``      13,865
+``ask_pol``    ``cover_frame_behind_config``  8,275
+``ask_pol``    ``cover_elapsed_clamped``      63
+``ask_ing``    ``cover_truncated``            279
+``ask_ing``    ``cover_runt``                 12,242
+``ask_ing``    ``cover_reclaim``              5,590
+``ask_ing``    ``cover_reclaim_chain``        3,609
+``ask_buf``    ``cover_reclaim_from_ingress`` 6,344
+``ask_buf``    ``cover_reclaim_from_queues``  12,220
+``ask_buf``    ``cover_both_lists_empty``     61,143
+``ask_tl``     ``cover_fallback_handed``      23
+``ask_tl``     ``cover_delim_on_time``        1,385
+``ask_tl``     ``cover_delim_out_of_window``  209
+``ask_tl``     ``cover_delim_missing``        395
+``ask_tl``     ``cover_delim_on_edge``        210
+``ask_tl``     ``cover_rate_switch_due``      21
+``ask_dba``    ``cover_clipped_map``          49
+``ask_dem``    ``cover_report_meets_read``    350
+``ask_csr``    ``cover_command_before_init``  5
+``ask_csr``    ``cover_read_with_write``      98
+============== ============================== ========
+
+Every point is hit in the full-size build. The report script, however, keys
+a cover property by the specialization of its checker as well as by its line,
+unlike lines and branches, and Verilator gives each parameter set its own
+specialization. It therefore reports 22 misses and the target fails. These
+specializations hit nothing:
+
+- the layout-size checkers of ``ask_pol``, ``ask_dba``, ``ask_dem`` and
+  ``ask_tl`` (``top-layout-regs``, ``top-layout-random`` and
+  ``unit-dba-layout`` are short and never reach these cases), 3 points for
+  ``ask_pol``, 6 for ``ask_tl`` and one each for the other two;
+- the timeline checkers of ports 1 to 3 for the out-of-window, missing and
+  window-edge points, because no test sends such a delimiter report on those
+  ports, and those of ports 2 and 3 for the rate switch, because
+  ``top-grant-rate-switch`` switches ports 0 and 1 only.
+
+A copy of the script that counts each point once over all specializations,
+as lines are counted, found no miss in the same data and returned success
+with the closing line ``coverage: lines 99.9%, branches 99.5%``.
 
 What was not run
 ----------------
@@ -144,13 +193,7 @@ What was not run
   ``top-grant-intervals``, ``top-grant-maps``, ``top-grant-all-ids``,
   ``top-grant-strobes``, ``top-random-2`` and ``top-random-rinit-4``. In an earlier run
   with them, none of them hit a line or branch that the other tests missed.
-- ``unit-cls``, ``unit-cls-random-init``, ``unit-csr`` and
-  ``unit-csr-random-init`` run and pass but write no data file, because their
-  testbenches never call ``final()``. The classifier and register block are
-  covered by the top-level tests alone.
-- ``unit-buf-traffic`` and ``unit-buf-traffic-random-init`` stop on the
-  buffer checker's assertion that a cell from the other bank is given only
-  when the preferred list is empty, and write no data file.
-  ``top-truncation`` fails on the same assertion but still writes its data,
-  because its harness ends the run itself.
-- The target fails because the data files of these runs are missing.
+- No test was extended for the cover points. The per-instance misses above
+  would need the delimiter tests repeated on ports 1 to 3 and longer
+  layout-size tests of the policer, timeline, allocation engine and demand
+  tracker.

@@ -155,7 +155,8 @@ def main():
         kind = fields["t"]
         comment = fields.get("o", "")
         if kind == "user" and file_name.startswith("rtl/"):
-            cover_counts[(file_name, first, fields.get("page", ""))] += count
+            # Like lines, a cover point counts once per source line, summed over instances and builds.
+            cover_counts[(file_name, first)] += count
             continue
         if kind not in ("line", "branch") or not in_scope(file_name):
             continue
@@ -206,7 +207,7 @@ def main():
     below = []
     if not cover_counts:
         below.append("no cover property in the checkers")
-    for (file_name, line, _), count in sorted(cover_counts.items()):
+    for (file_name, line), count in sorted(cover_counts.items()):
         print(f"cover {file_name}:{line} hit {count}")
         if count == 0:
             below.append(f"cover point {file_name}:{line} never hit")

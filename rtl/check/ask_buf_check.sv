@@ -259,6 +259,16 @@ module ask_buf_check
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_out_push && reader_out_full |-> buf_sch_row_valid && sch_buf_row_ready);
 
+  // COVER POINTS
+  cover_reclaim_from_ingress :
+  cover property (@(posedge clk) disable iff (!rst_n) src_reclaim_valid[NUM_PORTS-1:0] != '0);
+
+  cover_reclaim_from_queues :
+  cover property (@(posedge clk) disable iff (!rst_n) src_reclaim_valid[NUM_PORTS]);
+
+  cover_both_lists_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) free_count[0] == '0 && free_count[1] == '0);
+
 endmodule
 
 bind ask_buf ask_buf_check #(

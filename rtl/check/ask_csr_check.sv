@@ -12,13 +12,16 @@ module ask_csr_check
     input logic       s_axil_bvalid,
     input logic       s_axil_bready,
 
+    input logic                      s_axil_arvalid,
     input logic                      s_axil_arready,
     input logic     [          31:0] s_axil_rdata,
     input logic     [           1:0] s_axil_rresp,
     input logic                      s_axil_rvalid,
     input logic                      s_axil_rready,
     input cfg_req_t                  csr_all_cfg_req,
-    input cfg_rsp_t [NUM_OWNERS-1:0] unit_csr_cfg_rsp
+    input cfg_rsp_t [NUM_OWNERS-1:0] unit_csr_cfg_rsp,
+    input logic                      write_fire,
+    input logic                      command_pending
 );
 
   // RESPONSE CHANNELS HOLD UNTIL TAKEN
@@ -77,6 +80,24 @@ module ask_csr_check
         unit_csr_cfg_rsp[0].ack
       }
   ));
+
+  // COVER POINTS
+  logic command_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_pending_q <= 1'b0;
+    end else begin
+      command_pending_q <= command_pending;
+    end
+  end
+
+  cover_command_before_init :
+  cover property (@(posedge clk) disable iff (!rst_n) command_pending && !command_pending_q);
+
+  cover_read_with_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_fire && s_axil_arvalid && s_axil_arready);
 
 endmodule
 

@@ -113,6 +113,10 @@ module ask_dba_check
       dba_tl_done_valid |-> dba_tl_done_count <= (MAP_SLOT_W + 1)'(ALLOCS_PER_PORT));
   assert property (@(posedge clk) disable iff (!rst_n) dba_tl_done_valid |=> !dba_tl_done_valid);
 
+  // COVER POINTS
+  cover_clipped_map :
+  cover property (@(posedge clk) disable iff (!rst_n) dba_csr_clipped != '0);
+
   // POWER-OF-TWO ID COUNT
   initial begin
     assert ((ALLOCS_PER_PORT & (ALLOCS_PER_PORT - 1)) == 0);

@@ -7,9 +7,11 @@ module ask_dem_check
     input logic                          clk,
     input logic                          rst_n,
     input logic          [NUM_PORTS-1:0] ing_dem_report_valid,
+    input report_event_t [NUM_PORTS-1:0] ing_dem_report,
     input logic          [NUM_PORTS-1:0] tl_dem_charge_valid,
     input charge_event_t [NUM_PORTS-1:0] tl_dem_charge,
     input logic                          map_dem_read_valid,
+    input sweep_req_t                    map_dem_read,
     input logic                          dem_map_demand_valid,
     input logic          [NUM_PORTS-1:0] dem_csr_report_ignored,
     input logic                          csr_dem_cfg_valid,
@@ -74,6 +76,22 @@ module ask_dem_check
   assert property (@(posedge clk) disable iff (in_reset)
       dem_csr_cfg_init_done |=> dem_csr_cfg_init_done);
 
+  // COVER POINTS
+  logic report_meets_read;
+
+  always_comb begin
+    report_meets_read = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ing_dem_report_valid[p] && map_dem_read_valid && (32'(map_dem_read.port) == p) &&
+          (ing_dem_report[p].alloc == map_dem_read.alloc)) begin
+        report_meets_read = 1'b1;
+      end
+    end
+  end
+
+  cover_report_meets_read :
+  cover property (@(posedge clk) disable iff (in_reset) report_meets_read);
+
 endmodule
 
 bind ask_dem ask_dem_check #(
@@ -82,9 +100,11 @@ bind ask_dem ask_dem_check #(
     .clk                   (clk),
     .rst_n                 (rst_n),
     .ing_dem_report_valid  (ing_dem_report_valid),
+    .ing_dem_report        (ing_dem_report),
     .tl_dem_charge_valid   (tl_dem_charge_valid),
     .tl_dem_charge         (tl_dem_charge),
     .map_dem_read_valid    (map_dem_read_valid),
+    .map_dem_read          (map_dem_read),
     .dem_map_demand_valid  (dem_map_demand_valid),
     .dem_csr_report_ignored(dem_csr_report_ignored),
     .csr_dem_cfg_valid     (csr_dem_cfg_req.valid),

@@ -196,6 +196,20 @@ module ask_ing_check
   assert property (@(posedge clk) disable iff (in_reset)
       ing_csr_cfg_rsp.ack |-> ing_csr_cfg_rsp.init_done);
 
+  // COVER POINTS
+  cover_truncated :
+  cover property (@(posedge clk) disable iff (in_reset) ing_csr_event.truncated);
+
+  cover_runt :
+  cover property (@(posedge clk) disable iff (in_reset) ing_csr_event.runt);
+
+  cover_reclaim :
+  cover property (@(posedge clk) disable iff (in_reset) ing_buf_reclaim_valid);
+
+  cover_reclaim_chain :
+  cover property (@(posedge clk) disable iff (in_reset)
+      ing_buf_reclaim_valid && (ing_buf_reclaim.cell_count > CELL_COUNT_W'(1)));
+
 endmodule
 
 bind ask_ing ask_ing_check #(.PORT(PORT)) u_ask_ing_check (.*);

@@ -25,7 +25,9 @@ module ask_pol_check
     input logic                 state_ram_we,
     input logic     [CTX_W-1:0] state_ram_addr,
     input logic                 cfg_ram_en,
-    input logic                 cfg_ram_we
+    input logic                 cfg_ram_we,
+    input logic                 config_write_s2,
+    input logic                 elapsed_clamped_s2
 );
 
   localparam int unsigned RESULT_LATENCY = 8;
@@ -122,14 +124,39 @@ module ask_pol_check
   assert property (@(posedge clk) disable iff (!rst_n)
       req_ours && !req_open && init_done |-> ##[1:ACK_BOUND] pol_csr_cfg_rsp.ack);
 
+  // COVER POINTS
+  localparam logic [2:0] FWD_SLOT_BEHIND = 3'd2;
+  localparam logic [2:0] FWD_CYCLE_BEHIND = 3'd1;
+  localparam int unsigned SLOT_CYCLES = 4;
+
+  logic frame_fwd_slot;
+  assign frame_fwd_slot = cls_pol_op_valid && (issue_fwd_s0 == FWD_SLOT_BEHIND);
+
+  // The last three ops each forward from the one a slot earlier.
+  cover_four_slot_chain :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_fwd_slot && $past(
+      frame_fwd_slot, SLOT_CYCLES
+  ) && $past(
+      frame_fwd_slot, 2 * SLOT_CYCLES
+  ));
+
+  cover_frame_behind_config :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cls_pol_op_valid && (issue_fwd_s0 == FWD_CYCLE_BEHIND) && config_write_s2);
+
+  cover_elapsed_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n) elapsed_clamped_s2);
+
 endmodule
 
 bind ask_pol ask_pol_check #(
     .NUM_POLICERS(NUM_POLICERS)
 ) u_ask_pol_check (
     .issue_fwd_s0(3'(issue_fwd_s0)),
-    .op_valid_s5 (op_valid_s[5]),
-    .op_valid_s7 (op_valid_s[7]),
-    .near_fwd_s5 (op_valid_s[5] && (op_tag_s[5].fwd == FWD_AGE2)),
+    .op_valid_s5(op_valid_s[5]),
+    .op_valid_s7(op_valid_s[7]),
+    .near_fwd_s5(op_valid_s[5] && (op_tag_s[5].fwd == FWD_AGE2)),
+    .config_write_s2(op_valid_s[2] && (op_tag_s[2].kind == OP_CFG_WRITE)),
+    .elapsed_clamped_s2(op_valid_s[2] && (elapsed_raw_s2 > ELAPSED_MAX)),
     .*
 );

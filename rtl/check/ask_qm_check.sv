@@ -13,6 +13,7 @@ module ask_qm_check
     input logic                                   pol_qm_result_valid,
     input logic                                   qm_buf_reclaim_valid,
     input logic                                   qm_sch_admit_valid,
+    input logic   [     QUEUE_W-1:0]              qm_sch_admit_queue,
     input logic                                   sch_qm_pop_valid,
     input logic   [     QUEUE_W-1:0]              sch_qm_pop_queue,
     input logic                                   qm_sch_pop_valid,
@@ -36,7 +37,8 @@ module ask_qm_check
     input logic   [        CELL_W:0]              cells,
     input logic   [  NUM_QUEUES-1:0]              list_nonempty,
     input logic                                   list_write_hold,
-    input logic                                   list_push_valid
+    input logic                                   list_push_valid,
+    input logic                                   list_pop_last
 );
 
   localparam int unsigned AGE_DECIDE = ADMIT_LATENCY - CLS_OP_LATENCY;
@@ -138,6 +140,18 @@ module ask_qm_check
   assert property (@(posedge clk) disable iff (in_reset) cfg_ack |-> cfg_req_valid);
   assert property (@(posedge clk) disable iff (in_reset) cfg_ack |=> !cfg_ack);
 
+  // COVER POINTS
+  logic admit_meets_pop;
+  assign admit_meets_pop = qm_sch_admit_valid && sch_qm_pop_valid &&
+      (qm_sch_admit_queue == sch_qm_pop_queue);
+
+  cover_admit_meets_pop :
+  cover property (@(posedge clk) disable iff (in_reset) admit_meets_pop);
+
+  // The push must start a new list because the pop empties the old one.
+  cover_admit_meets_last_pop :
+  cover property (@(posedge clk) disable iff (in_reset) admit_meets_pop && list_pop_last);
+
 endmodule
 
 bind ask_qm ask_qm_check #(
@@ -152,6 +166,7 @@ bind ask_qm ask_qm_check #(
     .pol_qm_result_valid (pol_qm_result_valid),
     .qm_buf_reclaim_valid(qm_buf_reclaim_valid),
     .qm_sch_admit_valid  (qm_sch_admit_valid),
+    .qm_sch_admit_queue  (qm_sch_admit.queue_id),
     .sch_qm_pop_valid    (sch_qm_pop_valid),
     .sch_qm_pop_queue    (sch_qm_pop_queue),
     .qm_sch_pop_valid    (qm_sch_pop_valid),
@@ -175,5 +190,6 @@ bind ask_qm ask_qm_check #(
     .cells               (u_adm.cells_q),
     .list_nonempty       (u_list.nonempty_q),
     .list_write_hold     (u_list.write_hold_q),
-    .list_push_valid     (u_list.adm_list_push_valid)
+    .list_push_valid     (u_list.adm_list_push_valid),
+    .list_pop_last       (u_list.pop_last)
 );

@@ -4,7 +4,8 @@ module ask_tl_check
 #(
     parameter int unsigned PORT = 0,
     parameter int unsigned ALLOCS_PER_PORT = 512,
-    parameter int unsigned CURSORS = 6
+    parameter int unsigned CURSORS = 6,
+    localparam int unsigned KEY_W = WORD_POS_W + 2
 ) (
     input logic                                                         clk,
     input logic                                                         rst_n,
@@ -56,7 +57,17 @@ module ask_tl_check
     input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_next_terminal,
     input logic [      CURSORS-1:0][    WORD_POS_W-1:0]                 cursor_next_start,
     input logic [      CURSORS-1:0]                                     cursor_after_valid,
-    input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_after_terminal
+    input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_after_terminal,
+    input logic                                                         fallback_handed,
+    input logic                                                         outcome_older_valid,
+    input logic [              1:0]                                     outcome_older,
+    input logic                                                         outcome_newer_valid,
+    input logic [              1:0]                                     outcome_newer,
+    input logic                                                         delim_valid_s2,
+    input logic [        KEY_W-1:0]                                     delim_word_s2,
+    input logic [        KEY_W-1:0]                                     delim_start_s2,
+    input logic [        KEY_W-1:0]                                     delim_tolerance_s2,
+    input logic                                                         old_rate_due
 );
 
   localparam int unsigned STREAM_DEPTH = 4;
@@ -232,6 +243,36 @@ module ask_tl_check
   ) && !cfg_error)
   else $error("terminal table ack without a request");
 
+  // COVER POINTS
+  function automatic logic outcome_seen(input logic [1:0] outcome);
+    return (outcome_older_valid && (outcome_older == outcome)) ||
+        (outcome_newer_valid && (outcome_newer == outcome));
+  endfunction
+
+  cover_fallback_handed :
+  cover property (@(posedge clk) disable iff (!rst_n) fallback_handed);
+
+  cover_delim_on_time :
+  cover property (@(posedge clk) disable iff (!rst_n) outcome_seen(OUTCOME_ON_TIME));
+
+  cover_delim_out_of_window :
+  cover property (@(posedge clk) disable iff (!rst_n) outcome_seen(OUTCOME_OUT_OF_WINDOW));
+
+  cover_delim_missing :
+  cover property (@(posedge clk) disable iff (!rst_n) outcome_seen(OUTCOME_MISSING));
+
+  // A report at its burst's start plus or minus the tolerance, away from word 0
+  logic delim_on_edge;
+  assign delim_on_edge = delim_valid_s2 && (delim_word_s2 >= delim_tolerance_s2) &&
+      ((delim_word_s2 + delim_tolerance_s2 == delim_start_s2) ||
+       (delim_word_s2 - delim_tolerance_s2 == delim_start_s2));
+
+  cover_delim_on_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) delim_on_edge);
+
+  cover_rate_switch_due :
+  cover property (@(posedge clk) disable iff (!rst_n) old_rate_due);
+
 endmodule
 
 bind ask_tl ask_tl_check #(
@@ -348,5 +389,15 @@ bind ask_tl ask_tl_check #(
       u_timeline.window_q.after.terminal,
       u_timeline.prime_q.after.terminal,
       u_timeline.strobe_q.after.terminal
-    })
+    }),
+    .fallback_handed(rotate && (selected_kind_q == SEL_FALLBACK)),
+    .outcome_older_valid(outcome_older_valid),
+    .outcome_older(outcome_older),
+    .outcome_newer_valid(outcome_newer_valid),
+    .outcome_newer(outcome_newer),
+    .delim_valid_s2(u_delim.s2_valid_q),
+    .delim_word_s2(u_delim.s2_key_q),
+    .delim_start_s2(u_delim.s2_pick_earlier ? u_delim.s2_earlier_start : u_delim.s2_later_start),
+    .delim_tolerance_s2(u_delim.s2_tolerance),
+    .old_rate_due(u_delim.older_due && (active_shape_q.rate_low != prev_shape_q.rate_low))
 );
