@@ -145,8 +145,8 @@ Write and read timing:
   from the cycle after the R handshake. A read and a write of the same
   register in the same cycle return the old value.
 - Reads and writes proceed at the same time and never wait for each other.
-- ``wstrb`` enables bytes of read-write registers. A write to a command
-  register acts whatever its strobes.
+- ``wstrb`` enables bytes of read-write registers and of ``IRQ_STATUS``. A
+  write to a command register acts whatever its strobes.
 - An unmapped address, a write to a read-only register, a write of a value
   outside a field's legal range, and the table errors below return SLVERR and
   change nothing. A read of an unmapped address returns zero with SLVERR.
@@ -320,7 +320,8 @@ queue's next join.
 The pacer meters frame starts at the uplink rate: 10.046939 bytes per cycle
 at 25 Gb/s and 4.018776 at 10 Gb/s, held with 16 fractional bits
 (658,436 and 263,374). A credit gains the rate every cycle, the cycle of a
-first-beat handshake included, and is capped at one cycle's rate. A frame's
+first-beat handshake included, and is capped at one cycle's rate, so the next
+credit is ``min(rate, credit + rate - debit)``. A frame's
 first beat is presented only while the credit is not negative, and its
 handshake subtracts ``(L + 20) * 2^16`` (preamble and inter-frame gap
 included). The credit is zero after reset. The cap keeps the fraction left
@@ -524,8 +525,14 @@ address    name                   access  reset      fields
 
 ``IRQ_STATUS`` bits 3:0 are pass_late per port, 7:4 clipped, 11:8 delim_fault,
 15:12 ranging, 16 vlan_invalid, 17 admit_drop, 18 red_drop and 19
-report_ignored. A bit is set by its event and cleared by writing one.
-Counters wrap at 2^32.
+report_ignored. A bit is set by its event and cleared by writing one. Bits of
+ports at or above ``NUM_PORTS`` stay zero. ``STATUS.table_error`` is set when
+the owner of a table answers a command with an error and cleared by the next
+command. Counters wrap at 2^32.
+
+A change of ``PORT_CTRL``, ``MAX_LENGTH`` or ``UPLINK`` takes effect at once.
+A frame in progress on the port when one of them changes may see the old or
+the new value, and the order is free.
 
 Port registers
 ~~~~~~~~~~~~~~
