@@ -402,3 +402,245 @@ that the tests are written with the parts.
    * - unmet non-assured first
      - Three IDs of equal weight with non-assured requests of 100, 3,100 and 10,000 words and 9,000 words left after guaranteed grants: the third ID receives the 1,350 words left after the two rounds before best effort receives any.
      - S5
+
+Unit testbench of the buffer with the queue manager
+===================================================
+
+The testbench in ``dv/unit/bufqm`` joins ``ask_buf``, ``ask_qm`` and
+``ask_sch`` in a small wrapper (``tb_bufqm.sv``) that connects them as
+``ask_top`` does. The C++ harness stands in for everything around them, and
+its model follows every cell of the buffer from the events at the unit ports.
+The model is written from the interface note and the unit notes, and it never
+reads design state.
+
+Stand-ins
+---------
+
+* Each ingress port sends frames of 64 to 9,600 bytes at no more than one
+  word a cycle. It asks for one cell at a time (``first`` for the first cell,
+  ``prev_cell`` for the others), writes the rows of each cell as soon as the
+  cell is known and holds each write until it is taken. One frame in ten is
+  bad and is reclaimed by its port with one pulse. A request answered with
+  ``none`` truncates the frame, which is reclaimed the same way.
+* A good frame takes its slot ``S`` from its end cycle. The classifier
+  descriptor comes in ``S + 2``, one in twenty marked ``drop`` as an invalid
+  VLAN, and the policer result in ``S + 10``. Red frames are either dropped or
+  re-marked.
+* The uplink MAC takes beats with a random ``tready``.
+* The configuration bus writes the scheduling rows and then the admission rows
+  of twelve queues in four groups. A third of the queues and one group have
+  tight thresholds, the rest are limited only by cells.
+
+Cell ownership
+--------------
+
+Every cell has exactly one owner in the model:
+
+======================= ========================================== ==========================================
+owner                   taken on                                   given up on
+======================= ========================================== ==========================================
+free list               reset                                      an allocation answer
+frame being assembled   the allocation answer                      the descriptor, or the port's reclaim pulse
+decision path           the descriptor                             the admission pulse in ``A``, or the queue
+                                                                   manager's reclaim pulse in ``A + 1``
+reclaim queue           a reclaim pulse                            a later allocation answer
+queued frame            the admission pulse                        the read command handshake
+egress reader           the read command handshake                 a later allocation answer
+======================= ========================================== ==========================================
+
+Each move checks the owner it leaves, so a cell held twice fails at the
+event that finds it. An allocation answer may name a cell of the free list,
+the reclaim queue or the reader, because the moment the walker or the reader
+returns a cell is not visible at the ports. A cell that the reader returned
+too early and that was written again is caught by the row check instead.
+Every 64 cycles ``buf_csr_free_cells`` must lie between the cells never taken
+and the cells not held by a frame, the decision path or a queue. After the
+drain it must equal ``NUM_CELLS``, and allocating from one port until ``none``
+must hand out every cell exactly once.
+
+Other checks
+------------
+
+* Admission in ``A``, with queue and length, and the reclaim, admission-drop
+  and red-drop pulses in ``A + 1``, from the depths, the cell total, the
+  reserve and the table rows. Releases count from ``U + 4``. A decision within
+  eight cycles of a write to its rows may take the old or the new row.
+* Pops in the admission order of each queue, read commands in pop order,
+  every row read from the buffer against the bytes written and its ``last``
+  flag, and every uplink beat against the frame with its tag re-marked, with
+  ``tkeep`` and ``tlast``.
+
+The order across queues, the pacer and the group yellow depths are left to
+``unit-qmsch-*``.
+
+Each traffic run has these phases, and runs the first three again after the
+reset:
+
+#. traffic with ``tready`` high in 70% of cycles;
+#. the uplink stalled, no bad frames and no classifier or policer drops, and
+   frames only for the queues limited by cells, half of them 64 to 512 bytes
+   and half 1,000 bytes or more. The reserve is first raised to leave
+   ``NUM_CELLS / 32`` cells above the admitted total, until admission has
+   refused 20 frames for lack of cells, and then set to zero, until the buffer
+   has answered ``none`` 20 times. The reserve only changes while no decision
+   is pending;
+#. recovery with ``tready`` at 95% and then 50%;
+#. a reset once cells are held in every stage, with cell requests and table
+   writes from the first cycle after it.
+
+The run ends with the drain and the final checks, and it fails unless it saw
+admissions, refusals, red drops, invalid VLAN drops, bad and truncated frames.
+
+Tests
+-----
+
+================================ ======================= ============================================== =======
+test                             build                   stimulus                                       result
+================================ ======================= ============================================== =======
+``unit-bufqm-traffic``           4 ports, 8,192 cells    the phases above                               PASS
+``unit-bufqm-random-init``       4 ports, 8,192 cells    the same from a random initial state           FAIL
+``unit-bufqm-small-traffic``     1 port, 1,024 cells     the phases above                               PASS
+``unit-bufqm-small-random-init`` 1 port, 1,024 cells     the same from a random initial state           PASS
+``unit-bufqm-reclaim-burst``     4 ports, 8,192 cells    a 75-cell bad frame on port 0 beside 64-byte   FAIL
+                                                         frames on ports 1 to 3 that admission refuses
+================================ ======================= ============================================== =======
+
+Each test runs in under 20 seconds. The binary takes ``+test``, ``+seed``,
+``+cycles`` and ``+trace``, which prints every reclaim pulse.
+
+Open fault
+----------
+
+The buffer's reclaim queue for the queue manager overflows under legal
+traffic, and the overflow assertion of ``ask_buf_check`` stops both failing
+tests.
+
+* Stimulus: port 0 sends a 9,600-byte frame with an FCS error, which its port
+  reclaims as one 75-cell chain. Ports 1 to 3 send 64-byte frames back to back
+  into a queue whose admission row is zero, so the queue manager reclaims one
+  cell every four to eight cycles.
+* Expected: every cell returns to a free list. The interface allows minimum
+  frames on every port and a refusal for each of them.
+* Seen: the walker spends 150 cycles on the long chain, and the fifth queue
+  manager pulse after it finds the four-entry queue full, about 20 cycles
+  later (cycle 2,725 of ``unit-bufqm-reclaim-burst``). The random run
+  ``unit-bufqm-random-init`` stops the same way after the reset, where the
+  queue manager alone returns chains of 69, 6, 1, 5, 1 and 4 cells within
+  128 cycles. Other seeds of ``unit-bufqm-traffic`` stop there too.
+
+A queue of four chains does not cover the 150 cycles for which a 75-cell
+chain holds the walker, since the queue manager can decide a frame every four
+cycles. The small build does not fail because its one port decides at most
+one frame in 16 cycles.
+
+Cover points
+============
+
+Cases of the plan that a line or branch count cannot show, mostly two events
+meeting in one cycle, have a ``cover property`` in the bound checker of their
+unit. ``make coverage`` collects them from the same runs as the line and
+branch figures, and ``doc/coverage.rst`` gives their hit counts. The tests
+named below hit each point in the coverage run, the one with most hits first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 12 18
+
+   * - point
+     - case
+     - checker
+     - tests
+   * - ``cover_admit_meets_pop``
+     - A frame is admitted to a queue in the cycle that queue's head is popped.
+     - ``ask_qm``
+     - ``unit-qmsch-hazard``, ``unit-qmsch-throughput``, ``top-policer-rewrite``
+   * - ``cover_admit_meets_last_pop``
+     - The same, with the popped frame the last of its queue, so the admitted frame starts a new list.
+     - ``ask_qm``
+     - ``unit-qmsch-hazard``, ``top-policer-rewrite``, ``top-errors``
+   * - ``cover_four_slot_chain``
+     - Frame ops on one context in four successive frame slots, each of the last three forwarded from the one before.
+     - ``ask_pol``
+     - ``top-line-rate-one-context``, ``unit-pol-hazard``, ``top-uplink-rate``
+   * - ``cover_frame_behind_config``
+     - A frame op two cycles behind a configuration write to the same context, taking the forwarded state.
+     - ``ask_pol``
+     - ``unit-pol-hazard``, ``unit-pol-random``, ``top-policer-rewrite``
+   * - ``cover_elapsed_clamped``
+     - An op on a context whose elapsed time was clamped.
+     - ``ask_pol``
+     - ``unit-pol-clamp``
+   * - ``cover_truncated``
+     - A frame truncated because no cell was left.
+     - ``ask_ing``
+     - ``top-truncation``, ``unit-ing-exhaust``
+   * - ``cover_runt``
+     - A runt.
+     - ``ask_ing``
+     - ``top-errors``, ``top-runt-flood``, ``unit-ing-random``
+   * - ``cover_reclaim``
+     - A frame found bad after its first cells were written, reclaimed with those cells.
+     - ``ask_ing``
+     - ``unit-ing-random``, ``top-errors``, ``top-random-1``
+   * - ``cover_reclaim_chain``
+     - The same with a chain of more than one cell.
+     - ``ask_ing``
+     - ``unit-ing-random``, ``top-tags``, ``top-errors``
+   * - ``cover_reclaim_from_ingress``
+     - A reclaim from an ingress port.
+     - ``ask_buf``
+     - ``unit-buf-traffic``, ``top-errors``, ``top-random-1``
+   * - ``cover_reclaim_from_queues``
+     - A reclaim from the queue manager.
+     - ``ask_buf``
+     - ``top-line-rate-one-context``, ``top-yellow-flood``, ``unit-buf-traffic``
+   * - ``cover_both_lists_empty``
+     - Both free lists empty.
+     - ``ask_buf``
+     - ``top-truncation``, ``unit-buf-small-traffic``, ``unit-buf-exhaust``
+   * - ``cover_fallback_handed``
+     - A fallback map handed over at the rotation.
+     - ``ask_tl``
+     - ``unit-tl-*``, ``top-regs``, ``top-grant-deadline``
+   * - ``cover_delim_on_time``
+     - A burst judged on time.
+     - ``ask_tl``
+     - ``unit-tl-*``, ``top-grant-deadline``, ``top-grant-delimiter-on-time``
+   * - ``cover_delim_out_of_window``
+     - A burst judged out of window.
+     - ``ask_tl``
+     - ``unit-tl-*``, ``top-grant-delimiter-outside``
+   * - ``cover_delim_missing``
+     - A burst judged missing.
+     - ``ask_tl``
+     - ``unit-tl-*``, ``top-grant-delimiter-suppress``, ``top-grant-delimiter-missing``
+   * - ``cover_delim_on_edge``
+     - A delimiter report exactly the window tolerance before or after its burst's delimiter.
+     - ``ask_tl``
+     - ``unit-tl-*``, ``top-grant-delimiter-on-time``
+   * - ``cover_rate_switch_due``
+     - Bursts of the previous map still being closed after the port switched rate.
+     - ``ask_tl``
+     - ``unit-tl-*``, ``top-grant-rate-switch``
+   * - ``cover_clipped_map``
+     - A map with its clipped bit raised.
+     - ``ask_dba``
+     - ``unit-dba-random``, ``unit-dba-clip``, ``top-grant-rate-switch``
+   * - ``cover_report_meets_read``
+     - A queue report for an ID in the cycle the mapper reads that ID.
+     - ``ask_dem``
+     - ``unit-mapdem-dem``, ``unit-mapdem-dem-random``
+   * - ``cover_command_before_init``
+     - A table command written before ``init_done``, held until the tables are ready.
+     - ``ask_csr``
+     - ``unit-csr``, ``top-regs``, ``top-layout-regs``
+   * - ``cover_read_with_write``
+     - A read address taken in the cycle a write completes.
+     - ``ask_csr``
+     - ``top-regs``, ``top-layout-regs``, ``top-reset``
+
+Every point is hit at full size. A few checker instances never hit some of
+their points: the layout-size checkers of the policer, timeline,
+allocation engine and demand tracker, the timeline checkers of ports 1 to 3
+for the out-of-window, missing and window-edge points, and those of ports 2
+and 3 for the rate switch. ``doc/coverage.rst`` lists them.
