@@ -94,12 +94,18 @@ always wins over the reader.
 Reclaim
 ~~~~~~~
 
-Each of the ``NUM_PORTS + 1`` sources has a four-entry queue. One walker takes
-chains from the queues round robin. A step returns the current cell to its
-bank's free list and reads its link, and the link is registered before the next
-step, so a chain moves at one cell per two cycles. The next chain loads in the
-cycle of the last step, so single-cell chains go at one a cycle. A pulse with
-``cell_count`` zero is taken from its queue and ignored.
+Each of the ``NUM_PORTS + 1`` sources has a four-entry queue. The heads of
+these queues are moved round robin, one a cycle, into a shared chain queue of
+``128 * NUM_PORTS`` entries in a 1R1W RAM. A three-entry prefetch queue in
+flops sits behind the RAM and feeds the walker. When the RAM is empty, no read
+is in flight and the prefetch queue has room, a chain skips the RAM and goes
+straight into the prefetch queue.
+
+The walker takes one chain at a time from the prefetch queue. A step returns
+the current cell to its bank's free list and reads its link, and the link is
+registered before the next step, so a chain moves at one cell per two cycles.
+The next chain loads in the cycle of the last step, so single-cell chains go at
+one a cycle. A pulse with ``cell_count`` zero is dropped when it loads.
 
 The walker has priority on the link RAM read port. It uses it at most every
 other cycle, so the reader's prefetch waits at most one cycle.
@@ -128,6 +134,46 @@ A cell goes back to its free list in the cycle in which its last needed row is
 read from the bank. The reader's returns never wait. When the walker returns a
 cell to the same bank in the same cycle, the walker holds its step for a cycle.
 
+Reclaim backlog
+~~~~~~~~~~~~~~~
+
+The shared queue must hold every chain that waits while the walker is busy
+with long ones. We size it from these bounds:
+
+- Frames that reach reclaim end at most one per four cycles over all ports,
+  and each frame is reclaimed by its port or by the queue manager, never both.
+  So requests arrive at most one per four cycles in total.
+- A port takes a cell at most once per 16 cycles. Over any window of ``T``
+  cycles, a port hands over at most ``128 + T / 16`` cells: the chain of the
+  frame that was already in progress (75 cells for 9,600 bytes, 128 when
+  storage runs to the 14-bit length limit), then the cells it takes inside the
+  window. A chain with no cells is counted as one.
+- The walker needs two cycles per cell and loses at most one cycle each time
+  the reader returns a cell to the same bank. The reader returns at most one
+  cell per four cycles, because a frame has at least two rows and the uplink
+  takes half a row a cycle. So the walker returns at least 3 cells every 8
+  cycles.
+
+In the worst case, every port hands over a 128-cell chain together and then
+one-cell chains follow at the full request rate. Take ``t`` cycles into the
+busy period. At most ``t / 4 + 1`` chains have arrived. Every chain still
+waiting holds at least one cell that has not been returned, and at most
+``128 * NUM_PORTS + t / 4 - 3t / 8`` cells are still unreturned. The number
+waiting is bounded by the smaller of the two, which peaks at
+``t = 8 * 128 * NUM_PORTS / 3``:
+
+================ ============= ============== ===========
+ports            peak ``t``    chains waiting queue depth
+================ ============= ============== ===========
+4 (full build)   1,366 cycles  342            512
+1 (layout build) 342 cycles    86             128
+================ ============= ============== ===========
+
+The margin also covers the queue manager's decision latency, which can move a
+dropped frame's chain a few dozen cycles behind a bad frame's chain from
+ingress. When the queue is full, moves from the source queues stop, but the
+checker flags a full queue as an error, because legal traffic never gets there.
+
 Pipeline
 --------
 
@@ -140,10 +186,11 @@ cell request seen           0     arbitration, bank choice, prefetch pop
                             1     ``buf_ing_cell_rsp_valid`` pulse, link write
 row write handshake         0     row written into its bank
 reclaim pulse               0     chain enters its source queue
-                            1     walker loads the chain (when idle)
-                            2     first cell returned, its link read
-                            3     link registered
-                            4     second cell returned, and so on
+                            1     moved into the chain queue (prefetch on bypass)
+                            2     walker loads the chain (when idle)
+                            3     first cell returned, its link read
+                            4     link registered
+                            5     second cell returned, and so on
 cell returned               0     free list push
                             1     cell counted free; in the prefetch queue on bypass
                             3     in the prefetch queue through the FIFO RAM
@@ -168,17 +215,18 @@ data, per bank    ``2*NUM_CELLS`` 256                   ask_ram_1p   fakeram7_25
 link              ``NUM_CELLS``   log2(``NUM_CELLS``)   ask_ram_2p   fakeregfile_128x64, 64 / 8
 returned cells,   ``NUM_CELLS/2`` log2(``NUM_CELLS``)-1 ask_ram_2p   fakeregfile_128x64, 32 / 4 per bank
 per bank
+reclaim chains    128 x ports     log2(``NUM_CELLS``)+8 ask_ram_2p   fakeregfile_128x64, 4 / 1
 ================= =============== ===================== ============ ==========================================
 
 The link RAM takes allocation writes and walker or reader reads in the same
-cycle, and the returned-cell FIFOs take a return and a refill in the same cycle,
-so both use the 1R1W wrapper. At full size that is 128 register-file macros
+cycle, and the returned-cell FIFOs and the chain queue take a push and a
+refill in the same cycle, so all of them use the 1R1W wrapper. At full size that is 128 register-file macros
 with only 12 or 13 of their 64 bits used. If the area matters, the link RAM
 can become two one-port banks by cell parity, with the allocation write held
 back a cycle on a conflict.
 
 The small queues are flops: the prefetch queues (2 x 4 x 12 bits), the reclaim
-queues (5 x 4 x 21), the read command queue (2 x 23) and the output queue
+queues (5 x 4 x 21), the chain prefetch queue (3 x 21), the read command queue (2 x 23) and the output queue
 (3 x 257).
 
 Errors and reset
@@ -187,8 +235,8 @@ Errors and reset
 The unit has no error outputs. Requests that break the contract are caught by
 the assertions in the bound checker rather than handled: an out-of-range cell
 index, a read command of length zero, a write into a free cell, a reclaim pulse
-less than four cycles after the last one from the same source, or a reclaim
-queue overflow.
+less than four cycles after the last one from the same source, a reclaim
+queue overflow, or a full chain queue.
 
 A reset discards every chain, queue and frame in progress. All control state is
 reset, both free lists restart with all their cells unused, and ``FREE_CELLS``
@@ -206,7 +254,8 @@ also checks every handshake (held until taken, one answer per request, an
 answer within six cycles of the request, a row write taken within six cycles),
 the rule for the other bank (with the odd ports' first cells swapped) and for
 ``none``, the reclaim queues (no overflow,
-no underflow, pulses at least four cycles apart), the link port and bank port
+no underflow, pulses at least four cycles apart), the chain queue (never full,
+no prefetch overflow or underflow), the link port and bank port
 sharing, and the output queue.
 
 Tests
@@ -228,13 +277,19 @@ test                             build                  result
 ``unit-buf-traffic``             4 ports, 8,192 cells   pass, data, ownership, drain, truncation
 ``unit-buf-traffic-random-init`` 4 ports, 8,192 cells   pass from a random initial state
 ``unit-buf-exhaust``             4 ports, 8,192 cells   pass, ``none`` when empty, then recovery
-``unit-buf-reclaim-rate``        4 ports, 8,192 cells   300 cells in 597 cycles, 0.503 cells/cycle
+``unit-buf-reclaim-rate``        4 ports, 8,192 cells   300 cells in 598 cycles, 0.502 cells/cycle
 ``unit-buf-read-rate``           4 ports, 8,192 cells   2,032 rows in 2,032 cycles with no writes,
                                                         first row 1 cycle after the first command
 ``unit-buf-small-traffic``       1 port, 1,024 cells    pass
 ``unit-buf-small-exhaust``       1 port, 1,024 cells    pass
 ``unit-buf-small-random-init``   1 port, 1,024 cells    pass from a random initial state
 ================================ ====================== ==========================================
+
+The joined testbench of the buffer, queue manager and scheduler covers the
+backlog case. In ``unit-bufqm-reclaim-burst``, port 0 sends a 9,600-byte frame
+with an FCS error while ports 1 to 3 send minimum frames into a queue whose
+admission row is zero, so a one-cell chain comes back every 4 to 8 cycles
+while the walker spends about 150 cycles on the long chain.
 
 The reclaim rate test frees one 60-cell chain from each of the five sources at
 once. The read rate test writes 60 frames and then reads them all back with

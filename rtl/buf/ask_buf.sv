@@ -34,6 +34,8 @@ module ask_buf
   localparam int unsigned BANK_ADDR_W = BANK_CELL_W + ROW_IN_CELL_W;
   localparam int unsigned FREE_W = BANK_CELL_W + 1;
   localparam int unsigned NUM_SOURCES = NUM_PORTS + 1;
+  localparam int unsigned CHAIN_DEPTH = 128 * NUM_PORTS;  // backlog behind a long chain per port
+  localparam int unsigned CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
 
   // OUT OF RESET
   // Ready outputs stay low until the first cycle after reset so that nothing is accepted in reset.
@@ -203,13 +205,16 @@ module ask_buf
   logic         [NUM_SOURCES-1:0] reclaim_queue_full;
   logic         [NUM_SOURCES-1:0] reclaim_queue_empty;
   logic         [NUM_SOURCES-1:0] reclaim_queue_pop;
+  logic                           reclaim_chain_full;
+  logic         [  CHAIN_CNT_W:0] reclaim_chain_count;
 
   assign src_reclaim_valid = {qm_buf_reclaim_valid, ing_buf_reclaim_valid};
   assign src_reclaim = {qm_buf_reclaim, ing_buf_reclaim};
 
   ask_buf_reclaim #(
       .NUM_SOURCES(NUM_SOURCES),
-      .NUM_CELLS  (NUM_CELLS)
+      .NUM_CELLS  (NUM_CELLS),
+      .CHAIN_DEPTH(CHAIN_DEPTH)
   ) u_reclaim (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -223,7 +228,9 @@ module ask_buf
       .free_reclaim_return_ready(free_reclaim_return_ready),
       .reclaim_queue_full       (reclaim_queue_full),
       .reclaim_queue_empty      (reclaim_queue_empty),
-      .reclaim_queue_pop        (reclaim_queue_pop)
+      .reclaim_queue_pop        (reclaim_queue_pop),
+      .reclaim_chain_full       (reclaim_chain_full),
+      .reclaim_chain_count      (reclaim_chain_count)
   );
 
   // EGRESS READER

@@ -7,7 +7,9 @@ module ask_buf_check
     localparam int unsigned CELL_IDX_W  = $clog2(NUM_CELLS),
     localparam int unsigned BANK_CELL_W = CELL_IDX_W - 1,
     localparam int unsigned FREE_W      = BANK_CELL_W + 1,
-    localparam int unsigned NUM_SOURCES = NUM_PORTS + 1
+    parameter  int unsigned CHAIN_DEPTH = 512,
+    localparam int unsigned NUM_SOURCES = NUM_PORTS + 1,
+    localparam int unsigned CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1)
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -37,6 +39,16 @@ module ask_buf_check
     input logic         [NUM_SOURCES-1:0]                  reclaim_queue_full,
     input logic         [NUM_SOURCES-1:0]                  reclaim_queue_empty,
     input logic         [NUM_SOURCES-1:0]                  reclaim_queue_pop,
+    input logic                                            reclaim_chain_full,
+    input logic         [  CHAIN_CNT_W:0]                  reclaim_chain_count,
+    input logic                                            chain_ram_write,
+    input logic                                            chain_ram_read,
+    input logic                                            chain_read_valid_s1,
+    input logic                                            chain_bypass,
+    input logic                                            prefetch_push,
+    input logic                                            prefetch_pop,
+    input logic                                            prefetch_full,
+    input logic                                            prefetch_empty,
     input logic                                            reclaim_link_read_valid,
     input logic                                            reader_link_read_valid,
     input logic         [            1:0]                  write_reader_bank_busy,
@@ -234,6 +246,23 @@ module ask_buf_check
         !free_bit[src_reclaim[s].first_cell[CELL_IDX_W-1:0]]);
   end
 
+  // SHARED CHAIN QUEUE
+  // The queue holds back the source FIFOs when full, but it is sized for the worst legal backlog,
+  // so reaching full is flagged as an overflow.
+  assert property (@(posedge clk) disable iff (!rst_n) !reclaim_chain_full);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reclaim_chain_count <= (CHAIN_CNT_W + 1)'(CHAIN_DEPTH + 3));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reclaim_queue_pop));
+  assert property (@(posedge clk) disable iff (!rst_n) chain_ram_write |-> !reclaim_chain_full);
+  assert property (@(posedge clk) disable iff (!rst_n) chain_ram_read |-> !chain_bypass);
+
+  // CHAIN PREFETCH
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prefetch_push && prefetch_full |-> prefetch_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_pop |-> !prefetch_empty);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chain_read_valid_s1 |-> !(prefetch_full && !prefetch_pop));
+
   // LINK AND BANK PORTS
   assert property (@(posedge clk) disable iff (!rst_n)
       !(reclaim_link_read_valid && reader_link_read_valid));
@@ -266,14 +295,18 @@ module ask_buf_check
   cover_reclaim_from_queues :
   cover property (@(posedge clk) disable iff (!rst_n) src_reclaim_valid[NUM_PORTS]);
 
+  cover_chain_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) reclaim_chain_count > (CHAIN_CNT_W + 1)'(4));
+
   cover_both_lists_empty :
   cover property (@(posedge clk) disable iff (!rst_n) free_count[0] == '0 && free_count[1] == '0);
 
 endmodule
 
 bind ask_buf ask_buf_check #(
-    .NUM_PORTS(NUM_PORTS),
-    .NUM_CELLS(NUM_CELLS)
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_CELLS  (NUM_CELLS),
+    .CHAIN_DEPTH(CHAIN_DEPTH)
 ) u_ask_buf_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -303,6 +336,16 @@ bind ask_buf ask_buf_check #(
     .reclaim_queue_full(reclaim_queue_full),
     .reclaim_queue_empty(reclaim_queue_empty),
     .reclaim_queue_pop(reclaim_queue_pop),
+    .reclaim_chain_full(reclaim_chain_full),
+    .reclaim_chain_count(reclaim_chain_count),
+    .chain_ram_write(u_reclaim.chain_ram_write),
+    .chain_ram_read(u_reclaim.chain_ram_read),
+    .chain_read_valid_s1(u_reclaim.chain_read_valid_s1),
+    .chain_bypass(u_reclaim.chain_bypass),
+    .prefetch_push(u_reclaim.prefetch_push),
+    .prefetch_pop(u_reclaim.prefetch_pop),
+    .prefetch_full(u_reclaim.prefetch_full),
+    .prefetch_empty(u_reclaim.prefetch_empty),
     .reclaim_link_read_valid(reclaim_link_read_valid),
     .reader_link_read_valid(reader_link_read_valid),
     .write_reader_bank_busy(write_reader_bank_busy),
@@ -315,3 +358,4 @@ bind ask_buf ask_buf_check #(
     .reader_out_push(reader_out_push),
     .reader_out_full(reader_out_full)
 );
+
