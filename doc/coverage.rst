@@ -65,7 +65,7 @@ Results
 These figures come from one run of ``make coverage`` on the current tree,
 with the checkers' cover properties in place. Each unit was measured by that
 target, from its own unit tests (named below) together with every top-level
-test that was run. All 77 runs passed and wrote their data. On a shared
+test that was run. All 82 runs passed and wrote their data. On a shared
 8-core machine the target took 8 minutes when every build started from clean
 and under 3 minutes when the builds were reused. The builds take most of that
 time.
@@ -73,7 +73,7 @@ time.
 ======== ============================== ================= =================
 unit     unit tests                     lines             branches
 ======== ============================== ================= =================
-buf      ``unit-buf-*``                 215/215 (100%)    110/110 (100%)
+buf      ``unit-buf*``                  244/244 (100%)    124/126 (98.4%)
 cls      ``unit-cls*``                  109/109 (100%)    36/36 (100%)
 csr      ``unit-csr*``                  324/325 (99.7%)   149/150 (99.3%)
 dba      ``unit-dba-*``                 365/365 (100%)    156/156 (100%)
@@ -81,12 +81,12 @@ dem      ``unit-mapdem-dem*``           253/253 (100%)    89/89 (100%)
 ing      ``unit-ing-*``                 360/360 (100%)    111/112 (99.1%)
 map      ``unit-mapdem-map*``           138/138 (100%)    42/42 (100%)
 pol      ``unit-pol-*``                 231/231 (100%)    106/107 (99.1%)
-qm       ``unit-qmsch-*``               285/285 (100%)    124/125 (99.2%)
+qm       ``unit-qmsch-*``               285/285 (100%)    125/125 (100%)
 ram      all                            12/12 (100%)      8/8 (100%)
 sch      ``unit-qmsch-*``               232/232 (100%)    109/109 (100%)
 tl       ``unit-tl-*``                  519/521 (99.6%)   165/167 (98.8%)
 top      ``top-*``                      23/23 (100%)      none
-total                                   3066/3069 (99.9%) 1205/1211 (99.5%)
+total                                   3095/3098 (99.9%) 1220/1227 (99.4%)
 ======== ============================== ================= =================
 
 Note that a Verilator line point covers a whole block of statements and that
@@ -100,8 +100,8 @@ point                        what it is                                    stimu
 ``ask_csr.sv`` fault limit   a write of the per-port ``FAULT_LIMIT``       that register added to ``top-regs``
 ``ask_ing.sv`` word count    the saturating arm of the frame word count    a frame of more than 65,535 words
 ``ask_pol_mul.sv`` product   the saturating arm of the refill product      a context idle long enough at a high rate
-``ask_qm_adm.sv`` table wait a queue-table access that waits behind a      table accesses while frames reach
-                             frame decision                                admission
+``ask_buf_reclaim.sv``       the shared chain queue refusing a move when   a reclaim backlog above the queue depth,
+                             it is full (two arms)                         which legal traffic cannot reach
 ``ask_tl.sv`` report lag     the clamp of ``REPORT_LAG`` to 1,024 words    a ``REPORT_LAG`` above 1,024
 ``ask_tl.sv`` stream stop    a map stream still busy in the rotate cycle   grant ready held low to the end of a frame
 ``ask_tl_terminal.sv``       a fault count held at 255                     255 faulty bursts of one terminal with

@@ -112,7 +112,7 @@ Control:
 | 64-byte frames at 25 Gb/s uplink | line rate, 8.36 cycles apart | 8.36 cycles apart (20.90 at 10 Gb/s) | `make test` (`top-uplink-rate`) |
 | unallocated words when demand exceeds capacity | fewer than one burst overhead | not measured: only the fixed class is built | |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +196 ps full build, +144 ps layout build | `make synth` |
-| line and branch coverage | 90% each | 99.9% of lines, 99.5% of branches, every cover point hit | `make coverage` |
+| line and branch coverage | 90% each | 99.9% of lines, 99.4% of branches, every cover point hit | `make coverage` |
 | mutation table | every row killed, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | bounded to depth 20 at 8 cells | `make formal` (`formal-cells`) |
 | map invariant proof | proved at small size | undecided within 480 s | `make formal` (`formal-grant-map`) |
