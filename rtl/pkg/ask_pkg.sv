@@ -412,6 +412,33 @@ package ask_pkg;
     logic [GRANT_WORDS_W-1:0] words;
   } charge_event_t;
 
+  // TIMELINE WALKERS
+  typedef struct packed {
+    logic valid;
+    logic [TERM_W-1:0] terminal;
+    logic [WORD_POS_W-1:0] start;
+  } tl_burst_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [TERM_W-1:0] terminal;
+  } tl_pointer_t;
+
+  // A walker holds its burst, the next one with its start word and the one
+  // after that, so that moving on needs one search and one table read.
+  typedef struct packed {
+    tl_burst_t   current;
+    tl_burst_t   next;
+    tl_pointer_t after;
+  } tl_cursor_t;
+
+  function automatic tl_burst_t tl_read_burst(
+      input tl_pointer_t position, input logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] start);
+    tl_read_burst.valid = position.valid;
+    tl_read_burst.terminal = position.terminal;
+    tl_read_burst.start = start[position.terminal];
+  endfunction
+
   // CONFIGURATION BUS
   typedef enum logic [3:0] {
     TBL_MEMBER = 4'd0,

@@ -51,34 +51,8 @@ module ask_tl_delim
   // report that arrived by then has passed the attribution pipeline.
   localparam int unsigned OUTCOME_DELAY = 5;
 
-  typedef struct packed {
-    logic valid;
-    logic [TERM_W-1:0] terminal;
-    logic [WORD_POS_W-1:0] start;
-  } burst_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [TERM_W-1:0] terminal;
-  } pointer_t;
-
-  // Same walker layout as the timeline: current and next burst with their
-  // start words, and the terminal of the burst after that.
-  typedef struct packed {
-    burst_t   current;
-    burst_t   next;
-    pointer_t after;
-  } cursor_t;
-
   function automatic logic [CLOCK_W-1:0] frame_words(input logic rate_low);
     return rate_low ? WORDS_LOW : WORDS_HIGH;
-  endfunction
-
-  function automatic burst_t read_burst(input pointer_t position,
-                                        input logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] start);
-    read_burst.valid = position.valid;
-    read_burst.terminal = position.terminal;
-    read_burst.start = start[position.terminal];
   endfunction
 
   // ARRIVAL
@@ -313,21 +287,21 @@ module ask_tl_delim
        CLOCK_W'(tl_delim_ahead_cycle));
   assign older_last_cycle = !prev_rate_low || (tl_delim_ahead_cycle[1:0] == 2'b11);
 
-  cursor_t              head;
-  cursor_t              newer_q;
-  cursor_t              newer_step;
-  logic                 newer_after_found;
-  logic    [TERM_W-1:0] newer_after_terminal;
-  logic    [ KEY_W-1:0] newer_close;
-  logic    [ KEY_W-1:0] newer_now;
-  logic                 newer_due;
-  cursor_t              older_q;
-  cursor_t              older_step;
-  logic                 older_after_found;
-  logic    [TERM_W-1:0] older_after_terminal;
-  logic    [ KEY_W-1:0] older_close;
-  logic    [ KEY_W-1:0] older_now;
-  logic                 older_due;
+  tl_cursor_t              head;
+  tl_cursor_t              newer_q;
+  tl_cursor_t              newer_step;
+  logic                    newer_after_found;
+  logic       [TERM_W-1:0] newer_after_terminal;
+  logic       [ KEY_W-1:0] newer_close;
+  logic       [ KEY_W-1:0] newer_now;
+  logic                    newer_due;
+  tl_cursor_t              older_q;
+  tl_cursor_t              older_step;
+  logic                    older_after_found;
+  logic       [TERM_W-1:0] older_after_terminal;
+  logic       [ KEY_W-1:0] older_close;
+  logic       [ KEY_W-1:0] older_now;
+  logic                    older_due;
 
   assign head = '{
           current: '{
@@ -361,7 +335,7 @@ module ask_tl_delim
 
   assign newer_step = '{
           current: newer_q.next,
-          next: read_burst(newer_q.after, active_start),
+          next: tl_read_burst(newer_q.after, active_start),
           after: '{
               valid: newer_q.after.valid && newer_after_found,
               terminal: newer_after_terminal
@@ -369,7 +343,7 @@ module ask_tl_delim
       };
   assign older_step = '{
           current: older_q.next,
-          next: read_burst(older_q.after, prev_start),
+          next: tl_read_burst(older_q.after, prev_start),
           after: '{
               valid: older_q.after.valid && older_after_found,
               terminal: older_after_terminal

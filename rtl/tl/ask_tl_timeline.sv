@@ -35,33 +35,6 @@ module ask_tl_timeline
   // Late enough for the head of a map handed over at the rotation to settle.
   localparam logic [FRAME_CYCLE_W-1:0] PRIME_LOAD_CYCLE = FRAME_CYCLE_W'(8);
 
-  typedef struct packed {
-    logic valid;
-    logic [TERM_W-1:0] terminal;
-    logic [WORD_POS_W-1:0] start;
-  } burst_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [TERM_W-1:0] terminal;
-  } pointer_t;
-
-  // A cursor holds its burst, the next one with its start word and the one
-  // after that, so that moving on needs one search and one table read, each
-  // from a register, and the compare reads only registers.
-  typedef struct packed {
-    burst_t   current;
-    burst_t   next;
-    pointer_t after;
-  } cursor_t;
-
-  function automatic burst_t read_burst(input pointer_t position,
-                                        input logic [TERMS_PER_PORT-1:0][WORD_POS_W-1:0] start);
-    read_burst.valid = position.valid;
-    read_burst.terminal = position.terminal;
-    read_burst.start = start[position.terminal];
-  endfunction
-
   // WORD OF THE NEXT CYCLE
   logic [WORD_POS_W-1:0] word;
   logic                  word_first_cycle;
@@ -73,17 +46,17 @@ module ask_tl_timeline
   // HEAD OF THE HANDED-OVER MAP
   // The handed-over table changes only at the rotation, so these settle a few
   // cycles later and hold until the next one.
-  pointer_t                  head_first_q;
-  pointer_t                  head_second_q;
-  pointer_t                  head_third_q;
-  logic     [WORD_POS_W-1:0] head_first_start_q;
-  logic     [WORD_POS_W-1:0] head_second_start_q;
-  logic                      head_first_valid;
-  logic     [    TERM_W-1:0] head_first_terminal;
-  logic                      head_second_found;
-  logic     [    TERM_W-1:0] head_second_terminal;
-  logic                      head_third_found;
-  logic     [    TERM_W-1:0] head_third_terminal;
+  tl_pointer_t                  head_first_q;
+  tl_pointer_t                  head_second_q;
+  tl_pointer_t                  head_third_q;
+  logic        [WORD_POS_W-1:0] head_first_start_q;
+  logic        [WORD_POS_W-1:0] head_second_start_q;
+  logic                         head_first_valid;
+  logic        [    TERM_W-1:0] head_first_terminal;
+  logic                         head_second_found;
+  logic        [    TERM_W-1:0] head_second_terminal;
+  logic                         head_third_found;
+  logic        [    TERM_W-1:0] head_third_terminal;
 
   ask_tl_next u_head_first (
       .burst_valid  (handed_valid),
@@ -131,7 +104,7 @@ module ask_tl_timeline
     end
   end
 
-  cursor_t head;
+  tl_cursor_t head;
 
   assign head = '{
           current: '{
@@ -157,14 +130,14 @@ module ask_tl_timeline
   assign handed_third_terminal = head.after.terminal;
 
   // STROBE WALKER
-  cursor_t              strobe_q;
-  cursor_t              strobe_step;
-  logic                 strobe_after_found;
-  logic    [TERM_W-1:0] strobe_after_terminal;
-  logic    [ KEY_W-1:0] strobe_word;
-  logic    [ KEY_W-1:0] strobe_now;
-  logic                 strobe_fire;
-  logic                 strobe_passed;
+  tl_cursor_t              strobe_q;
+  tl_cursor_t              strobe_step;
+  logic                    strobe_after_found;
+  logic       [TERM_W-1:0] strobe_after_terminal;
+  logic       [ KEY_W-1:0] strobe_word;
+  logic       [ KEY_W-1:0] strobe_now;
+  logic                    strobe_fire;
+  logic                    strobe_passed;
 
   ask_tl_next u_strobe_after (
       .burst_valid  (active_valid),
@@ -176,7 +149,7 @@ module ask_tl_timeline
 
   assign strobe_step = '{
           current: strobe_q.next,
-          next: read_burst(strobe_q.after, active_start),
+          next: tl_read_burst(strobe_q.after, active_start),
           after: '{
               valid: strobe_q.after.valid && strobe_after_found,
               terminal: strobe_after_terminal
@@ -203,12 +176,12 @@ module ask_tl_timeline
   // Several windows can already be open at word 0, so the next map is walked
   // ahead of time and the window walker starts from that burst. The walk
   // restarts from the head once it has settled after the rotation.
-  cursor_t              prime_q;
-  cursor_t              prime_step;
-  logic                 prime_load;
-  logic                 prime_after_found;
-  logic    [TERM_W-1:0] prime_after_terminal;
-  logic                 prime_opens;
+  tl_cursor_t              prime_q;
+  tl_cursor_t              prime_step;
+  logic                    prime_load;
+  logic                    prime_after_found;
+  logic       [TERM_W-1:0] prime_after_terminal;
+  logic                    prime_opens;
 
   ask_tl_next u_prime_after (
       .burst_valid  (handed_valid),
@@ -221,7 +194,7 @@ module ask_tl_timeline
   assign prime_load = (tl_line_ahead_cycle == PRIME_LOAD_CYCLE);
   assign prime_step = '{
           current: prime_q.next,
-          next: read_burst(prime_q.after, handed_start),
+          next: tl_read_burst(prime_q.after, handed_start),
           after: '{
               valid: prime_q.after.valid && prime_after_found,
               terminal: prime_after_terminal
@@ -247,17 +220,17 @@ module ask_tl_timeline
   // WINDOW WALKER
   // The window shows the latest burst whose window has opened, until it
   // closes. Before the first burst opens, next holds the map's first burst.
-  cursor_t              window_q;
-  cursor_t              window_step;
-  logic                 window_after_found;
-  logic    [TERM_W-1:0] window_after_terminal;
-  logic    [ KEY_W-1:0] window_edge;
-  logic    [ KEY_W-1:0] window_reach;
-  logic                 window_opens;
-  logic                 window_open_next;
-  logic                 window_open_current;
-  logic                 window_open;
-  logic    [TERM_W-1:0] window_terminal;
+  tl_cursor_t              window_q;
+  tl_cursor_t              window_step;
+  logic                    window_after_found;
+  logic       [TERM_W-1:0] window_after_terminal;
+  logic       [ KEY_W-1:0] window_edge;
+  logic       [ KEY_W-1:0] window_reach;
+  logic                    window_opens;
+  logic                    window_open_next;
+  logic                    window_open_current;
+  logic                    window_open;
+  logic       [TERM_W-1:0] window_terminal;
 
   ask_tl_next u_window_after (
       .burst_valid  (active_valid),
@@ -269,7 +242,7 @@ module ask_tl_timeline
 
   assign window_step = '{
           current: window_q.next,
-          next: read_burst(window_q.after, active_start),
+          next: tl_read_burst(window_q.after, active_start),
           after: '{
               valid: window_q.after.valid && window_after_found,
               terminal: window_after_terminal
