@@ -259,8 +259,8 @@ M26   tl     data    ``ask_tl_timeline.sv:100``   swap-mux          line gone af
 
 The same changes moved the text of seven rows without changing it. Their line
 numbers in the table were updated, and their old and new text are as drawn.
-M27 moved once more, to line 281, when the walker types moved into the
-package.
+M27 moved twice more, to line 251, when the walker types moved into the
+package and the walkers' steps into one module.
 
 ===== =============================== ========= ========
 row   file                            old line  new line
@@ -268,7 +268,7 @@ row   file                            old line  new line
 M07   ``rtl/pol/ask_pol.sv``          95        96
 M08   ``rtl/pol/ask_pol.sv``          206       207
 M12   ``rtl/buf/ask_buf_reader.sv``   147       168
-M27   ``rtl/tl/ask_tl_timeline.sv``   162       281
+M27   ``rtl/tl/ask_tl_timeline.sv``   162       251
 M28   ``rtl/csr/ask_csr.sv``          161       163
 M29   ``rtl/csr/ask_csr.sv``          206       208
 M30   ``rtl/csr/ask_csr.sv``          354       356
@@ -311,7 +311,7 @@ M22   dba    control ``ask_dba.sv:119``              invert-condition  unit-dba-
 M23   dba    data    ``ask_dba.sv:178``              drop-invert       unit-dba-quiet            killed
 M24   dba    data    ``ask_dba_place.sv:337``        add-to-sub        unit-dba-random           killed
 M25   tl     control ``ask_tl_terminal.sv:102``      drop-not          unit-tl-terminal-rows     killed
-M27   tl     data    ``ask_tl_timeline.sv:281``      flip-constant     unit-tl-grant-path        killed
+M27   tl     data    ``ask_tl_timeline.sv:251``      flip-constant     unit-tl-grant-path        killed
 M28   csr    data    ``ask_csr.sv:163``              swap-mux          unit-csr                  killed
 M29   csr    data    ``ask_csr.sv:208``              swap-mux          unit-csr                  killed
 M30   csr    control ``ask_csr.sv:356``              le-to-lt          unit-csr-table-commands   killed

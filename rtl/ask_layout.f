@@ -28,6 +28,7 @@ rtl/dba/ask_dba_cut.sv
 rtl/dba/ask_dba_place.sv
 rtl/dba/ask_dba.sv
 rtl/tl/ask_tl_next.sv
+rtl/tl/ask_tl_step.sv
 rtl/tl/ask_tl_timeline.sv
 rtl/tl/ask_tl_delim.sv
 rtl/tl/ask_tl_terminal.sv

@@ -153,7 +153,8 @@ after    valid, terminal              a search of the table above after
 
 A walker decides from current and next alone, so its compare reads only
 registers, and a step costs one 128-terminal search and one 128-way read, each
-from a register. A walker can still step in every cycle, which short bursts
+from a register. All five walkers take their step from one module,
+``ask_tl_step``. A walker can still step in every cycle, which short bursts
 with zero overhead need. For the window walker, and for its start walker
 before any window is open, current is empty and next holds the map's first
 burst.

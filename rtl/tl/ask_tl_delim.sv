@@ -287,21 +287,17 @@ module ask_tl_delim
        CLOCK_W'(tl_delim_ahead_cycle));
   assign older_last_cycle = !prev_rate_low || (tl_delim_ahead_cycle[1:0] == 2'b11);
 
-  tl_cursor_t              head;
-  tl_cursor_t              newer_q;
-  tl_cursor_t              newer_step;
-  logic                    newer_after_found;
-  logic       [TERM_W-1:0] newer_after_terminal;
-  logic       [ KEY_W-1:0] newer_close;
-  logic       [ KEY_W-1:0] newer_now;
-  logic                    newer_due;
-  tl_cursor_t              older_q;
-  tl_cursor_t              older_step;
-  logic                    older_after_found;
-  logic       [TERM_W-1:0] older_after_terminal;
-  logic       [ KEY_W-1:0] older_close;
-  logic       [ KEY_W-1:0] older_now;
-  logic                    older_due;
+  tl_cursor_t             head;
+  tl_cursor_t             newer_q;
+  tl_cursor_t             newer_step;
+  logic       [KEY_W-1:0] newer_close;
+  logic       [KEY_W-1:0] newer_now;
+  logic                   newer_due;
+  tl_cursor_t             older_q;
+  tl_cursor_t             older_step;
+  logic       [KEY_W-1:0] older_close;
+  logic       [KEY_W-1:0] older_now;
+  logic                   older_due;
 
   assign head = '{
           current: '{
@@ -317,38 +313,22 @@ module ask_tl_delim
           after: '{valid: handed_third_valid, terminal: handed_third_terminal}
       };
 
-  ask_tl_next u_newer_after (
-      .burst_valid  (active_valid),
-      .from_valid   (1'b1),
-      .from_terminal(newer_q.after.terminal),
-      .next_valid   (newer_after_found),
-      .next_terminal(newer_after_terminal)
-  );
 
-  ask_tl_next u_older_after (
-      .burst_valid  (prev_valid),
-      .from_valid   (1'b1),
-      .from_terminal(older_q.after.terminal),
-      .next_valid   (older_after_found),
-      .next_terminal(older_after_terminal)
-  );
 
-  assign newer_step = '{
-          current: newer_q.next,
-          next: tl_read_burst(newer_q.after, active_start),
-          after: '{
-              valid: newer_q.after.valid && newer_after_found,
-              terminal: newer_after_terminal
-          }
-      };
-  assign older_step = '{
-          current: older_q.next,
-          next: tl_read_burst(older_q.after, prev_start),
-          after: '{
-              valid: older_q.after.valid && older_after_found,
-              terminal: older_after_terminal
-          }
-      };
+  ask_tl_step u_newer_step (
+      .cursor_next (newer_q.next),
+      .cursor_after(newer_q.after),
+      .burst_valid (active_valid),
+      .burst_start (active_start),
+      .step        (newer_step)
+  );
+  ask_tl_step u_older_step (
+      .cursor_next (older_q.next),
+      .cursor_after(older_q.after),
+      .burst_valid (prev_valid),
+      .burst_start (prev_start),
+      .step        (older_step)
+  );
 
   // Both sides carry the delimiter words. The last burst owns the words to
   // the end of its frame.

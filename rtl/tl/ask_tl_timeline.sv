@@ -130,31 +130,21 @@ module ask_tl_timeline
   assign handed_third_terminal = head.after.terminal;
 
   // STROBE WALKER
-  tl_cursor_t              strobe_q;
-  tl_cursor_t              strobe_step;
-  logic                    strobe_after_found;
-  logic       [TERM_W-1:0] strobe_after_terminal;
-  logic       [ KEY_W-1:0] strobe_word;
-  logic       [ KEY_W-1:0] strobe_now;
-  logic                    strobe_fire;
-  logic                    strobe_passed;
+  tl_cursor_t             strobe_q;
+  tl_cursor_t             strobe_step;
+  logic       [KEY_W-1:0] strobe_word;
+  logic       [KEY_W-1:0] strobe_now;
+  logic                   strobe_fire;
+  logic                   strobe_passed;
 
-  ask_tl_next u_strobe_after (
-      .burst_valid  (active_valid),
-      .from_valid   (1'b1),
-      .from_terminal(strobe_q.after.terminal),
-      .next_valid   (strobe_after_found),
-      .next_terminal(strobe_after_terminal)
+
+  ask_tl_step u_strobe_step (
+      .cursor_next (strobe_q.next),
+      .cursor_after(strobe_q.after),
+      .burst_valid (active_valid),
+      .burst_start (active_start),
+      .step        (strobe_step)
   );
-
-  assign strobe_step = '{
-          current: strobe_q.next,
-          next: tl_read_burst(strobe_q.after, active_start),
-          after: '{
-              valid: strobe_q.after.valid && strobe_after_found,
-              terminal: strobe_after_terminal
-          }
-      };
 
   // Both sides carry the overhead so that B + offset never goes negative.
   assign strobe_word = KEY_W'(strobe_q.current.start) + KEY_W'(active_strobe_offset);
@@ -176,30 +166,20 @@ module ask_tl_timeline
   // Several windows can already be open at word 0, so the next map is walked
   // ahead of time and the window walker starts from that burst. The walk
   // restarts from the head once it has settled after the rotation.
-  tl_cursor_t              prime_q;
-  tl_cursor_t              prime_step;
-  logic                    prime_load;
-  logic                    prime_after_found;
-  logic       [TERM_W-1:0] prime_after_terminal;
-  logic                    prime_opens;
+  tl_cursor_t prime_q;
+  tl_cursor_t prime_step;
+  logic       prime_load;
+  logic       prime_opens;
 
-  ask_tl_next u_prime_after (
-      .burst_valid  (handed_valid),
-      .from_valid   (1'b1),
-      .from_terminal(prime_q.after.terminal),
-      .next_valid   (prime_after_found),
-      .next_terminal(prime_after_terminal)
-  );
 
   assign prime_load = (tl_line_ahead_cycle == PRIME_LOAD_CYCLE);
-  assign prime_step = '{
-          current: prime_q.next,
-          next: tl_read_burst(prime_q.after, handed_start),
-          after: '{
-              valid: prime_q.after.valid && prime_after_found,
-              terminal: prime_after_terminal
-          }
-      };
+  ask_tl_step u_prime_step (
+      .cursor_next (prime_q.next),
+      .cursor_after(prime_q.after),
+      .burst_valid (handed_valid),
+      .burst_start (handed_start),
+      .step        (prime_step)
+  );
   assign prime_opens = prime_q.next.valid &&
       (KEY_W'(prime_q.next.start) <= (KEY_W'(handed_delimiter_words) + KEY_W'(handed_tolerance)));
 
@@ -222,8 +202,6 @@ module ask_tl_timeline
   // closes. Before the first burst opens, next holds the map's first burst.
   tl_cursor_t              window_q;
   tl_cursor_t              window_step;
-  logic                    window_after_found;
-  logic       [TERM_W-1:0] window_after_terminal;
   logic       [ KEY_W-1:0] window_edge;
   logic       [ KEY_W-1:0] window_reach;
   logic                    window_opens;
@@ -232,22 +210,14 @@ module ask_tl_timeline
   logic                    window_open;
   logic       [TERM_W-1:0] window_terminal;
 
-  ask_tl_next u_window_after (
-      .burst_valid  (active_valid),
-      .from_valid   (1'b1),
-      .from_terminal(window_q.after.terminal),
-      .next_valid   (window_after_found),
-      .next_terminal(window_after_terminal)
-  );
 
-  assign window_step = '{
-          current: window_q.next,
-          next: tl_read_burst(window_q.after, active_start),
-          after: '{
-              valid: window_q.after.valid && window_after_found,
-              terminal: window_after_terminal
-          }
-      };
+  ask_tl_step u_window_step (
+      .cursor_next (window_q.next),
+      .cursor_after(window_q.after),
+      .burst_valid (active_valid),
+      .burst_start (active_start),
+      .step        (window_step)
+  );
 
   assign window_edge = KEY_W'(word) + KEY_W'(active_delimiter_words);
   assign window_reach = window_edge + KEY_W'(active_tolerance);

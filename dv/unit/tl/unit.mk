@@ -1,6 +1,6 @@
 UNIT_TESTS += unit-tl-grant-path unit-tl-grant-path-random-init unit-tl-grant-path-seed2 unit-tl-reset
 TL_BUILD := $(BUILD)/unit-tl
-TL_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/tl/ask_tl_timer.sv rtl/tl/ask_tl_next.sv \
+TL_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/tl/ask_tl_timer.sv rtl/tl/ask_tl_next.sv rtl/tl/ask_tl_step.sv \
 	rtl/tl/ask_tl_timeline.sv rtl/tl/ask_tl_delim.sv rtl/tl/ask_tl_terminal.sv rtl/tl/ask_tl.sv \
 	rtl/check/ask_tl_check.sv dv/unit/tl/tb_tl.sv
 
