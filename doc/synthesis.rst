@@ -53,23 +53,25 @@ buffers).
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           518,393        221,956
-registers                       106,083        50,056
-area                            693,611        121,264
+cells                           519,628        233,107
+registers                       106,184        52,461
+area                            694,847        122,691
 ``fakeram7_256x256``            172            22
 ``fakeram7_256x32``             72             27
 ``fakeram7_2048x39``            11             2
-``fakeregfile_128x64``          294            38
-worst setup slack               +196 ps        +144 ps
+``fakeregfile_128x64``          298            38
+worst setup slack               +95 ps         +66 ps
 total negative slack            0              0
-slack by the layout estimate    +120 ps        +19 ps
+slack by the layout estimate    +20 ps         +72 ps
 =============================== ============== ==============
 
-Both builds pass. The worst paths are in the policer's refill and product
-sums, whose margin stays small because the synthesis tool spends spare time
-on area and builds ripple adders where they still fit. The layout build has
-221,956 cells, well above the 40,000 cells at which a block is laid out unit
-by unit.
+Both builds pass. The worst path of the full build is in the policer's
+product sum and that of the layout build in the allocation engine's cut scan.
+The margins stay small because the synthesis tool spends spare time on area
+and builds ripple adders where they still fit, and they move between runs: an
+earlier run of the same RTL less the last reclaim and timeline changes gave
++196 ps and +144 ps. The layout build has 233,107 cells, well above the 40,000
+cells at which a block is laid out unit by unit.
 
 Paths closed
 ------------

@@ -111,7 +111,7 @@ Control:
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
 | 64-byte frames at 25 Gb/s uplink | line rate, 8.36 cycles apart | 8.36 cycles apart (20.90 at 10 Gb/s) | `make test` (`top-uplink-rate`) |
 | unallocated words when demand exceeds capacity | fewer than one burst overhead | not measured: only the fixed class is built | |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +196 ps full build, +144 ps layout build | `make synth` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +95 ps full build, +66 ps layout build | `make synth` |
 | line and branch coverage | 90% each | 99.9% of lines, 99.4% of branches, every cover point hit | `make coverage` |
 | mutation table | every row killed, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | bounded to depth 20 at 8 cells | `make formal` (`formal-cells`) |
@@ -133,5 +133,5 @@ Control:
 | Area | the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the demand tracker uses 144 register-file macros and about 10,000 flag flops; the four timelines keep burst tables in flops |
 | Handover cut | a handover still running when its bank is reused for a later map is cut without a last record; no test covers it |
 | Policer index at small sizes | a VLAN row naming a policer at or above `NUM_POLICERS` uses the index modulo `NUM_POLICERS`; the interface note does not define it |
-| Timing margins | the policer's refill and product sums meet the clock by 100 to 200 ps; hold timing and the fast corner are not run |
-| Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 221,956 cells after synthesis, so it will be laid out unit by unit |
+| Timing margins | the worst paths (policer product sum, allocation engine cut scan) meet the clock by 66 to 95 ps, and the margins move between synthesis runs; hold timing and the fast corner are not run |
+| Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 233,107 cells after synthesis, so it will be laid out unit by unit |
