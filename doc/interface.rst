@@ -352,28 +352,75 @@ Map contents
 
 An allocation ID (port ``p``, index ``i``) takes part when its profile is
 enabled and its terminal is not suppressed. For the map frame ``M``, with
-``I = 2^interval_log`` and position ``pos = (M - phase) mod I``:
+``I = 2^interval_log`` and position ``pos = (M - phase) mod I``, the pass
+forms three requests from the ID's profile, its demand ``d`` (see Demand)
+and the scale ``s`` of its congestion group (see Congestion scaling).
 
-- The fixed budget ``b`` opens to ``fixed`` when ``pos = 0``. After each
-  pass it falls by the fixed words of the ID's guaranteed size, which the full
-  and the fallback map share. Words clipped for lack of room stay in ``b``
-  until the interval ends. A disabled or suppressed ID requests nothing, but
-  its budget still opens and carries over.
-- The guaranteed request is ``G = b``, plus one report word in the first frame
-  of the interval in status-reporting mode, which sets the grant's
-  ``report_req`` flag. The report word is taken first, so the fixed words in
-  a grant of ``g`` words are ``g - 1`` when it carries the flag.
+Budgets and polls:
+
+- Two budgets, fixed ``bf`` and assured ``ba``, open to ``fixed`` and
+  ``assured`` when ``pos = 0``. After each pass they fall by the fixed and
+  assured words of the ID's guaranteed grant, which the full and the fallback
+  map share. Words not granted stay in the budgets until the interval ends. A
+  disabled or suppressed ID requests nothing, but its budgets still open and
+  carry over.
+- The poll ``q`` is one report word in status-reporting mode and
+  ``monitor_step`` words in traffic-monitoring mode, in the first frame of the
+  interval (``pos = 0``), and zero in the other frames. A status-reporting
+  poll sets the grant's ``report_req`` flag.
 - ``frames_left = I - pos``.
 
-A profile write takes effect from the next pass. It leaves the budget as it
-is, so a changed ``fixed`` opens at the start of the ID's next interval.
+Requests, in words, with ``d1 = max(0, d - bf)`` the demand left after the
+fixed words:
+
+- guaranteed ``G = q + bf + ga``, with assured words ``ga = min(ba, d1)``;
+- non-assured ``N = S(na)``, with ``na = min(non_assured, d1 - ga)``;
+- best effort ``B = S(min(room, d1 - ga - na))``, with
+  ``room = max(0, maximum - G - N)``.
+
+``S(x) = floor(x * s / 65,536)`` scales a request by the group's scale ``s``,
+from 0 to 65,536. Fixed, assured and poll words are never scaled. An inactive
+ID has ``G = N = B = 0``.
+
+A guaranteed grant of ``g`` words is split in the order poll, fixed, assured:
+``gq = min(g, q)``, ``gf = min(g - gq, bf)`` and ``ga' = g - gq - gf``. The
+budgets after the pass are ``bf - gf`` and ``ba - ga'``. Words that the ID
+receives in the non-assured, best-effort and fill steps never change its
+budgets.
+
+A profile write takes effect from the next pass. It leaves the budgets as they
+are, so a changed ``fixed`` or ``assured`` opens at the start of the ID's next
+interval.
+
+Congestion scaling
+~~~~~~~~~~~~~~~~~~
+
+Each congestion group has a scaling row with a lower threshold ``Lo`` and an
+upper threshold ``Up`` in bytes. The pass of frame ``N`` uses the group's
+yellow depth ``Y`` sampled in the frame's first cycle ``F = 38,880 N``. ``Y``
+counts every yellow or re-marked red frame of the group admitted at
+``A <= F - 1`` whose first beat was not accepted on the uplink at
+``U <= F - 2``. The scale is:
+
+- ``s = 65,536`` when ``Up = 0`` (scaling off) or ``Y <= Lo``;
+- ``s = 0`` when ``Y >= Up``;
+- otherwise ``s = floor((Up - Y) * K / 65,536)`` with
+  ``K = floor(2^32 / (Up - Lo))``.
+
+``K`` is computed when the row is written. A group scaling row written by a
+table command is acknowledged when its ``K`` is ready. A row acknowledged
+before the first cycle of frame ``N`` is used by the pass of frame ``N``, and a
+row acknowledged later is used from the pass of ``N + 1``.
+
+Guaranteed step
+~~~~~~~~~~~~~~~
 
 The frame's room is ``C = W - Qw - n_G * OH``, where ``W`` is the frame's
 words, ``Qw`` the quiet window's length when the map frame has one,
 ``OH = guard + preamble + delimiter`` words, and ``n_G`` the number of
-terminals with a guaranteed request.
+terminals with an ID whose ``G > 0``.
 
-- If the requests fit in ``C`` every ID receives ``g = G``.
+- If the guaranteed requests fit in ``C`` every ID receives ``g = G``.
 - Otherwise the map is clipped and ``IRQ_STATUS.clipped`` is set for the port.
   Requests are served in order of increasing ``frames_left``: let ``f*`` be
   the smallest ``frames_left`` at which the running sum exceeds ``C``. IDs
@@ -382,23 +429,55 @@ terminals with a guaranteed request.
   from the rotating index ``r = M mod ALLOCS_PER_PORT``, wrapping, each
   receiving the smaller of ``G`` and what is left.
 
-These sizes form the fallback map. The full map adds the non-assured,
-best-effort and fill steps to them. Those classes are not built yet, so today
-the full map holds the same grants as the fallback map, and the reservations
-of terminals that received nothing stay unused.
+These guaranteed grants form the fallback map.
 
-Rules for the classes not built yet
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Non-assured and best-effort steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules are settled so that the later classes and the model agree.
+The words left after the guaranteed step are ``L = C - sum(g)``. Overhead is
+then reserved class by class. A terminal first appears in the non-assured
+class when none of its IDs has ``G > 0`` and one has ``N > 0``, and in the
+best-effort class when none has ``G > 0`` or ``N > 0`` and one has ``B > 0``.
 
-- Non-assured words are shared in two weighted rounds. Any words still left
-  then go, in a third sweep from the rotating index, to IDs whose
-  non-assured request is not met, before best effort receives anything.
-- In traffic-monitoring mode an ID's estimate changes only in frames in which
-  it had a grant. In the first frame of each service interval the ID's
-  guaranteed request includes a probe of ``monitor_step`` words, so an idle
-  ID without fixed words is still granted and can show new traffic.
+The non-assured step shares ``R = L - n_N * OH`` words, where ``n_N`` counts
+the terminals that first appear in the class, among the requests ``N``:
+
+- If ``R <= 0`` no ID receives anything.
+- If ``sum(N) <= R`` every ID receives ``n = N``.
+- Otherwise two weighted rounds run. A round with ``R'`` words to share and
+  ``Wt`` the sum of the weights of the IDs whose request is not yet met
+  computes ``k = floor(R' * 65,536 / Wt)`` and adds
+  ``min(N - n, floor(weight * k / 65,536))`` to every such ID. A round with
+  ``Wt = 0`` adds nothing. The second round shares what the first left.
+  Then a sweep from the rotating index ``r``, wrapping, gives each ID whose
+  request is not met ``min(N - n, left)`` until nothing is left.
+
+The best-effort step does the same with the requests ``B``, sharing
+``R = (words left by the non-assured step) - n_B * OH``, with ``n_B`` the
+terminals that first appear in the best-effort class. The words left by the
+non-assured step are ``R - sum(n)`` when its ``R`` is positive, and ``R``
+otherwise.
+
+Fill step
+~~~~~~~~~
+
+Reservations of terminals that received nothing are released: the words left
+for the fill are ``F = W - Qw - sum(g + n + b) - n_open * OH``, where
+``n_open`` counts the terminals with granted words. A sweep from the rotating
+index ``r``, wrapping over the port's IDs, gives words to every ID whose
+requests are not met, ``u = (G + N + B) - (g + n + b + f) > 0``:
+
+- when its terminal has granted words, ``f = min(u, F)`` and ``F`` falls by it;
+- otherwise, only when ``F > OH``, the terminal is opened, ``F`` falls by
+  ``OH``, then by ``f = min(u, F)``.
+
+The last open grant is the last ID in this sweep's order whose words
+``g + n + b + f`` are above zero and below its ``maximum``. When any request
+is still not met at the end of the sweep and ``F > 0``, the last open grant
+grows by ``e = min(F, maximum - (g + n + b + f))``.
+
+The full map holds ``g + n + b + f + e`` words for every ID. When demand
+exceeds capacity, the words left unallocated are ``F - e``.
 
 Placement
 ~~~~~~~~~
@@ -465,8 +544,25 @@ port before frame ``N`` started, ``t`` the frame in which it was sent, and
 ``S`` the words of the ID in the selected maps of frames ``t + 1`` to
 ``N + 1``. A report presented during frame ``N``, including in the cycle in
 which the pass reads the ID, is used from the pass of ``N + 1``. A report for a
-disabled ID is ignored and counted. The fixed class does not use demand.
-Traffic-monitoring estimates are not built yet.
+disabled ID is ignored and counted.
+
+In traffic-monitoring mode the demand is the ID's estimate ``E``, which is
+zero after reset. The pass of frame ``N`` first updates ``E`` from frame
+``N - 2``, using ``g``, the ID's words in the selected map of frame ``N - 2``,
+and ``u``, its used words in that frame:
+
+- when ``g = 0``, ``E`` is unchanged;
+- when ``u + IDLE_WORDS >= g`` (the grant was filled to within the port's
+  idle count), ``E`` grows by ``monitor_step``, saturating at 2^32 - 1;
+- otherwise ``E = u``.
+
+The used words of an ID in frame ``f`` are the sum, over the Ethernet frames
+that the port receives for its allocation index with a frame tag naming
+``f`` on their first word, of each frame's words plus ``ENCAP_WORDS``, saturating at 65,535. A
+frame counts whether or not it is later dropped. The update is made by every
+pass for every enabled ID in traffic-monitoring mode, suppressed or not, so
+an estimate falls to what an ID used, and grows only while its grants are
+filled.
 
 Delimiter checks
 ~~~~~~~~~~~~~~~~
@@ -552,6 +648,7 @@ offset   name                access reset    fields
 ``0x18`` ``DEADLINE``        RW     34000    15:0 cycle of the pass frame, below 38,880
 ``0x1C`` ``FAULT_LIMIT``     RW     3        7:0 consecutive faults, 0 never suppresses
 ``0x20`` ``REPORT_LAG``      RW     64       15:0 words, at most 1,024
+``0x28`` ``IDLE_WORDS``      RW     0        15:0 unused words of a filled grant
 ``0x40`` ``RUNT_DROPS``      RO     0        runts dropped
 ``0x44`` ``FCS_DROPS``       RO     0        FCS errors dropped
 ``0x48`` ``OVERSIZE_DROPS``  RO     0        oversize frames dropped

@@ -50,6 +50,7 @@
 #define ASK_PORT_DEADLINE(p)      (ASK_PORT_BASE(p) + 0x18u)
 #define ASK_PORT_FAULT_LIMIT(p)   (ASK_PORT_BASE(p) + 0x1Cu)
 #define ASK_PORT_REPORT_LAG(p)    (ASK_PORT_BASE(p) + 0x20u)
+#define ASK_PORT_IDLE_WORDS(p)    (ASK_PORT_BASE(p) + 0x28u)
 #define ASK_PORT_RUNT_DROPS(p)    (ASK_PORT_BASE(p) + 0x40u)
 #define ASK_PORT_FCS_DROPS(p)     (ASK_PORT_BASE(p) + 0x44u)
 #define ASK_PORT_OVERSIZE_DROPS(p) (ASK_PORT_BASE(p) + 0x48u)

@@ -36,6 +36,7 @@ const RegisterInfo kPort[] = {
     {kPortDeadline, "DEADLINE", Access::ReadWrite, 34000, 0xFFFF, 0, 38879, false},
     {kPortFaultLimit, "FAULT_LIMIT", Access::ReadWrite, 3, 0xFF, 0, 0xFFFFFFFF, false},
     {kPortReportLag, "REPORT_LAG", Access::ReadWrite, 64, 0xFFFF, 0, 1024, false},
+    {kPortIdleWords, "IDLE_WORDS", Access::ReadWrite, 0, 0xFFFF, 0, 0xFFFFFFFF, false},
     {kPortRuntDrops, "RUNT_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kPortFcsDrops, "FCS_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kPortOversizeDrops, "OVERSIZE_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},

@@ -55,6 +55,7 @@ constexpr uint32_t kPortEncapWords = 0x14;
 constexpr uint32_t kPortDeadline = 0x18;
 constexpr uint32_t kPortFaultLimit = 0x1C;
 constexpr uint32_t kPortReportLag = 0x20;
+constexpr uint32_t kPortIdleWords = 0x28;
 constexpr uint32_t kPortRuntDrops = 0x40;
 constexpr uint32_t kPortFcsDrops = 0x44;
 constexpr uint32_t kPortOversizeDrops = 0x48;

@@ -14,7 +14,7 @@ module ask_map_check
     input logic                           map_dba_request_report_req,
     input logic       [              6:0] map_dba_request_frames_left,
     input logic       [     BUDGET_W-1:0] map_dba_request_budget,
-    input logic       [       BUDGET_W:0] map_dba_request_guaranteed,
+    input logic       [     BUDGET_W+1:0] map_dba_request_guaranteed,
     input logic       [GRANT_WORDS_W-1:0] map_dba_request_non_assured,
     input logic       [GRANT_WORDS_W-1:0] map_dba_request_best_effort,
     input logic                           dba_map_budget_valid,
@@ -46,7 +46,7 @@ module ask_map_check
   assert property (@(posedge clk) disable iff (in_reset)
       map_dba_request_valid && map_dba_request_active |->
       map_dba_request_guaranteed ==
-      ({1'b0, map_dba_request_budget} + (BUDGET_W + 1)'(map_dba_request_report_req)));
+      ((BUDGET_W + 2)'(map_dba_request_budget) + (BUDGET_W + 2)'(map_dba_request_report_req)));
   assert property (@(posedge clk) disable iff (in_reset)
       map_dba_request_valid && map_dba_request_report_req |-> map_dba_request_active);
   assert property (@(posedge clk) disable iff (in_reset)

@@ -69,6 +69,7 @@ module ask_csr
   localparam logic [7:0] PORT_DEADLINE = 8'h18;
   localparam logic [7:0] PORT_FAULT_LIMIT = 8'h1C;
   localparam logic [7:0] PORT_REPORT_LAG = 8'h20;
+  localparam logic [7:0] PORT_IDLE_WORDS = 8'h28;
   localparam logic [7:0] PORT_COUNTER_BASE = 8'h40;
 
   localparam int unsigned NUM_COUNTERS = 7;
@@ -223,6 +224,7 @@ module ask_csr
       PORT_DEADLINE: value = 32'(regs.deadline);
       PORT_FAULT_LIMIT: value = 32'(regs.fault_limit);
       PORT_REPORT_LAG: value = 32'(regs.report_lag);
+      PORT_IDLE_WORDS: value = 32'(regs.idle_words);
       default: value = '0;
     endcase
     return value;
@@ -230,7 +232,8 @@ module ask_csr
 
   function automatic logic port_rw_offset(input logic [7:0] offset);
     return offset inside {PORT_CTRL, PORT_MAX_LENGTH, PORT_OVERHEAD, PORT_WINDOW, PORT_QUIET,
-                          PORT_ENCAP_WORDS, PORT_DEADLINE, PORT_FAULT_LIMIT, PORT_REPORT_LAG};
+                          PORT_ENCAP_WORDS, PORT_DEADLINE, PORT_FAULT_LIMIT, PORT_REPORT_LAG,
+                          PORT_IDLE_WORDS};
   endfunction
 
   function automatic logic port_counter_offset(input logic [7:0] offset);
@@ -459,7 +462,8 @@ module ask_csr
             encap_words: '0,
             deadline: FRAME_CYCLE_W'(34000),
             fault_limit: 8'd3,
-            report_lag: WORD_POS_W'(64)
+            report_lag: WORD_POS_W'(64),
+            idle_words: '0
         };
       end else if (port_write) begin
         case (write_offset)
@@ -486,6 +490,7 @@ module ask_csr
           PORT_DEADLINE: port_regs[p].deadline <= write_merged[FRAME_CYCLE_W-1:0];
           PORT_FAULT_LIMIT: port_regs[p].fault_limit <= write_merged[7:0];
           PORT_REPORT_LAG: port_regs[p].report_lag <= write_merged[WORD_POS_W-1:0];
+          PORT_IDLE_WORDS: port_regs[p].idle_words <= write_merged[GRANT_WORDS_W-1:0];
           default: ;
         endcase
       end

@@ -245,7 +245,7 @@ module ask_dba
   request_t answer_s1;
   logic [ALLOC_IDX_W-1:0] answer_alloc_s1;
   logic [ALLOC_IDX_W-1:0] answer_alloc_s2;
-  logic [BUDGET_W:0] answer_guaranteed_s1;
+  logic [BUDGET_W+1:0] answer_guaranteed_s1;
   request_row_t answer_row_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,7 +280,7 @@ module ask_dba
           budget: answer_s1.budget,
           guaranteed:
           (
-          answer_guaranteed_s1 > (BUDGET_W + 1)'({SUM_W{1'b1}})
+          answer_guaranteed_s1 > (BUDGET_W + 2)'({SUM_W{1'b1}})
           ) ?
           '1
           :
@@ -474,7 +474,8 @@ module ask_dba
       dba_map_budget <= '{
           alloc: ALLOC_W'(grant_alloc_g3),
           port: port_q,
-          remaining: grant_budget_g3 - grant_fixed_g3
+          remaining: grant_budget_g3 - grant_fixed_g3,
+          assured_remaining: '0
       };
     end
   end

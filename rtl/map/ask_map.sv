@@ -311,7 +311,8 @@ module ask_map
       request_s3.report_req = report_req_s3;
       request_s3.frames_left = frames_left_s3;
       request_s3.budget = budget_s3;
-      request_s3.guaranteed = active_s3 ? ({1'b0, budget_s3} + (BUDGET_W + 1)'(report_req_s3)) : '0;
+      request_s3.poll = GRANT_WORDS_W'(report_req_s3);
+      request_s3.guaranteed = active_s3 ? ((BUDGET_W + 2)'(budget_s3) + (BUDGET_W + 2)'(report_req_s3)) : '0;
       request_s3.weight = weight_s3;
       request_s3.maximum = maximum_s3;
     end

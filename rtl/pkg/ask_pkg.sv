@@ -346,8 +346,10 @@ package ask_pkg;
     logic [TERM_W-1:0] terminal;
     logic report_req;
     logic [6:0] frames_left;  // frames to the end of the service interval, 1 to 64
+    logic [GRANT_WORDS_W-1:0] poll;  // report word or monitoring probe
     logic [BUDGET_W-1:0] budget;  // fixed words left in the interval before this map
-    logic [BUDGET_W:0] guaranteed;  // budget plus the report word
+    logic [BUDGET_W-1:0] assured_budget;  // assured words left before this map
+    logic [BUDGET_W+1:0] guaranteed;  // poll, fixed budget and assured words
     logic [GRANT_WORDS_W-1:0] non_assured;
     logic [GRANT_WORDS_W-1:0] best_effort;
     logic [WEIGHT_W-1:0] weight;
@@ -358,6 +360,7 @@ package ask_pkg;
     logic [ALLOC_W-1:0]  alloc;
     logic [PORT_W-1:0]   port;
     logic [BUDGET_W-1:0] remaining;  // fixed words left after this map
+    logic [BUDGET_W-1:0] assured_remaining;  // assured words left after this map
   } budget_write_t;
 
   // MAP RECORDS
@@ -504,6 +507,7 @@ package ask_pkg;
     logic [FRAME_CYCLE_W-1:0] deadline;  // cycle of the pass's frame
     logic [7:0] fault_limit;
     logic [WORD_POS_W-1:0] report_lag;  // words a delimiter report may trail its burst
+    logic [GRANT_WORDS_W-1:0] idle_words;  // unused words that still count as a filled grant
   } port_regs_t;
 
   typedef struct packed {

@@ -699,6 +699,7 @@ module ask_tl
       csr_tl_regs.quiet_phase,
       csr_tl_regs.quiet_length,
       csr_tl_regs.encap_words,
+      csr_tl_regs.idle_words,
       prev_shape_q.port,
       prev_shape_q.kind,
       prev_shape_q.count,
