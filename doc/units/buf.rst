@@ -75,37 +75,44 @@ others. When ``first`` is clear, the link of ``prev_cell`` is written with the
 new cell in the cycle of the answer.
 
 For the first cell of a frame (``first`` set), an odd port's preferred bank is
-the opposite of the one it asks for. The upstream frames of all ports are aligned, and
-ports that receive minimum frames in step would otherwise write all their rows
-into one bank together. That holds the bank for eight cycles, longer than the
-reader's window between a selection and the frame's first beat, and costs the
-uplink about 0.1 cycle a frame at 25 Gb/s. Split over both banks, each bank is
-busy for four cycles at a time. Later cells of a chain still alternate banks
-as the port asks.
+the opposite of the one it asks for. The upstream frames of all ports are
+aligned, and ports that receive minimum frames in step would otherwise write
+all their rows into one bank together. Split over both banks, each bank is
+busy for four cycles at a time, so the reader needs its turn on a bank less
+often. Later cells of a chain still alternate banks as the port asks.
 
 Row writes
 ~~~~~~~~~~
 
-Each bank takes one write a cycle. Ports that want the same bank are served
-round robin, and ``buf_ing_row_ready`` is low only while another port writes
-that bank. A write is written into the bank in the cycle of its handshake and
-always wins over the reader.
+Each bank takes one access a cycle. Ports that want the same bank are served
+round robin, and a write is written into the bank in the cycle of its
+handshake. A write wins over the reader, except in the cycle after a write has
+held the reader off that bank: then the reader takes its turn and every write
+to the bank waits. The reader therefore gets the bank in at least one of any
+two cycles in which it wants it. ``buf_ing_row_ready`` is low while another
+port writes the bank or the reader takes its turn. A row waits at most seven
+cycles, for three other ports and four reader turns.
 
 Reclaim
 ~~~~~~~
 
 Each of the ``NUM_PORTS + 1`` sources has a four-entry queue. The heads of
-these queues are moved round robin, one a cycle, into a shared chain queue of
-``128 * NUM_PORTS`` entries in a 1R1W RAM. A three-entry prefetch queue in
-flops sits behind the RAM and feeds the walker. When the RAM is empty, no read
-is in flight and the prefetch queue has room, a chain skips the RAM and goes
-straight into the prefetch queue.
+these queues are moved round robin, one a cycle, into a list of waiting chains.
+A pulse with ``cell_count`` zero is dropped at this move.
 
-The walker takes one chain at a time from the prefetch queue. A step returns
-the current cell to its bank's free list and reads its link, and the link is
-registered before the next step, so a chain moves at one cell per two cycles.
-The next chain loads in the cycle of the last step, so single-cell chains go at
-one a cycle. A pulse with ``cell_count`` zero is dropped when it loads.
+The list is kept in a 1R1W RAM of ``NUM_CELLS`` rows indexed by cell. The row
+of a waiting chain's first cell holds the chain queued behind it, so appending
+a chain writes the row of the tail's first cell. The head chain sits in a
+register. When the walker takes the head, the row of its first cell is read,
+and the next head arrives from the RAM in the following cycle, which is the
+earliest cycle in which the walker can take another chain. A chain that finds
+the list empty, or that arrives as the walker takes the last one, goes straight
+into the head register.
+
+The walker takes one chain at a time. A step returns the current cell to its
+bank's free list and reads its link, and the link is registered before the
+next step, so a chain moves at one cell per two cycles. The next chain loads
+in the cycle of the last step, so single-cell chains go at one a cycle.
 
 The walker has priority on the link RAM read port. It uses it at most every
 other cycle, so the reader's prefetch waits at most one cycle.
@@ -117,9 +124,9 @@ Read commands go into a two-entry queue, so two frames can wait while a third
 is being read. A command that arrives while the reader is idle and the queue is
 empty skips the queue, and its first row is read from the bank in the cycle of
 the command handshake. A frame has ``ceil(length / 32)`` rows. The reader
-issues one row read a cycle in any cycle in which no write wants the bank, and
-its three-entry output queue has room for the row once the read in flight has
-landed. From the cycle after a cell becomes current, when the frame goes on
+issues one row read a cycle in any cycle in which its three-entry output queue
+has room for the row once the read in flight has landed, and it is granted the
+bank (see Row writes). From the cycle after a cell becomes current, when the frame goes on
 past it, the reader reads the cell's link. The last row of a cell is issued
 only once the next cell is known, which is three cycles after the link read at
 the latest, so reads go on across cells and banks without a gap. The next
@@ -134,45 +141,39 @@ A cell goes back to its free list in the cycle in which its last needed row is
 read from the bank. The reader's returns never wait. When the walker returns a
 cell to the same bank in the same cycle, the walker holds its step for a cycle.
 
+Rows for the uplink
+~~~~~~~~~~~~~~~~~~~
+
+The uplink takes at most one beat a cycle, which is half a row. When the first
+row of a frame is offered in cycle ``a``, row ``k`` is offered by cycle
+``a + 2k`` unless the output queue and the scheduler's row queue are full,
+because a write holds the reader off its bank for one cycle at most. A cell's
+last row waits for the next link, but that link is read from the cycle after
+the cell becomes current and is known three cycles after it at the latest
+(four when the walker takes the link port first), which is no later than the
+row's turn at half a row a cycle. The scheduler therefore never runs out of
+rows inside a frame, at any frame length and with all ports writing at line
+rate.
+
 Reclaim backlog
 ~~~~~~~~~~~~~~~
 
-The shared queue must hold every chain that waits while the walker is busy
-with long ones. We size it from these bounds:
+The chain list cannot overflow, whatever the traffic. Every chain in the list
+owns its first cell, which is in no other chain and on no free list until the
+walker returns it, and the walker returns it only after it has taken the chain
+off the list and read the chain's row. So the list never holds more than
+``NUM_CELLS`` chains, and two waiting chains never share a row. Reclaims are
+never dropped and never held back.
 
-- Frames that reach reclaim end at most one per four cycles over all ports,
-  and each frame is reclaimed by its port or by the queue manager, never both.
-  So requests arrive at most one per four cycles in total.
-- A port takes a cell at most once per 16 cycles. Over any window of ``T``
-  cycles, a port hands over at most ``128 + T / 16`` cells: the chain of the
-  frame that was already in progress (75 cells for 9,600 bytes, 128 when
-  storage runs to the 14-bit length limit), then the cells it takes inside the
-  window. A chain with no cells is counted as one.
-- The walker needs two cycles per cell and loses at most one cycle each time
-  the reader returns a cell to the same bank. The reader returns at most one
-  cell per four cycles, because a frame has at least two rows and the uplink
-  takes half a row a cycle. So the walker returns at least 3 cells every 8
-  cycles.
+The source queues are emptied at one chain a cycle, and each source pulses at
+most once every four cycles. The queue manager sends at most one pulse per
+four cycles and a port at most one per frame, and a frame that takes a cell
+is at least 15 words long, so all sources together stay below one pulse a
+cycle and a source queue holds one or two chains. The checker still flags a
+pulse into a full source queue.
 
-In the worst case, every port hands over a 128-cell chain together and then
-one-cell chains follow at the full request rate. Take ``t`` cycles into the
-busy period. At most ``t / 4 + 1`` chains have arrived. Every chain still
-waiting holds at least one cell that has not been returned, and at most
-``128 * NUM_PORTS + t / 4 - 3t / 8`` cells are still unreturned. The number
-waiting is bounded by the smaller of the two, which peaks at
-``t = 8 * 128 * NUM_PORTS / 3``:
-
-================ ============= ============== ===========
-ports            peak ``t``    chains waiting queue depth
-================ ============= ============== ===========
-4 (full build)   1,366 cycles  342            512
-1 (layout build) 342 cycles    86             128
-================ ============= ============== ===========
-
-The margin also covers the queue manager's decision latency, which can move a
-dropped frame's chain a few dozen cycles behind a bad frame's chain from
-ingress. When the queue is full, moves from the source queues stop, but the
-checker flags a full queue as an error, because legal traffic never gets there.
+The price is a RAM of ``NUM_CELLS`` rows, 64 register-file macros at full
+size with 21 of their 64 bits used.
 
 Pipeline
 --------
@@ -186,7 +187,8 @@ cell request seen           0     arbitration, bank choice, prefetch pop
                             1     ``buf_ing_cell_rsp_valid`` pulse, link write
 row write handshake         0     row written into its bank
 reclaim pulse               0     chain enters its source queue
-                            1     moved into the chain queue (prefetch on bypass)
+                            1     moved into the chain list (head register when
+                                  the list is empty)
                             2     walker loads the chain (when idle)
                             3     first cell returned, its link read
                             4     link registered
@@ -195,7 +197,8 @@ cell returned               0     free list push
                             1     cell counted free; in the prefetch queue on bypass
                             3     in the prefetch queue through the FIFO RAM
 read command handshake      0     first row read from its bank (reader idle,
-                                  queue empty), otherwise command queued
+                                  queue empty, bank granted), otherwise command
+                                  queued
                             1     first ``buf_sch_row_valid``, from the bank
 =========================== ===== ================================================
 
@@ -215,19 +218,21 @@ data, per bank    ``2*NUM_CELLS`` 256                   ask_ram_1p   fakeram7_25
 link              ``NUM_CELLS``   log2(``NUM_CELLS``)   ask_ram_2p   fakeregfile_128x64, 64 / 8
 returned cells,   ``NUM_CELLS/2`` log2(``NUM_CELLS``)-1 ask_ram_2p   fakeregfile_128x64, 32 / 4 per bank
 per bank
-reclaim chains    128 x ports     log2(``NUM_CELLS``)+8 ask_ram_2p   fakeregfile_128x64, 4 / 1
+chain list        ``NUM_CELLS``   log2(``NUM_CELLS``)+8 ask_ram_2p   fakeregfile_128x64, 64 / 8
 ================= =============== ===================== ============ ==========================================
 
 The link RAM takes allocation writes and walker or reader reads in the same
 cycle, and the returned-cell FIFOs and the chain queue take a push and a
-refill in the same cycle, so all of them use the 1R1W wrapper. At full size that is 128 register-file macros
-with only 12 or 13 of their 64 bits used. If the area matters, the link RAM
+refill in the same cycle, so all of them use the 1R1W wrapper. The chain list
+takes an append and a read of the next head in the same cycle and uses it too.
+At full size that is 192 register-file macros with only 12 to 21 of their 64
+bits used. If the area matters, the link RAM
 can become two one-port banks by cell parity, with the allocation write held
 back a cycle on a conflict.
 
 The small queues are flops: the prefetch queues (2 x 4 x 12 bits), the reclaim
-queues (5 x 4 x 21), the chain prefetch queue (3 x 21), the read command queue (2 x 23) and the output queue
-(3 x 257).
+queues (5 x 4 x 21), the list head (21), the read command queue (2 x 23) and
+the output queue (3 x 257).
 
 Errors and reset
 ----------------
@@ -236,7 +241,7 @@ The unit has no error outputs. Requests that break the contract are caught by
 the assertions in the bound checker rather than handled: an out-of-range cell
 index, a read command of length zero, a write into a free cell, a reclaim pulse
 less than four cycles after the last one from the same source, a reclaim
-queue overflow, or a full chain queue.
+queue overflow, or a chain whose first cell is already waiting in the list.
 
 A reset discards every chain, queue and frame in progress. All control state is
 reset, both free lists restart with all their cells unused, and ``FREE_CELLS``
@@ -253,10 +258,11 @@ owned cells, and that ``buf_csr_free_cells`` matches the pushes and pops. It
 also checks every handshake (held until taken, one answer per request, an
 answer within six cycles of the request, a row write taken within six cycles),
 the rule for the other bank (with the odd ports' first cells swapped) and for
-``none``, the reclaim queues (no overflow,
-no underflow, pulses at least four cycles apart), the chain queue (never full,
-no prefetch overflow or underflow), the link port and bank port
-sharing, and the output queue.
+``none``, the reclaim queues (no overflow, no underflow, pulses at least four
+cycles apart), the chain list (a first cell waits once, the count stays within
+``NUM_CELLS``, the head is present exactly when the list is not empty), the
+link port and bank port sharing (the reader is held off its bank for one cycle
+at most, a row write waits seven cycles at most), and the output queue.
 
 Tests
 -----
@@ -283,17 +289,48 @@ test                             build                  result
 ``unit-buf-small-traffic``       1 port, 1,024 cells    pass
 ``unit-buf-small-exhaust``       1 port, 1,024 cells    pass
 ``unit-buf-small-random-init``   1 port, 1,024 cells    pass from a random initial state
+``unit-buf-reclaim-backlog``     4 ports, 8,192 cells   pass, 7,557 chains, at least 1,273 waiting
+``unit-buf-small-reclaim-backlog`` 1 port, 1,024 cells  pass, 770 chains, at least 255 waiting
 ================================ ====================== ==========================================
-
-The joined testbench of the buffer, queue manager and scheduler covers the
-backlog case. In ``unit-bufqm-reclaim-burst``, port 0 sends a 9,600-byte frame
-with an FCS error while ports 1 to 3 send minimum frames into a queue whose
-admission row is zero, so a one-cell chain comes back every 4 to 8 cycles
-while the walker spends about 150 cycles on the long chain.
 
 The reclaim rate test frees one 60-cell chain from each of the five sources at
 once. The read rate test writes 60 frames and then reads them all back with
 ``sch_buf_row_ready`` held high.
+
+The backlog test takes every cell, frees one 128-cell chain from each source
+and then every other cell as a one-cell chain, with each source pulsing every
+five cycles (every four in the small build) whatever the walker does. The
+waiting count is a lower bound taken from the pulses sent and the free count.
+Afterwards every cell must be free and handed out exactly once.
+
+The joined testbench of the buffer, queue manager and scheduler
+(``dv/unit/bufqm``) runs the uplink tests below, with the reclaims of refused
+frames on top. In ``unit-bufqm-reclaim-burst``, port 0 sends a 9,600-byte
+frame with an FCS error while ports 1 to 3 send minimum frames into a queue
+whose admission row is zero, so a one-cell chain comes back every 4 to 8
+cycles while the walker spends about 150 cycles on the long chain.
+
+In the line-rate tests, all four ports send frames back to back at one word a
+cycle into one queue, and the uplink takes them at 25 Gb/s. The queue
+overflows, so admission refuses part of the traffic and a frame always waits.
+The testbench fails a frame whose ``tvalid`` falls before its ``tlast`` beat,
+and a first beat that comes later than the pacer allows while the frame has
+been read and the wire is free. The line rate is the line bytes (``L + 20``)
+over the cycles between first beats, after the first ten frames.
+
+=============================== ================================ ============================================
+test                            lengths, ``tready``              result
+=============================== ================================ ============================================
+``unit-bufqm-line-rate-sweep``  64 to 130 bytes, 1,200 cycles    pass, 7,127 frames, 25.000 Gb/s, no gap,
+                                each, always high                no late start, every length at least 0.9993
+                                                                 of line rate
+``unit-bufqm-line-rate-mix``    64 to 1,518 bytes with 10% of    pass, 1,331 frames, 25.000 Gb/s, no gap,
+                                9,600, always high               no late start
+``unit-bufqm-line-rate-jumbo``  9,600 bytes, always high         pass, 61 frames, 25.000 Gb/s, no gap,
+                                                                 no late start
+``unit-bufqm-line-rate-mac``    as the mix, ``tready`` from a    pass, 781 frames, 24.960 Gb/s, no gap
+                                25 Gb/s MAC
+=============================== ================================ ============================================
 
 Not built yet
 -------------

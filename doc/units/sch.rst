@@ -71,15 +71,23 @@ cycle        work
 ============ =======================================================================
 ``T + 1``    descriptor pushed into the two-entry frame queue, read command
              presented from the descriptor, then from a register until taken
-``T + 2``    first row from the buffer when its bank was free in ``T + 1``
+``T + 2``    first row from the buffer when it was granted its bank in ``T + 1``,
+             otherwise in ``T + 3``
 ``T + 3``    first beat presented, if the pacer allows
 later        rows into a two-entry row queue, beats formed from the head row
 ============ =======================================================================
 
-The first beat can therefore be presented at ``U + 4``, while the pacer lets a
-64-byte frame start only at ``U + 8`` or ``U + 9`` at 25 Gb/s. The four or five
-cycles between them absorb row writes that hold the frame's bank, which win
-over the reader.
+The first beat can therefore be presented at ``U + 4``, or ``U + 5`` when a row
+write holds the frame's bank, while the pacer lets a 64-byte frame start only
+at ``U + 8`` or ``U + 9`` at 25 Gb/s.
+
+Once a frame's first beat is presented, ``tvalid`` stays high up to its
+``tlast`` handshake. The formatter presents the first beat as soon as the
+first row is in its row queue, with no extra wait: a row holds two beats, and
+when the buffer offers a frame's first row in cycle ``a``, it offers row ``k``
+by cycle ``a + 2k`` unless the queues are full (see the buffer's note). Rows therefore arrive at least as
+fast as ``tready`` can take beats. The checker asserts that ``tvalid`` stays
+high from the first presented beat of a frame to its ``tlast`` handshake.
 
 Beat ``b`` is half ``b mod 2`` of row ``b / 2``, so no byte shifting is
 needed. The last beat is number ``ceil((L - 4) / 16) - 1``, and its ``tkeep``
@@ -141,7 +149,9 @@ Tests
 -----
 
 ``dv/unit/qmsch`` runs both units together against a buffer model that
-serves read commands from stored frame bytes. Its reference model, written
+serves read commands from stored frame bytes. It holds back the first row of
+a frame at random, then offers a row in at least one of any two cycles, as
+the buffer does. Its reference model, written
 from the interface note, predicts every admission, reclaim and drop pulse,
 every selection cycle and queue, every uplink byte, ``tkeep`` and ``tlast``,
 every release, the group yellow depths in each cycle, the pacer credit at
@@ -167,4 +177,8 @@ test                        stimulus                                            
 =========================== ====================================================== ==========
 
 At the top level, 64-byte frames from all four ports into one queue leave
-8.36 cycles apart at 25 Gb/s and 20.90 at 10 Gb/s (``top-uplink-rate``).
+8.36 cycles apart at 25 Gb/s and 20.90 at 10 Gb/s (``top-uplink-rate``). The
+line-rate tests of the buffer, queue manager and scheduler together
+(``unit-bufqm-line-rate-*``) run every length from 64 to 130 bytes, a mix and
+jumbo frames at 25 Gb/s while all four ports write at line rate, and reach
+25.000 Gb/s with no gap in any frame (see the buffer's note).

@@ -34,8 +34,6 @@ module ask_buf
   localparam int unsigned BANK_ADDR_W = BANK_CELL_W + ROW_IN_CELL_W;
   localparam int unsigned FREE_W = BANK_CELL_W + 1;
   localparam int unsigned NUM_SOURCES = NUM_PORTS + 1;
-  localparam int unsigned CHAIN_DEPTH = 128 * NUM_PORTS;  // backlog behind a long chain per port
-  localparam int unsigned CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
 
   // OUT OF RESET
   // Ready outputs stay low until the first cycle after reset so that nothing is accepted in reset.
@@ -129,11 +127,16 @@ module ask_buf
   );
 
   // ROW WRITES
-  // Each bank serves one port a cycle, round robin, and a write always beats the reader.
+  // Each bank serves one port a cycle, round robin. A write beats the reader, except in the cycle
+  // after it held the reader off, so that the uplink always gets at least every other bank cycle.
   logic       [1:0][NUM_PORTS-1:0] bank_write_req;
   logic       [1:0][NUM_PORTS-1:0] bank_write_grant;
   logic       [1:0]                write_reader_bank_busy;
+  logic       [1:0]                reader_turn;
+  logic       [1:0]                reader_turn_next;
   row_write_t [1:0]                bank_write_row;
+  logic                            reader_bank_want;
+  logic                            reader_bank_read_bank;
 
   always_comb begin
     bank_write_req = '0;
@@ -155,7 +158,10 @@ module ask_buf
         .grant  (bank_write_grant[b])
     );
 
-    assign write_reader_bank_busy[b] = (bank_write_req[b] != '0);
+    assign write_reader_bank_busy[b] = (bank_write_req[b] != '0) &&
+        !(reader_turn[b] && reader_bank_want && (reader_bank_read_bank == 1'(b)));
+    assign reader_turn_next[b] = reader_bank_want && (reader_bank_read_bank == 1'(b)) &&
+        write_reader_bank_busy[b];
 
     always_comb begin
       bank_write_row[b] = '0;
@@ -167,11 +173,19 @@ module ask_buf
     end
   end
 
-  assign buf_ing_row_ready = bank_write_grant[0] | bank_write_grant[1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_turn <= '0;
+    end else begin
+      reader_turn <= reader_turn_next;
+    end
+  end
+
+  assign buf_ing_row_ready = (bank_write_grant[0] & {NUM_PORTS{write_reader_bank_busy[0]}}) |
+      (bank_write_grant[1] & {NUM_PORTS{write_reader_bank_busy[1]}});
 
   // DATA BANKS
   logic                                 reader_bank_read_valid;
-  logic                                 reader_bank_read_bank;
   logic [BANK_ADDR_W-1:0]               reader_bank_read_addr;
   logic [            1:0][ROW_BITS-1:0] bank_rdata;
 
@@ -205,16 +219,14 @@ module ask_buf
   logic         [NUM_SOURCES-1:0] reclaim_queue_full;
   logic         [NUM_SOURCES-1:0] reclaim_queue_empty;
   logic         [NUM_SOURCES-1:0] reclaim_queue_pop;
-  logic                           reclaim_chain_full;
-  logic         [  CHAIN_CNT_W:0] reclaim_chain_count;
+  logic         [   CELL_IDX_W:0] reclaim_list_count;
 
   assign src_reclaim_valid = {qm_buf_reclaim_valid, ing_buf_reclaim_valid};
   assign src_reclaim = {qm_buf_reclaim, ing_buf_reclaim};
 
   ask_buf_reclaim #(
       .NUM_SOURCES(NUM_SOURCES),
-      .NUM_CELLS  (NUM_CELLS),
-      .CHAIN_DEPTH(CHAIN_DEPTH)
+      .NUM_CELLS  (NUM_CELLS)
   ) u_reclaim (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -229,8 +241,7 @@ module ask_buf
       .reclaim_queue_full       (reclaim_queue_full),
       .reclaim_queue_empty      (reclaim_queue_empty),
       .reclaim_queue_pop        (reclaim_queue_pop),
-      .reclaim_chain_full       (reclaim_chain_full),
-      .reclaim_chain_count      (reclaim_chain_count)
+      .reclaim_list_count       (reclaim_list_count)
   );
 
   // EGRESS READER
@@ -252,6 +263,7 @@ module ask_buf
       .sch_buf_row_ready       (sch_buf_row_ready),
       .buf_sch_row             (buf_sch_row),
       .write_reader_bank_busy  (write_reader_bank_busy),
+      .reader_bank_want        (reader_bank_want),
       .reader_bank_read_valid  (reader_bank_read_valid),
       .reader_bank_read_bank   (reader_bank_read_bank),
       .reader_bank_read_addr   (reader_bank_read_addr),

@@ -19,6 +19,7 @@ module ask_buf_reader
     input  logic                                      sch_buf_row_ready,
     output read_row_t                                 buf_sch_row,
     input  logic      [            1:0]               write_reader_bank_busy,
+    output logic                                      reader_bank_want,
     output logic                                      reader_bank_read_valid,
     output logic                                      reader_bank_read_bank,
     output logic      [BANK_ADDR_W-1:0]               reader_bank_read_addr,
@@ -104,6 +105,7 @@ module ask_buf_reader
   logic                     row_last_of_frame;
   logic                     row_last_of_cell;
   logic                     continues_past_cell;
+  logic                     row_want;
   logic                     row_issue;
 
   assign frame_load = !frame_active && cmd_avail;
@@ -118,9 +120,11 @@ module ask_buf_reader
   assign out_room = (OUT_CNT_W'(reader_out_count) + OUT_CNT_W'(in_flight_s1)) < OUT_CNT_W'(OUT_DEPTH);
 
   // A cell's last row waits for the next link so that the address can move on in the same step.
-  assign row_issue = view_active && out_room && !write_reader_bank_busy[view_cell[0]] &&
-      (!row_last_of_cell || row_last_of_frame || next_valid);
+  // The want never depends on the bank, so the buffer can grant the bank from it.
+  assign row_want = view_active && out_room && (!row_last_of_cell || row_last_of_frame || next_valid);
+  assign row_issue = row_want && !write_reader_bank_busy[view_cell[0]];
 
+  assign reader_bank_want = row_want;
   assign reader_bank_read_valid = row_issue;
   assign reader_bank_read_bank = view_cell[0];
   assign reader_bank_read_addr = {view_cell[CELL_IDX_W-1:1], view_row};

@@ -1,14 +1,11 @@
-// Reclaim: a FIFO per source, a shared chain queue and one walker that returns each chain's cells.
+// Reclaim: a FIFO per source, a list of waiting chains and one walker that returns each chain's cells.
 module ask_buf_reclaim
   import ask_pkg::*;
 #(
     parameter  int unsigned NUM_SOURCES = 5,
     parameter  int unsigned NUM_CELLS   = 8192,
-    parameter  int unsigned CHAIN_DEPTH = 512,
     localparam int unsigned CELL_IDX_W  = $clog2(NUM_CELLS),
-    localparam int unsigned QUEUE_DEPTH = 4,
-    localparam int unsigned CHAIN_PTR_W = $clog2(CHAIN_DEPTH),
-    localparam int unsigned CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1)
+    localparam int unsigned QUEUE_DEPTH = 4
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -23,11 +20,8 @@ module ask_buf_reclaim
     output logic         [NUM_SOURCES-1:0] reclaim_queue_full,
     output logic         [NUM_SOURCES-1:0] reclaim_queue_empty,
     output logic         [NUM_SOURCES-1:0] reclaim_queue_pop,
-    output logic                           reclaim_chain_full,
-    output logic         [  CHAIN_CNT_W:0] reclaim_chain_count
+    output logic         [   CELL_IDX_W:0] reclaim_list_count
 );
-
-  localparam int unsigned PREFETCH_DEPTH = 3;
 
   typedef struct packed {
     logic [CELL_IDX_W-1:0]   first_cell;
@@ -56,9 +50,11 @@ module ask_buf_reclaim
   end
 
   // SOURCE CHOICE
+  // The list never fills, so one head moves every cycle. A chain with no cells is dropped here.
   logic   [NUM_SOURCES-1:0] source_grant;
   logic                     source_move;
   chain_t                   source_chain;
+  logic                     append;
 
   ask_buf_arb #(
       .NUM_REQ(NUM_SOURCES)
@@ -80,107 +76,80 @@ module ask_buf_reclaim
     end
   end
 
-  assign source_move = (source_grant != '0) && !reclaim_chain_full;
-  assign reclaim_queue_pop = source_move ? source_grant : '0;
+  assign source_move = (source_grant != '0);
+  assign reclaim_queue_pop = source_grant;
+  assign append = source_move && (source_chain.cell_count != '0);
 
-  // CHAIN QUEUE
-  // Chains wait here while the walker is busy with a long one. Entries go to the RAM unless it and
-  // the read in flight are empty and the prefetch has room, in which case they skip straight there.
-  logic   [CHAIN_PTR_W-1:0] chain_write_ptr;
-  logic   [CHAIN_PTR_W-1:0] chain_read_ptr;
-  logic   [CHAIN_CNT_W-1:0] chain_stored;  // entries in the RAM not yet read
-  logic                     chain_bypass;
-  logic                     chain_ram_write;
-  logic                     chain_ram_read;
-  logic                     chain_read_valid_s1;
-  chain_t                   chain_ram_rdata_s1;
-  logic                     chain_load;
-  logic                     prefetch_push;
-  chain_t                   prefetch_push_data;
-  logic                     prefetch_pop;
-  chain_t                   prefetch_head;
-  logic   [            1:0] prefetch_count;
-  logic                     prefetch_empty;
-  logic                     prefetch_full;
+  // CHAIN LIST
+  // Waiting chains form a list through a RAM indexed by first cell: the row of a chain's first cell
+  // holds the chain queued behind it. Every waiting chain owns its first cell, which no other chain
+  // and no free list holds, so rows never collide and the list cannot hold more than NUM_CELLS.
+  // The head sits in a register, and its successor is read when the walker takes it.
+  logic   [  CELL_IDX_W:0] list_count;  // waiting chains, the head included
+  logic                    head_valid;
+  chain_t                  head_held;
+  logic                    head_read_s1;  // the head arrives from the RAM this cycle
+  chain_t                  list_ram_rdata;
+  chain_t                  head;
+  logic                    head_avail;
+  logic   [CELL_IDX_W-1:0] tail_cell;
+  logic                    chain_load;
+  logic                    append_head;
+  logic                    list_ram_write;
+  logic                    list_ram_read;
 
-  assign reclaim_chain_full = (chain_stored == CHAIN_CNT_W'(CHAIN_DEPTH));
-  assign chain_bypass = (chain_stored == '0) && !chain_read_valid_s1 &&
-      (prefetch_count != 2'(PREFETCH_DEPTH));
-  assign chain_ram_write = source_move && !chain_bypass;
-  assign chain_ram_read = (chain_stored != '0) &&
-      ((prefetch_count + {1'b0, chain_read_valid_s1}) < 2'(PREFETCH_DEPTH));
+  assign head_avail = head_valid || head_read_s1;
+  assign head = head_valid ? head_held : list_ram_rdata;
+  assign append_head = append && (list_count == (CELL_IDX_W + 1)'(chain_load));
+  assign list_ram_write = append && !append_head;
+  assign list_ram_read = chain_load && (list_count > (CELL_IDX_W + 1)'(1));
 
   ask_ram_2p #(
       .WIDTH($bits(chain_t)),
-      .DEPTH(CHAIN_DEPTH)
-  ) u_chain_ram (
+      .DEPTH(NUM_CELLS)
+  ) u_list_ram (
       .clk  (clk),
-      .ren  (chain_ram_read),
-      .raddr(chain_read_ptr),
-      .rdata(chain_ram_rdata_s1),
-      .wen  (chain_ram_write),
-      .waddr(chain_write_ptr),
+      .ren  (list_ram_read),
+      .raddr(head.first_cell),
+      .rdata(list_ram_rdata),
+      .wen  (list_ram_write),
+      .waddr(tail_cell),
       .wdata(source_chain)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_write_ptr <= '0;
-    end else if (chain_ram_write) begin
-      chain_write_ptr <= (chain_write_ptr == CHAIN_PTR_W'(CHAIN_DEPTH - 1)) ? '0 :
-          chain_write_ptr + CHAIN_PTR_W'(1);
+      list_count <= '0;
+    end else if (append != chain_load) begin
+      list_count <= append ? list_count + 1'b1 : list_count - 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_read_ptr <= '0;
-    end else if (chain_ram_read) begin
-      chain_read_ptr <= (chain_read_ptr == CHAIN_PTR_W'(CHAIN_DEPTH - 1)) ? '0 :
-          chain_read_ptr + CHAIN_PTR_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_stored <= '0;
-    end else if (chain_ram_write != chain_ram_read) begin
-      chain_stored <= chain_ram_write ? chain_stored + CHAIN_CNT_W'(1) :
-          chain_stored - CHAIN_CNT_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_read_valid_s1 <= 1'b0;
+      head_valid   <= 1'b0;
+      head_read_s1 <= 1'b0;
     end else begin
-      chain_read_valid_s1 <= chain_ram_read;
+      head_valid   <= append_head || (head_avail && !chain_load);
+      head_read_s1 <= list_ram_read;
     end
   end
 
-  // PREFETCH
-  // Three entries let the walker take a chain every cycle while a RAM read is in flight.
-  assign prefetch_push = chain_read_valid_s1 || (source_move && chain_bypass);
-  assign prefetch_push_data = chain_read_valid_s1 ? chain_ram_rdata_s1 : source_chain;
+  always_ff @(posedge clk) begin
+    if (append_head) begin
+      head_held <= source_chain;
+    end else if (head_read_s1 && !chain_load) begin
+      head_held <= list_ram_rdata;
+    end
+  end
 
-  ask_buf_fifo #(
-      .WIDTH($bits(chain_t)),
-      .DEPTH(PREFETCH_DEPTH)
-  ) u_prefetch (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (prefetch_push),
-      .push_data(prefetch_push_data),
-      .pop      (prefetch_pop),
-      .head     (prefetch_head),
-      .count    (prefetch_count),
-      .empty    (prefetch_empty),
-      .full     (prefetch_full)
-  );
+  always_ff @(posedge clk) begin
+    if (append) begin
+      tail_cell <= source_chain.first_cell;
+    end
+  end
 
-  assign reclaim_chain_count = (CHAIN_CNT_W + 1)'(chain_stored) +
-      (CHAIN_CNT_W + 1)'(chain_read_valid_s1) + (CHAIN_CNT_W + 1)'(prefetch_count);
-  assign prefetch_pop = chain_load;
+  assign reclaim_list_count = list_count;
 
   // WALKER
   // A step returns the current cell and reads its link, and the link arrives one cycle later, so a
@@ -196,7 +165,7 @@ module ask_buf_reclaim
   assign reclaim_free_return_cell = walk_cell;
   assign walk_step = reclaim_free_return_valid && free_reclaim_return_ready;
   assign walk_last = (walk_remaining == CELL_COUNT_W'(1));
-  assign chain_load = !prefetch_empty && (!walk_active || (walk_step && walk_last));
+  assign chain_load = head_avail && (!walk_active || (walk_step && walk_last));
 
   assign reclaim_link_read_valid = walk_step && !walk_last;
   assign reclaim_link_read_cell = walk_cell;
@@ -205,7 +174,7 @@ module ask_buf_reclaim
     if (!rst_n) begin
       walk_active <= 1'b0;
     end else if (chain_load) begin
-      walk_active <= (prefetch_head.cell_count != '0);
+      walk_active <= 1'b1;
     end else if (walk_step && walk_last) begin
       walk_active <= 1'b0;
     end
@@ -221,7 +190,7 @@ module ask_buf_reclaim
 
   always_ff @(posedge clk) begin
     if (chain_load) begin
-      walk_cell <= prefetch_head.first_cell;
+      walk_cell <= head.first_cell;
     end else if (walk_link_wait) begin
       walk_cell <= link_reclaim_next;
     end
@@ -231,14 +200,14 @@ module ask_buf_reclaim
     if (!rst_n) begin
       walk_remaining <= '0;
     end else if (chain_load) begin
-      walk_remaining <= prefetch_head.cell_count;
+      walk_remaining <= head.cell_count;
     end else if (walk_step) begin
       walk_remaining <= walk_remaining - CELL_COUNT_W'(1);
     end
   end
 
-  logic unused_queue_state;
-  assign unused_queue_state = ^{queue_count, prefetch_full};
+  logic unused_queue_count;
+  assign unused_queue_count = ^queue_count;
 
   if (CELL_IDX_W < CELL_W) begin : g_short_cells
     logic unused_first_high;

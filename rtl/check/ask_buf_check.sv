@@ -7,9 +7,7 @@ module ask_buf_check
     localparam int unsigned CELL_IDX_W  = $clog2(NUM_CELLS),
     localparam int unsigned BANK_CELL_W = CELL_IDX_W - 1,
     localparam int unsigned FREE_W      = BANK_CELL_W + 1,
-    parameter  int unsigned CHAIN_DEPTH = 512,
-    localparam int unsigned NUM_SOURCES = NUM_PORTS + 1,
-    localparam int unsigned CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1)
+    localparam int unsigned NUM_SOURCES = NUM_PORTS + 1
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -39,20 +37,19 @@ module ask_buf_check
     input logic         [NUM_SOURCES-1:0]                  reclaim_queue_full,
     input logic         [NUM_SOURCES-1:0]                  reclaim_queue_empty,
     input logic         [NUM_SOURCES-1:0]                  reclaim_queue_pop,
-    input logic                                            reclaim_chain_full,
-    input logic         [  CHAIN_CNT_W:0]                  reclaim_chain_count,
-    input logic                                            chain_ram_write,
-    input logic                                            chain_ram_read,
-    input logic                                            chain_read_valid_s1,
-    input logic                                            chain_bypass,
-    input logic                                            prefetch_push,
-    input logic                                            prefetch_pop,
-    input logic                                            prefetch_full,
-    input logic                                            prefetch_empty,
+    input logic         [   CELL_IDX_W:0]                  reclaim_list_count,
+    input logic                                            list_append,
+    input logic         [ CELL_IDX_W-1:0]                  list_append_cell,
+    input logic                                            list_head_avail,
+    input logic                                            list_chain_load,
+    input logic         [ CELL_IDX_W-1:0]                  list_head_cell,
+    input logic                                            list_ram_read,
+    input logic                                            list_ram_write,
     input logic                                            reclaim_link_read_valid,
     input logic                                            reader_link_read_valid,
     input logic         [            1:0]                  write_reader_bank_busy,
     input logic         [            1:0][  NUM_PORTS-1:0] bank_write_grant,
+    input logic                                            reader_bank_want,
     input logic                                            reader_bank_read_valid,
     input logic                                            reader_bank_read_bank,
     input logic         [ CELL_IDX_W-1:0]                  reader_bank_read_cell,
@@ -62,6 +59,8 @@ module ask_buf_check
 
   localparam int unsigned BANK_CELLS = NUM_CELLS / 2;
   localparam int unsigned MAX_WAIT = 6;
+  // three other ports and the reader's turn after each of them and before the first
+  localparam int unsigned MAX_ROW_WAIT = 7;
 
   // NOTHING ACCEPTED OR OFFERED IN RESET
   assert property (@(posedge clk) !rst_n |-> buf_ing_cell_rsp_valid == '0);
@@ -209,7 +208,7 @@ module ask_buf_check
     assert property (@(posedge clk) disable iff (!rst_n)
         buf_ing_cell_rsp_valid[p] |-> CELL_W'(CELL_IDX_W'(buf_ing_cell_rsp[p].cell_index)) == buf_ing_cell_rsp[p].cell_index);
 
-    // row writes held until taken, taken within six cycles, only into owned cells
+    // row writes held until taken, taken within seven cycles, only into owned cells
     assert property (@(posedge clk) disable iff (!rst_n)
         ing_buf_row_valid[p] && !buf_ing_row_ready[p] |=>
         ing_buf_row_valid[p] && $stable(
@@ -217,7 +216,7 @@ module ask_buf_check
     ));
     assert property (@(posedge clk) disable iff (!rst_n)
         buf_ing_row_ready[p] |-> ing_buf_row_valid[p]);
-    assert property (@(posedge clk) disable iff (!rst_n) row_wait <= 4'(MAX_WAIT));
+    assert property (@(posedge clk) disable iff (!rst_n) row_wait <= 4'(MAX_ROW_WAIT));
     assert property (@(posedge clk) disable iff (!rst_n)
         ing_buf_row_valid[p] |-> CELL_W'(CELL_IDX_W'(ing_buf_row[p].cell_index)) == ing_buf_row[p].cell_index);
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -246,28 +245,47 @@ module ask_buf_check
         !free_bit[src_reclaim[s].first_cell[CELL_IDX_W-1:0]]);
   end
 
-  // SHARED CHAIN QUEUE
-  // The queue holds back the source FIFOs when full, but it is sized for the worst legal backlog,
-  // so reaching full is flagged as an overflow.
-  assert property (@(posedge clk) disable iff (!rst_n) !reclaim_chain_full);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reclaim_chain_count <= (CHAIN_CNT_W + 1)'(CHAIN_DEPTH + 3));
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reclaim_queue_pop));
-  assert property (@(posedge clk) disable iff (!rst_n) chain_ram_write |-> !reclaim_chain_full);
-  assert property (@(posedge clk) disable iff (!rst_n) chain_ram_read |-> !chain_bypass);
+  // CHAIN LIST
+  // A chain waits under its first cell, so a first cell must never be waiting twice.
+  logic waiting_bit[NUM_CELLS];
 
-  // CHAIN PREFETCH
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        waiting_bit[c] <= 1'b0;
+      end
+    end else begin
+      if (list_chain_load) begin
+        waiting_bit[list_head_cell] <= 1'b0;
+      end
+      if (list_append) begin
+        waiting_bit[list_append_cell] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) list_append |-> !waiting_bit[list_append_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n) list_append |-> !free_bit[list_append_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n) list_chain_load |-> waiting_bit[list_head_cell]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      prefetch_push && prefetch_full |-> prefetch_pop);
-  assert property (@(posedge clk) disable iff (!rst_n) prefetch_pop |-> !prefetch_empty);
+      reclaim_list_count <= (CELL_IDX_W + 1)'(NUM_CELLS));
   assert property (@(posedge clk) disable iff (!rst_n)
-      chain_read_valid_s1 |-> !(prefetch_full && !prefetch_pop));
+      list_head_avail == (reclaim_list_count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) list_chain_load |-> list_head_avail);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_ram_read |-> reclaim_list_count > (CELL_IDX_W + 1)'(1));
+  assert property (@(posedge clk) disable iff (!rst_n) list_ram_write |-> reclaim_list_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reclaim_queue_pop));
 
   // LINK AND BANK PORTS
   assert property (@(posedge clk) disable iff (!rst_n)
       !(reclaim_link_read_valid && reader_link_read_valid));
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_bank_read_valid |-> !write_reader_bank_busy[reader_bank_read_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) reader_bank_read_valid |-> reader_bank_want);
+  // a write holds the reader off its bank for one cycle at most
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reader_bank_want && !reader_bank_read_valid |=> !reader_bank_want || reader_bank_read_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_bank_read_valid |->
       !free_bit[reader_bank_read_cell]);
@@ -296,7 +314,7 @@ module ask_buf_check
   cover property (@(posedge clk) disable iff (!rst_n) src_reclaim_valid[NUM_PORTS]);
 
   cover_chain_backlog :
-  cover property (@(posedge clk) disable iff (!rst_n) reclaim_chain_count > (CHAIN_CNT_W + 1)'(4));
+  cover property (@(posedge clk) disable iff (!rst_n) reclaim_list_count > (CELL_IDX_W + 1)'(4));
 
   cover_both_lists_empty :
   cover property (@(posedge clk) disable iff (!rst_n) free_count[0] == '0 && free_count[1] == '0);
@@ -304,9 +322,8 @@ module ask_buf_check
 endmodule
 
 bind ask_buf ask_buf_check #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CELLS  (NUM_CELLS),
-    .CHAIN_DEPTH(CHAIN_DEPTH)
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CELLS(NUM_CELLS)
 ) u_ask_buf_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -336,20 +353,19 @@ bind ask_buf ask_buf_check #(
     .reclaim_queue_full(reclaim_queue_full),
     .reclaim_queue_empty(reclaim_queue_empty),
     .reclaim_queue_pop(reclaim_queue_pop),
-    .reclaim_chain_full(reclaim_chain_full),
-    .reclaim_chain_count(reclaim_chain_count),
-    .chain_ram_write(u_reclaim.chain_ram_write),
-    .chain_ram_read(u_reclaim.chain_ram_read),
-    .chain_read_valid_s1(u_reclaim.chain_read_valid_s1),
-    .chain_bypass(u_reclaim.chain_bypass),
-    .prefetch_push(u_reclaim.prefetch_push),
-    .prefetch_pop(u_reclaim.prefetch_pop),
-    .prefetch_full(u_reclaim.prefetch_full),
-    .prefetch_empty(u_reclaim.prefetch_empty),
+    .reclaim_list_count(reclaim_list_count),
+    .list_append(u_reclaim.append),
+    .list_append_cell(u_reclaim.source_chain.first_cell),
+    .list_head_avail(u_reclaim.head_avail),
+    .list_chain_load(u_reclaim.chain_load),
+    .list_head_cell(u_reclaim.head.first_cell),
+    .list_ram_read(u_reclaim.list_ram_read),
+    .list_ram_write(u_reclaim.list_ram_write),
     .reclaim_link_read_valid(reclaim_link_read_valid),
     .reader_link_read_valid(reader_link_read_valid),
     .write_reader_bank_busy(write_reader_bank_busy),
     .bank_write_grant(bank_write_grant),
+    .reader_bank_want(reader_bank_want),
     .reader_bank_read_valid(reader_bank_read_valid),
     .reader_bank_read_bank(reader_bank_read_bank),
     .reader_bank_read_cell({

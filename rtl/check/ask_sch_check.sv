@@ -75,6 +75,19 @@ module ask_sch_check
       sch_mac_tvalid && beat_first |-> credit >= 0);
 
   // UPLINK STREAM
+  // Once a beat of a frame is valid, tvalid stays high up to the tlast handshake.
+  logic frame_on_wire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_on_wire <= 1'b0;
+    end else if (sch_mac_tvalid) begin
+      frame_on_wire <= !(mac_sch_tready && sch_mac_tlast);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (in_reset) frame_on_wire |-> sch_mac_tvalid);
+
   assert property (@(posedge clk) disable iff (in_reset)
       sch_mac_tvalid && !mac_sch_tready |=> sch_mac_tvalid && $stable(
       sch_mac_tdata

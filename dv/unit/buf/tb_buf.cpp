@@ -144,6 +144,8 @@ class Bench {
       test_reclaim_rate();
     } else if (test_ == "read_rate") {
       test_read_rate();
+    } else if (test_ == "reclaim_backlog") {
+      test_reclaim_backlog();
     } else {
       std::printf("unknown test %s\n", test_.c_str());
       return 1;
@@ -182,6 +184,8 @@ class Bench {
   uint64_t truncated_ = 0;
   uint64_t first_row_cycle_ = 0;
   uint64_t last_row_cycle_ = 0;
+  bool paced_ = true;
+  uint64_t chains_pulsed_ = 0;
 
   int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
   bool chance(int percent) { return rand_int(0, 99) < percent; }
@@ -290,6 +294,10 @@ class Bench {
   void drive_sources() {
     dut_->ing_buf_reclaim_valid = 0;
     dut_->qm_buf_reclaim_valid = 0;
+    if (!paced_) {
+      drive_sources_unpaced();
+      return;
+    }
     while (!virtual_done_.empty() && virtual_done_.front() <= cycle_) virtual_done_.pop_front();
     int first = rand_int(0, NUM_SOURCES - 1);
     for (int k = 0; k < NUM_SOURCES; k++) {
@@ -306,6 +314,25 @@ class Bench {
       uint64_t start = std::max<uint64_t>(virtual_walker_free_, cycle_);
       virtual_walker_free_ = start + 3 * frame.cells.size() + 4;
       virtual_done_.push_back(virtual_walker_free_);
+      for (int c : frame.cells) {
+        check(owner_[c] == Owner::ASSEMBLY || owner_[c] == Owner::QUEUED, "reclaimed cell owned", 1, 0);
+        owner_[c] = Owner::RETURNING;
+      }
+    }
+  }
+
+  // Every source pulses as often as the interface allows, in turn, whatever the walker is doing.
+  void drive_sources_unpaced() {
+    const uint64_t period = std::max(4, NUM_SOURCES);
+    for (int s = 0; s < NUM_SOURCES; s++) {
+      ReclaimSource& source = sources_[s];
+      if (source.pending.empty() || (cycle_ + s) % period != 0) continue;
+      Frame frame = source.pending.front();
+      source.pending.pop_front();
+      drive_reclaim(s, frame);
+      source.last_pulse = cycle_;
+      source.pulsed_ever = true;
+      chains_pulsed_++;
       for (int c : frame.cells) {
         check(owner_[c] == Owner::ASSEMBLY || owner_[c] == Owner::QUEUED, "reclaimed cell owned", 1, 0);
         owner_[c] = Owner::RETURNING;
@@ -501,7 +528,8 @@ class Bench {
   }
 
   // Allocate from port 0 until none is answered; every cell must come out exactly once.
-  void allocate_all(int chain_cells, std::vector<Frame>& chains) {
+  // Chains after the first long_chains ones hold one cell each.
+  void allocate_all(int chain_cells, std::vector<Frame>& chains, int long_chains = -1) {
     std::vector<int> seen_count(NUM_CELLS, 0);
     std::vector<int> order;
     Frame chain;
@@ -541,7 +569,8 @@ class Bench {
       order.push_back(cell);
       chain.cells.push_back(cell);
       bank = 1 - bank;
-      if (static_cast<int>(chain.cells.size()) == chain_cells) {
+      int size = (long_chains < 0 || static_cast<int>(chains.size()) < long_chains) ? chain_cells : 1;
+      if (static_cast<int>(chain.cells.size()) == size) {
         chains.push_back(chain);
         chain = Frame{};
       }
@@ -630,6 +659,55 @@ class Bench {
     std::printf("reclaim: %lu cells in %lu cycles (%.3f cells per cycle)\n", cells, took,
                 static_cast<double>(cells) / took);
     check(took <= 2 * cells + 8, "reclaim at one cell per two cycles", 2 * cells + 8, took);
+  }
+
+  // Each source frees one chain of 128 cells, then every other cell follows as a one-cell chain at
+  // the highest legal pulse rate. The chains pile up behind the long ones far beyond any traffic
+  // bound, and every cell must still come back exactly once.
+  void test_reclaim_backlog() {
+    generate_ = false;
+    paced_ = false;
+    const int long_cells = 128;
+    std::vector<Frame> long_chains;
+    std::vector<Frame> all_chains;
+    allocate_all(long_cells, long_chains, NUM_SOURCES);
+    for (auto& chain : long_chains) {
+      if (static_cast<int>(chain.cells.size()) == long_cells) {
+        all_chains.push_back(chain);
+        continue;
+      }
+      for (int c : chain.cells) {
+        Frame single;
+        single.cells.push_back(c);
+        all_chains.push_back(single);
+      }
+    }
+    check(all_chains.size() == static_cast<size_t>(NUM_CELLS - NUM_SOURCES * (long_cells - 1)), "chains built",
+          NUM_CELLS - NUM_SOURCES * (long_cells - 1), all_chains.size());
+
+    // The long chains go first, one from each source.
+    for (size_t i = 0; i < all_chains.size(); i++) sources_[i % NUM_SOURCES].pending.push_back(all_chains[i]);
+    uint64_t start = cycle_;
+    uint64_t peak = 0;
+    uint64_t limit = cycle_ + 40 * NUM_CELLS;
+    while (cycle_ < limit && !(sources_idle() && free_cells() == NUM_CELLS)) {
+      cycle();
+      // Chains finished so far are at most the long ones plus the single cells returned after them.
+      uint64_t returned = free_cells();
+      uint64_t long_total = static_cast<uint64_t>(NUM_SOURCES) * long_cells;
+      uint64_t finished = std::min<uint64_t>(NUM_SOURCES, returned) +
+                          (returned > long_total ? returned - long_total : 0);
+      if (chains_pulsed_ > finished) peak = std::max(peak, chains_pulsed_ - finished);
+    }
+    for (int i = 0; i < 20; i++) cycle();
+    std::printf("backlog: %lu chains pulsed in %lu cycles, at least %lu waiting at once\n", chains_pulsed_,
+                cycle_ - start, peak);
+    check(free_cells() == NUM_CELLS, "free cells after the backlog", NUM_CELLS, free_cells());
+    check(peak > static_cast<uint64_t>(NUM_PORTS) * long_cells, "more chains waiting than long cells per port",
+          NUM_PORTS * long_cells, peak);
+    for (int c = 0; c < NUM_CELLS; c++) owner_[c] = Owner::FREE;
+    std::vector<Frame> again;
+    allocate_all(37, again);
   }
 
   void test_read_rate() {

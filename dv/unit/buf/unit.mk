@@ -1,5 +1,6 @@
 UNIT_TESTS += unit-buf-traffic unit-buf-traffic-random-init unit-buf-exhaust unit-buf-reclaim-rate \
-	unit-buf-read-rate unit-buf-small-traffic unit-buf-small-exhaust unit-buf-small-random-init
+	unit-buf-read-rate unit-buf-small-traffic unit-buf-small-exhaust unit-buf-small-random-init \
+	unit-buf-reclaim-backlog unit-buf-small-reclaim-backlog
 
 BUF_BUILD := $(BUILD)/unit-buf
 BUF_SMALL_BUILD := $(BUILD)/unit-buf-small
@@ -31,6 +32,9 @@ unit-buf-reclaim-rate: $(BUF_BUILD)/Vtb
 unit-buf-read-rate: $(BUF_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=read_rate +seed=5
 
+unit-buf-reclaim-backlog: $(BUF_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=reclaim_backlog +seed=9
+
 unit-buf-small-traffic: $(BUF_SMALL_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=traffic +seed=6
 
@@ -39,3 +43,6 @@ unit-buf-small-exhaust: $(BUF_SMALL_BUILD)/Vtb
 
 unit-buf-small-random-init: $(BUF_SMALL_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=traffic +seed=8 $(call SIM_RANDOM_INIT,29)
+
+unit-buf-small-reclaim-backlog: $(BUF_SMALL_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=reclaim_backlog +seed=10

@@ -129,14 +129,29 @@ struct Port {
   std::deque<std::pair<int, int>> reclaims;  // first cell, count
   int64_t last_reclaim = -100;
   int64_t last_slot = -100;
+
+  // Line-rate stand-in: rows wait here after their last word, and may outlive their frame's end.
+  struct RowWrite {
+    uint32_t serial;
+    int row;
+    int64_t due;
+  };
+  std::deque<RowWrite> writes;
+  int64_t word_end = 0;  // cycle after the open frame's end word
+  int64_t words_in = 0;
 };
 
 struct Options {
   std::string test = "traffic";
+  std::string lengths = "sweep";
+  std::string ready = "always";
   uint64_t seed = 1;
   int cycles = 60000;
   bool trace = false;
 };
+
+// Pacer rate at 25 Gb/s in bytes per cycle with 16 fractional bits.
+constexpr int64_t kRate25 = 658436;
 
 struct Bench {
   Options opt;
@@ -157,6 +172,9 @@ struct Bench {
   int forced_length[kPorts];  // 0 for random lengths
   int forced_queue = -1;
   bool forced_bad[kPorts] = {};
+  bool line_rate = false;  // one word a cycle on every port, frames back to back
+  int jumbo_percent = 0;   // share of 9,600-byte frames in a random mix
+  int mix_max = 0;         // random lengths from 64 to this when no length is forced
 
   // CELL OWNERSHIP
   Owner owner[kCells];
@@ -195,7 +213,7 @@ struct Bench {
   // COUNTS
   int64_t admitted = 0, refused = 0, refused_cells = 0, red_dropped = 0, cls_dropped = 0, bad_reclaimed = 0;
   int64_t truncated = 0, none_answers = 0, sent = 0, rows_out = 0, cells_taken = 0, ambiguous = 0;
-  int64_t resets = 0;
+  int64_t resets = 0, rows_in = 0;
 
   Bench(const Options& o, int argc, char** argv) : opt(o), rng(o.seed) {
     for (auto& l : forced_length) l = 0;
@@ -274,6 +292,13 @@ struct Bench {
     leaving.clear();
     tx_frame = 0;
     tx_beat = 0;
+    wire_open = false;
+    gap_in_frame = false;
+    could_start = false;
+    pacer_credit = 0;
+    mac_credit = 0;
+    last_tlast = -100;
+    read_at.clear();
   }
 
   void idle_inputs() {
@@ -443,6 +468,8 @@ struct Bench {
     double r = uniform();
     if (forced_length[p] > 0) {
       f.length = forced_length[p];
+    } else if (mix_max > 0) {
+      f.length = pick(0, 99) < jumbo_percent ? kMaxLength : pick(64, mix_max);
     } else if (exhaust) {
       f.length = r < 0.5 ? pick(64, 512) : pick(1000, kMaxLength);
     } else if (r < 0.2) {
@@ -480,15 +507,27 @@ struct Bench {
     port.rows = (f.length + kRowBytes - 1) / kRowBytes;
     port.earliest_end = cycle + (f.length + 3) / 4;  // one word a cycle
     port.row_time = cycle;
+    if (line_rate) {
+      // Word w arrives in cycle open + w, and a row can be written in the cycle after its last word.
+      int words = (f.length + 3) / 4;
+      port.word_end = cycle + words;
+      port.words_in += words;
+      for (int r = 0; r < port.rows; ++r) {
+        port.writes.push_back({f.serial, r, cycle + std::min(8 * (r + 1), words)});
+      }
+    }
     frames[f.serial] = std::move(f);
   }
 
-  void close_frame(int p) {
+  // The frame slot follows the end word, which the line-rate stand-in passes before its last row
+  // is written.
+  void close_frame(int p, int64_t end_word = -1) {
     Port& port = ports[p];
     Frame& f = frames[port.frame];
     port.frame = -1;
+    if (end_word < 0) end_word = cycle;
     bool busy_port = forced_length[p] > 0 || exhaust || uniform() < load;
-    port.idle_until = cycle + (busy_port ? pick(0, 4) : pick(10, 200));
+    port.idle_until = line_rate ? cycle : cycle + (busy_port ? pick(0, 4) : pick(10, 200));
     if (f.truncated || f.bad) {
       if (!f.cells.empty()) port.reclaims.push_back({f.cells.front(), (int)f.cells.size()});
       if (f.bad && !f.truncated) ++bad_reclaimed;
@@ -496,7 +535,7 @@ struct Bench {
       return;
     }
     // Frame slot, then the classifier and policer at their fixed offsets.
-    int64_t slot = cycle + 4;
+    int64_t slot = end_word + 4;
     while (slot % 16 != 4 * p) ++slot;
     check(slot >= port.last_slot + 16, "one frame per port slot", port.last_slot + 16, slot);
     port.last_slot = slot;
@@ -508,7 +547,78 @@ struct Bench {
     decide_due[slot + 12] = f.serial;
   }
 
+  // LINE-RATE INGRESS STAND-IN
+  // Frames follow each other with no idle word. Cells are asked for as soon as the frame needs
+  // another, and rows are written in order once their last word is in and their cell is known.
+  void drive_line_port(int p) {
+    Port& port = ports[p];
+    if (port.frame >= 0 && cycle >= port.word_end) {
+      Frame& f = frames[port.frame];
+      int needed = (f.length + kCellBytes - 1) / kCellBytes;
+      bool cells_known = f.truncated || (int)f.cells.size() == needed;
+      check(cells_known, "every cell answered by the end word", needed, f.cells.size());
+      // A truncated frame's rows are never written, so its reclaim cannot overtake them.
+      if (f.truncated) {
+        while (!port.writes.empty() && port.writes.back().serial == f.serial) port.writes.pop_back();
+      }
+      close_frame(p, port.word_end - 1);
+    }
+    if (port.frame < 0 && sources_on) open_frame(p);
+
+    if (port.frame >= 0 && !port.req_valid) {
+      Frame& f = frames[port.frame];
+      int needed = (f.length + kCellBytes - 1) / kCellBytes;
+      if (!f.truncated && (int)f.cells.size() < needed) {
+        port.req_valid = true;
+        port.req_first = f.cells.empty();
+        port.req_prev = f.cells.empty() ? 0 : f.cells.back();
+        port.req_bank = port.req_first ? pick(0, 1) : 1 - port.last_bank;
+      }
+    }
+
+    port.row_valid = false;
+    if (!port.writes.empty()) {
+      const Port::RowWrite& w = port.writes.front();
+      auto it = frames.find(w.serial);
+      check(it != frames.end(), "row of a known frame", 1, 0);
+      if (it != frames.end() && cycle >= w.due && w.row / kRowsPerCell < (int)it->second.cells.size()) {
+        port.row_valid = true;
+      }
+    }
+  }
+
   void drive_port(int p) {
+    Port& port = ports[p];
+    if (line_rate) {
+      drive_line_port(p);
+    } else {
+      drive_ingress_port(p);
+    }
+
+    put(top->ing_buf_cell_req_valid, p, 1, port.req_valid);
+    put(top->ing_buf_cell_req, kCellReqW * p, 1, port.req_bank);
+    put(top->ing_buf_cell_req, kCellReqW * p + 1, 13, port.req_prev);
+    put(top->ing_buf_cell_req, kCellReqW * p + 14, 1, port.req_first);
+
+    put(top->ing_buf_row_valid, p, 1, port.row_valid);
+    if (port.row_valid) {
+      uint32_t serial = line_rate ? port.writes.front().serial : (uint32_t)port.frame;
+      int row = line_rate ? port.writes.front().row : port.next_row;
+      const Frame& f = frames[serial];
+      int base = kRowW * p;
+      uint32_t* w = top->ing_buf_row.data();
+      for (int k = 0; k < kRowBytes; ++k) {
+        int index = kRowBytes * row + k;
+        put_bits(w, base + 8 * k, 8, index < f.length ? f.bytes[index] : 0);
+      }
+      put_bits(w, base + 256, 2, row % kRowsPerCell);
+      put_bits(w, base + 258, 13, f.cells[row / kRowsPerCell]);
+    }
+
+    drive_reclaim(p);
+  }
+
+  void drive_ingress_port(int p) {
     Port& port = ports[p];
     if (port.frame < 0 && sources_on && cycle >= port.idle_until) open_frame(p);
 
@@ -531,27 +641,11 @@ struct Bench {
         port.row_valid = true;
       }
     }
+  }
 
-    put(top->ing_buf_cell_req_valid, p, 1, port.req_valid);
-    put(top->ing_buf_cell_req, kCellReqW * p, 1, port.req_bank);
-    put(top->ing_buf_cell_req, kCellReqW * p + 1, 13, port.req_prev);
-    put(top->ing_buf_cell_req, kCellReqW * p + 14, 1, port.req_first);
-
-    put(top->ing_buf_row_valid, p, 1, port.row_valid);
-    if (port.row_valid) {
-      const Frame& f = frames[port.frame];
-      int row = port.next_row;
-      int base = kRowW * p;
-      uint32_t* w = top->ing_buf_row.data();
-      for (int k = 0; k < kRowBytes; ++k) {
-        int index = kRowBytes * row + k;
-        put_bits(w, base + 8 * k, 8, index < f.length ? f.bytes[index] : 0);
-      }
-      put_bits(w, base + 256, 2, row % kRowsPerCell);
-      put_bits(w, base + 258, 13, f.cells[row / kRowsPerCell]);
-    }
-
-    // Reclaim pulses at least four cycles apart
+  // Reclaim pulses at least four cycles apart
+  void drive_reclaim(int p) {
+    Port& port = ports[p];
     bool pulse = !port.reclaims.empty() && cycle >= port.last_reclaim + 4;
     put(top->ing_buf_reclaim_valid, p, 1, pulse);
     if (pulse) {
@@ -606,8 +700,13 @@ struct Bench {
       }
     }
     if (port.row_valid && get(top->buf_ing_row_ready, p, 1)) {
-      ++port.next_row;
-      port.row_time = cycle + 1 + (uniform() < 0.5 ? 0 : pick(1, 8));
+      if (line_rate) {
+        ++rows_in;
+        port.writes.pop_front();
+      } else {
+        ++port.next_row;
+        port.row_time = cycle + 1 + (uniform() < 0.5 ? 0 : pick(1, 8));
+      }
     }
   }
 
@@ -791,6 +890,7 @@ struct Bench {
         move_cells(*f, kQueued, kEgress, "read command for cells not queued");
         reading.push_back(f->serial);
         leaving.push_back(f->serial);
+        read_at[f->serial] = cycle;
       }
     }
 
@@ -865,6 +965,66 @@ struct Bench {
     }
   }
 
+  // LINE MONITOR
+  // Every cycle: no tvalid gap inside a frame, the pacer credit, and first beats that came later than
+  // the pacer allowed while a frame was read and the wire was free.
+  bool mac_ready = false;  // tready from a 25 Gb/s MAC instead of always high
+  int64_t mac_credit = 0;
+  bool wire_open = false, gap_in_frame = false, could_start = false;
+  int64_t pacer_credit = 0, last_tlast = -100;
+  int64_t gap_cycles = 0, gap_frames = 0, late_starts = 0;
+  std::vector<std::pair<int64_t, int>> starts;  // first-beat cycle, length
+  std::map<uint32_t, int64_t> read_at;          // read command cycle of each frame
+
+  void drive_ready() {
+    if (mac_ready) {
+      mac_credit = std::min<int64_t>(mac_credit + kRate25, int64_t(16) << 16);
+      top->m_axis_tready = mac_credit >= 0;
+    } else {
+      top->m_axis_tready = uniform() < tready_prob;
+    }
+  }
+
+  void observe_line() {
+    bool tvalid = top->m_axis_tvalid, tready = top->m_axis_tready, tlast = top->m_axis_tlast;
+    if (wire_open && !tvalid) {
+      ++gap_cycles;
+      if (!gap_in_frame) {
+        ++gap_frames;
+        check(false, "tvalid high from a frame's first beat to its tlast beat", 1, 0);
+      }
+      gap_in_frame = true;
+    }
+    if (tvalid) wire_open = !(tready && tlast);
+    if (!wire_open) gap_in_frame = false;
+
+    int64_t debit = 0;
+    bool first = tvalid && tready && tx_frame == 0 && !leaving.empty();
+    if (first) {
+      int length = frames[leaving.front()].length;
+      debit = (int64_t)(length + 20) << 16;
+      if (could_start && sources_on && line_rate && !mac_ready) {
+        ++late_starts;
+        if (late_starts < 10) std::printf("late first beat at cycle %lld, length %d\n", (long long)cycle, length);
+      }
+      if (sources_on) starts.push_back({cycle, length});
+    }
+    if (mac_ready && tvalid && tready) {
+      int out = tx_frame == 0 ? 0 : frames[tx_frame].length - 4;
+      int beat = tx_frame == 0 ? 0 : tx_beat;
+      if (first) out = frames[leaving.front()].length - 4;
+      int bytes = std::min(16, out - 16 * beat);
+      mac_credit -= (int64_t)(bytes + (tlast ? 24 : 0)) << 16;
+    }
+    // A frame read while the uplink is idle can start two cycles after its read command at the
+    // earliest, as the interface note allows.
+    if (tvalid && tready && tlast) last_tlast = cycle;
+    could_start = tready && pacer_credit >= 0 && tx_frame == 0 && !first && last_tlast < cycle &&
+                  !leaving.empty() && cycle >= read_at[leaving.front()] + 2;
+    if (first) read_at.erase(leaving.front());
+    pacer_credit = std::min<int64_t>(kRate25, pacer_credit + kRate25 - debit);
+  }
+
   // Frames that left are dropped from the model once their release has been applied.
   void retire() {
     while (!retired.empty() && retired.front().first <= cycle - 8) {
@@ -894,16 +1054,27 @@ struct Bench {
     drive_cfg();
     for (int p = 0; p < kPorts; ++p) drive_port(p);
     drive_classifier();
-    top->m_axis_tready = uniform() < tready_prob;
+    drive_ready();
     top->csr_qm_reserve_cells = reserve;
     top->clk = 0;
     top->eval();
 
+    if (opt.trace && line_rate) {
+      std::printf("%lld:", (long long)cycle);
+      for (int p = 0; p < kPorts; ++p) {
+        bool valid = get(top->ing_buf_row_valid, p, 1), ready = get(top->buf_ing_row_ready, p, 1);
+        int bank = (int)get(top->ing_buf_row, kRowW * p + 258, 1);
+        std::printf(" %c%d", valid ? (ready ? 'W' : 'w') : '.', bank);
+      }
+      std::printf(" rd %d/%d tv %d\n", (int)top->buf_sch_row_valid, (int)top->sch_buf_row_ready,
+                  (int)top->m_axis_tvalid);
+    }
     for (int p = 0; p < kPorts; ++p) observe_port(p);
     observe_cfg();
     observe_decisions();
     uint32_t before = tx_frame;
     observe_egress();
+    observe_line();
     observe_uplink();
     if (before != 0 && tx_frame == 0) retired.push_back({cycle, before});
     retire();
@@ -933,6 +1104,7 @@ struct Bench {
 
   void drain() {
     sources_on = false;
+    mac_ready = false;
     tready_prob = 0.8;
     int64_t guard = 0;
     while (busy() && guard < 400000) {
@@ -1091,6 +1263,89 @@ struct Bench {
     final_checks();
   }
 
+  // Four ports at line rate into one queue that the uplink drains at 25 Gb/s. The queue overflows,
+  // so admission refuses part of every length and the uplink always has a frame waiting.
+  void test_line_rate() {
+    reserve = 32;
+    bad_prob = 0.0;
+    cls_drop_prob = 0.0;
+    red_prob = 0.0;
+    queues = {pick(0, kQueues - 1)};
+    reset(4);
+    int queue = queues.front();
+    bool sweep = opt.lengths == "sweep";
+    set_queue_sch(queue, 16000, pick(0, 7));
+    set_group_adm(queue % 4, GroupAdm{(1u << 21) - 1, (1u << 21) - 1});
+    uint32_t limit = sweep ? 4096 : 48000;
+    set_queue_adm(queue, QueueAdm{15, 15, limit, limit});
+    wait_init();
+    run(50);
+
+    forced_queue = queue;
+    line_rate = true;
+    mac_ready = opt.ready == "mac";
+    tready_prob = 1.0;
+    sources_on = true;
+    int64_t start = cycle;
+    if (sweep) {
+      int phase = std::max(400, opt.cycles / 67);
+      for (int length = 64; length <= 130; ++length) {
+        for (int p = 0; p < kPorts; ++p) forced_length[p] = length;
+        run(phase);
+      }
+    } else {
+      for (int p = 0; p < kPorts; ++p) forced_length[p] = opt.lengths == "jumbo" ? kMaxLength : 0;
+      mix_max = 1518;
+      jumbo_percent = 10;
+      run(opt.cycles);
+    }
+    int64_t elapsed = cycle - start;
+    int64_t words = 0;
+    for (auto& port : ports) words += port.words_in - std::max<int64_t>(0, port.word_end - cycle);
+    sources_on = false;
+    for (auto& l : forced_length) l = 0;
+    drain();
+
+    // Line rate over consecutive starts, by the length of the earlier frame.
+    std::map<int, std::pair<int64_t, int64_t>> by_length;  // line bytes, cycles
+    int64_t line_bytes = 0, line_cycles = 0;
+    for (size_t i = 10; i + 1 < starts.size(); ++i) {
+      int64_t bytes = starts[i].second + 20, cycles = starts[i + 1].first - starts[i].first;
+      by_length[starts[i].second].first += bytes;
+      by_length[starts[i].second].second += cycles;
+      line_bytes += bytes;
+      line_cycles += cycles;
+    }
+    double rate = (double)kRate25 / 65536.0;
+    double worst = 2.0;
+    int worst_length = 0;
+    for (auto& [length, sums] : by_length) {
+      double share = (double)sums.first / (double)sums.second / rate;
+      if (share < worst) {
+        worst = share;
+        worst_length = length;
+      }
+    }
+    double share = line_cycles ? (double)line_bytes / (double)line_cycles / rate : 0.0;
+    std::printf("ingress: %.4f words per cycle per port, %lld rows written\n",
+                (double)words / (double)elapsed / kPorts, (long long)rows_in);
+    std::printf("uplink: %zu frames started, %lld sent, %zu lengths, %.3f Gb/s, %.5f of 25 Gb/s line rate\n",
+                starts.size(), (long long)sent, by_length.size(),
+                (double)line_bytes / (double)line_cycles * 8 * 0.31104, share);
+    if (sweep) std::printf("lowest share of one length: %.5f at %d bytes\n", worst, worst_length);
+    std::printf("frames: %lld admitted, %lld refused; %lld first beats later than the pacer allowed, %lld frames "
+                "with a tvalid gap (%lld cycles)\n",
+                (long long)admitted, (long long)refused, (long long)late_starts, (long long)gap_frames,
+                (long long)gap_cycles);
+    check((double)words >= 0.999 * (double)elapsed * kPorts, "ports at line rate", elapsed * kPorts, words);
+    check(refused > 0, "admission refusals, so the uplink queue stayed full", 1, 0);
+    check(gap_frames == 0, "frames with a tvalid gap", 0, gap_frames);
+    if (!mac_ready) check(late_starts == 0, "first beats later than the pacer allowed", 0, late_starts);
+    if (sweep) check(by_length.size() == 67, "lengths measured", 67, by_length.size());
+    check(starts.size() > 40, "frames measured", 40, starts.size());
+    final_checks();
+  }
+
   void test_traffic(bool reset_mid) {
     reserve = kCells > 1024 ? pick(256, 1024) : pick(32, 200);
     pick_queues();
@@ -1146,12 +1401,16 @@ int main(int argc, char** argv) {
     if (arg.rfind("+seed=", 0) == 0) opt.seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
     if (arg == "+trace") opt.trace = true;
     if (arg.rfind("+cycles=", 0) == 0) opt.cycles = std::atoi(arg.c_str() + 8);
+    if (arg.rfind("+lengths=", 0) == 0) opt.lengths = arg.substr(9);
+    if (arg.rfind("+ready=", 0) == 0) opt.ready = arg.substr(7);
   }
   Bench bench(opt, argc, argv);
   if (opt.test == "traffic") {
     bench.test_traffic(true);
   } else if (opt.test == "reclaim-burst") {
     bench.test_reclaim_burst();
+  } else if (opt.test == "line-rate") {
+    bench.test_line_rate();
   } else if (opt.test == "steady") {
     bench.test_traffic(false);
   } else {

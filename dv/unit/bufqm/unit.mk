@@ -1,4 +1,5 @@
-UNIT_TESTS += unit-bufqm-traffic unit-bufqm-random-init unit-bufqm-small-traffic unit-bufqm-small-random-init unit-bufqm-reclaim-burst
+UNIT_TESTS += unit-bufqm-traffic unit-bufqm-random-init unit-bufqm-small-traffic unit-bufqm-small-random-init unit-bufqm-reclaim-burst \
+	unit-bufqm-line-rate-sweep unit-bufqm-line-rate-mix unit-bufqm-line-rate-jumbo unit-bufqm-line-rate-mac
 
 BUFQM_BUILD := $(BUILD)/unit-bufqm
 BUFQM_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
@@ -36,3 +37,15 @@ unit-bufqm-small-random-init: $(BUFQM_BUILD)/small/Vtb
 
 unit-bufqm-reclaim-burst: $(BUFQM_BUILD)/full/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=reclaim-burst +seed=5 +cycles=20000
+
+unit-bufqm-line-rate-sweep: $(BUFQM_BUILD)/full/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=line-rate +lengths=sweep +seed=6 +cycles=80400
+
+unit-bufqm-line-rate-mix: $(BUFQM_BUILD)/full/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=line-rate +lengths=mix +seed=7 +cycles=150000
+
+unit-bufqm-line-rate-jumbo: $(BUFQM_BUILD)/full/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=line-rate +lengths=jumbo +seed=8 +cycles=60000
+
+unit-bufqm-line-rate-mac: $(BUFQM_BUILD)/full/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=line-rate +lengths=mix +ready=mac +seed=9 +cycles=100000

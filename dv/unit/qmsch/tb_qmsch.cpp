@@ -133,6 +133,7 @@ struct Bench {
   // BUFFER MODEL
   std::deque<std::pair<int, int>> rows_waiting;  // frame, row
   bool row_offered = false;
+  int64_t last_offer = -10;  // last cycle with a row offered
   bool read_ready = false;
 
   // UPLINK CHECK
@@ -193,6 +194,7 @@ struct Bench {
     starts.clear();
     rows_waiting.clear();
     row_offered = false;
+    last_offer = -10;
     tx_frame = -1;
     tx_beat = 0;
     for (auto& q : qadm) q = QueueAdm();
@@ -706,7 +708,11 @@ struct Bench {
     }
     read_ready = uniform() < opt.read_ready_prob;
     top->buf_sch_read_ready = read_ready;
-    if (!row_offered && !rows_waiting.empty() && uniform() < opt.row_prob) row_offered = true;
+    // The buffer may hold back a frame's first row, but after it offers a row in at least one of
+    // any two cycles.
+    bool due = !rows_waiting.empty() && rows_waiting.front().second > 0 && last_offer != cycle - 1;
+    if (!row_offered && !rows_waiting.empty() && (due || uniform() < opt.row_prob)) row_offered = true;
+    if (row_offered) last_offer = cycle;
     top->buf_sch_row_valid = row_offered;
     if (row_offered) {
       int id = rows_waiting.front().first;
