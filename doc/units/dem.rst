@@ -1,20 +1,24 @@
 Demand tracker (ask_dem)
 ========================
 
-The demand tracker keeps, for every allocation ID, the last queue report and
-the words granted since it was sent. A read during frame ``N`` returns
-``max(0, R - S)``, where ``R`` is the last report presented before frame ``N``,
-``t`` the frame it was sent in, and ``S`` the words of the ID in the selected
-maps of frames ``t + 1`` to ``N + 1``. Each port has its own bank, so the
-port's report and charge can both be taken in every cycle. Reads come from
-the mapper, one per cycle for any port, and are answered exactly two cycles
-later.
+The demand tracker answers the mapper's demand read for every swept ID. In
+status-reporting mode it keeps the last queue report and the data words
+granted since it was sent, and a read during frame ``N`` returns
+``max(0, R - S)``, where ``R`` is the last report presented before frame
+``N``, ``t`` the frame it was sent in, and ``S`` the data words of the ID in
+the selected maps of frames ``t + 1`` to ``N + 1``. In traffic-monitoring mode
+it keeps an estimate ``E``, which the pass read of frame ``N`` first moves on
+from the grant and the used words of frame ``N - 2``, and the read returns
+the new ``E``. Each port has its own bank, so the port's report, used-word
+event and charge can all be taken in every cycle. Reads come from the mapper,
+one per cycle for any port, and are answered exactly two cycles later.
 
 We never add up charges per report. Every charge is added to a running total
 ``C`` of the ID, modulo 2^32. When a report arrives we store with it the base
 ``B``, the total of the charges for frames up to its send frame. A read then
 needs one subtraction, ``S = C - B``, with ``C`` taken without any charge for
-frame ``N + 2``.
+frame ``N + 2``. Charges are counted in data words, the grant's words less one
+when it carries ``report_req``.
 
 Bank contents
 -------------
@@ -22,10 +26,13 @@ Bank contents
 Per ID, each bank keeps:
 
 - the charge history: ``C``, the map frame ``L`` of the newest charge, and the
-  words of the charges for frames ``L``, ``L - 1``, ``L - 2`` and ``L - 3``
-  (zero where the ID had no grant);
+  data words of the charges for frames ``L`` to ``L - 4`` (zero where the ID
+  had no grant);
 - two report slots, each ``R``, ``B`` and the report's frame tag. One holds
   the latest report and the other the one before;
+- the estimate ``E`` and the profile's ``monitor_step``;
+- used words for four frames, one slot per frame tag, each with bits 7:2 of
+  its frame as a stamp;
 - five flag bits in flops: profile enable and mode, which slot is the latest,
   whether the latest report arrived in the current frame, and whether the
   newest charge is for frame ``N + 2``.
@@ -56,12 +63,40 @@ is still on its way to the history is for a frame after ``t`` and leaves
 
 A charge for map frame ``f`` arrives in frame ``f - 2``, which fixes ``f`` from
 its tag. The history shifts by ``f - L``, the charge goes into the newest
-entry, and ``C`` grows by its words. The report word of a grant is counted
-like any other word.
+entry, and ``C`` grows by its data words.
 
-Tracker enable and mode are copied from every profile write seen on the
-configuration bus, from the first cycle the request is valid. The mapper
-acknowledges those writes. The tracker does not.
+A used-word event in frame ``P`` with tag ``k`` names the latest frame
+``f <= P`` with ``f mod 4 = k``. It is added to slot ``k``, saturating at
+65,535, when ``f`` is ``P`` or ``P - 1``, and is dropped otherwise. Slot ``k``
+restarts from zero when its stamp is not that of ``f``. The ingress parser
+sends the event three cycles after the Ethernet frame's end word, which gives
+the rule of the interface note: an end word presented by cycle
+``38,880 (f + 2) - 4`` counts for ``f``.
+
+Tracker enable, mode and ``monitor_step`` are copied from every profile write
+seen on the configuration bus, from the first cycle the request is valid. The
+mapper acknowledges those writes. The tracker does not. ``IDLE_WORDS`` of each
+port is taken at frame start, as the pass takes its registers.
+
+Monitoring estimate
+-------------------
+
+Each bank keeps its estimates in ``ask_dem_estimate``, which takes the used-word
+events, the monitor steps from the profile snoop and the bank's reads, and
+gets the read copy of the history one cycle after each read.
+
+The pass read of frame ``N`` takes ``g``, the history entry whose frame is
+``N - 2`` (zero when none is), and ``u``, used slot ``(N - 2) mod 4`` when its
+stamp matches. Then ``E`` stays when ``g = 0``, grows by ``monitor_step``
+(saturating) when ``u > 0`` and ``u + IDLE_WORDS >= g``, and becomes ``u``
+otherwise. The update is written back in the next cycle for every enabled
+monitoring ID, and the read answers with the new ``E``.
+
+The same read clears used slot ``(N - 2) mod 4`` of the ID through the slot's
+write port, which no event writes in frame ``N``, because events in frame
+``N`` name ``N`` or ``N - 1``. The RAM returns the old row to the read. The
+stamp also covers an ID that some pass does not read. A stale slot could be
+taken only if it is 256 frames old and no pass read the ID in between.
 
 Pipelines
 ---------
@@ -71,9 +106,9 @@ cycle        report on port ``p``, pulse in cycle ``c``
 ============ ==================================================================
 c            enable checked, slot picked, flags updated, history read
 c + 1        history out, ``dem_csr_report_ignored`` for a dropped report
-c + 2        history registered, charges after ``t`` summed
-c + 3        base ``B = C - sum``
-c + 4        slot written
+c + 2        history registered, ``C`` less each of the five prefix sums of the
+             history formed, the count of entries after ``t`` selects ``B``
+c + 3        slot written, entry kept one more cycle for forwarding
 ============ ==================================================================
 
 ============ ==================================================================
@@ -81,58 +116,85 @@ cycle        charge on port ``p``, pulse in cycle ``c``
 ============ ==================================================================
 c            map frame resolved, history read
 c + 1        history out
-c + 2        history registered, shifted, ``C`` increased
+c + 2        history registered, shifted, ``C`` increased by the data words
 c + 3        history and read copy written, ``N + 2`` flag set
+============ ==================================================================
+
+============ ==================================================================
+cycle        used-word event on port ``p``, pulse in cycle ``c``
+============ ==================================================================
+c            frame resolved, used slot read
+c + 1        words added (from the last write when it was the same row and
+             slot), slot written
 ============ ==================================================================
 
 ============ ==================================================================
 cycle        read in cycle ``r``
 ============ ==================================================================
-r            slot and flags looked up, slot and read copy read on the port
-r + 1        ``S`` and ``R - S`` formed side by side, clamp at zero
+r            slot and flags looked up; slot, read copy, estimate, step and
+             used slot read on the port; a pass read clears the used slot
+r + 1        report entry taken from the stage registers when a report for the
+             same row and slot is written in ``r`` or ``r + 1``; ``S`` and
+             ``R - S`` formed side by side; new ``E`` formed and written back
 r + 2        ``dem_map_demand_valid`` and ``dem_map_demand``, from flops
 ============ ==================================================================
 
 The charge update is a read-modify-write over three cycles with no
 forwarding, so one ID must not be charged twice within four cycles on a port.
 The timeline charges each ID once per map, which keeps well clear of that.
+The estimate is written back one cycle after its read, also with no
+forwarding, so the pass must not read one monitoring ID in two consecutive
+cycles. It reads each ID once per frame.
 
-Reads must not be issued in the first five cycles of a frame (frame cycles 0
-to 4). A report pulsed in the last cycles of the previous frame is usable in
-the new frame, but its slot is written only four cycles after the pulse.
-Table reads keep out of that window on their own, and the checker asserts it
-for the mapper's reads.
+Reads must not be issued in the first two cycles of a frame. A report pulsed
+in the first cycle of frame ``N`` belongs to frame ``N - 1`` and is usable from
+a read in cycle 2, while its slot is written only in cycle 3. The read takes
+it from the report stage registers instead. The engine starts its sweep after
+this window, and the checker asserts it for the mapper's reads.
 
 Table
 -----
 
 The demand table (number 8) is read-only and indexed ``512 * port + alloc``.
 A read returns the report that reads in the current frame use: ``R`` in bits
-31:0, ``S`` in bits 63:32 and its frame tag in bits 65:64. Before the first
-report ``R`` and the tag are zero and ``S`` is every word charged since reset,
-up to frame ``N + 1``. Table reads take the read path in cycles with no demand
-read and outside the frame-start window, and are acknowledged two cycles after
-they are taken. A write, or an index out of range, is acknowledged with
-``error`` in the next cycle.
+31:0, ``S`` in bits 63:32, its frame tag in bits 65:64 and the estimate ``E``
+as the latest pass left it in bits 97:66. A table read never updates ``E`` or
+clears a used slot. Before the first report ``R`` and the tag are zero and
+``S`` is every data word charged since reset, up to frame ``N + 1``. Table
+reads take the read path in cycles with no demand read and outside the
+frame-start window, and are acknowledged two cycles after they are taken. A
+write, or an index out of range, is acknowledged with ``error`` in the next
+cycle.
 
 RAMs
 ----
 
 All bank RAMs have ``ALLOCS_PER_PORT`` rows and use ``ask_ram_2p``. The
-history is kept twice, so the charge update and the report each have a read
-port. The read copy holds only ``C`` and ``C`` less the newest charge.
+history is kept three times, so the charge update, the report and the read
+each have a read port. The read copy adds ``C`` less the newest charge.
 
 =================== ======= ===== ================================================
 RAM, per port       copies  width ``fakeregfile_128x64`` macros, full and layout
 =================== ======= ===== ================================================
-charge history      2       128   8 and 4 each
-read copy           1       64    4 and 2
+charge history      1       144   12 and 6
+report history      1       144   8 and 4, the fifth entry is never read
+read copy           1       176   12 and 6
 report slots        2       66    8 and 4 each
+used words          4       22    4 and 2 each
+estimate            1       32    4 and 2
+monitor step        1       16    4, and flops in the layout build
 =================== ======= ===== ================================================
 
-A full-size build has 144 register-file macros and 10,240 flag flops in the
-tracker. We judged the copies cheaper than any scheme that stalls the
-framer, which cannot be held off.
+A full-size build has 288 register-file macros and 10,240 flag flops in the
+tracker, and the layout build 34 macros. We judged the copies cheaper than any
+scheme that stalls the framer, which cannot be held off. The used-word RAMs
+use 22 of the macro's 64 bits. They are four RAMs because each slot needs a
+write port of its own.
+
+Synthesized on its own at the slow corner, with 100 ps at its ports for the
+neighbouring flops, the tracker meets the clock with 175 ps to spare. Its
+latest path runs from the read copy's output through the estimate update to
+``dem_map_demand``.
 
 Reset
 -----
@@ -140,32 +202,33 @@ Reset
 Every flag and pipeline valid is reset, so after reset every ID is disabled
 and its reports are ignored. A walk then writes zero to every row of every
 bank in ``ALLOCS_PER_PORT`` cycles, and ``init_done`` rises when it ends.
-Charges and reads are not taken during the walk. Reads return zero.
-
-Not built yet
--------------
-
-- Traffic-monitoring estimates. Reports for a monitoring-mode ID are kept,
-  but its reads return zero demand.
-- Used words (``ing_dem_used_valid`` and ``ing_dem_used``) are accepted and
-  ignored.
+Charges, used-word events and reads are not taken during the walk. Reads
+return zero.
 
 Verification
 ------------
 
 The bound checker asserts the two-cycle read answer, the read window at frame
 start, the charge spacing per ID, one frame tag per charge burst, that every
-ignored pulse follows a report, and the table handshake.
+ignored pulse follows a report, that only a pass read of a monitoring ID
+writes its estimate back, and the table handshake. Cover points count a
+report read in its own cycle, a report taken from the stage registers, an
+estimate that grows, one that falls to the used words, and used-word events.
 
 =========================== ===================================================================
 test                        what it covers
 =========================== ===================================================================
 ``unit-mapdem-dem``         four ports, 70 frames of 400 cycles with charges at cycle 250,
-                            reports at random and in the cycles around frame start, reports
-                            sent a frame early and arriving after that frame's charges, reads
-                            of the ID being reported in the same cycle, disabled IDs, table
-                            reads and errors, and a reset under traffic with a report in the
-                            first cycle after it
+                            some carrying the report word, reports at random and in the
+                            cycles around frame start, reports sent a frame early and
+                            arriving after that frame's charges, reads of the ID being
+                            reported in the same cycle, reads in frame cycles 2 to 5 of IDs
+                            reported at the boundary, used-word events naming this frame, the
+                            one before and older frames, estimates that grow, grow from zero
+                            after an idle probe, fall to the used words and stay with no
+                            grant, ``IDLE_WORDS`` changes, disabled IDs, table reads and
+                            errors, and a reset under traffic with a report in the first cycle
+                            after it
 ``unit-mapdem-dem-random``  the same from a random initial state
 =========================== ===================================================================
 

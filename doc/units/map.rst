@@ -1,33 +1,43 @@
 Grant-request mapper (ask_map)
 ==============================
 
-The mapper turns each allocation ID's service profile into the requests that
-the allocation engine grants from. The engine sweeps the IDs of a port one per
-cycle, with the map frame ``M``, and the mapper answers every sweep exactly four
-cycles later, in order. Two RAMs hold the per-ID state: the profile table,
-written by firmware, and the fixed budget, written back by the engine after
-each pass. A third, small table of 32 group scaling rows sits in flops.
+The mapper turns each allocation ID's service profile, demand and congestion
+scale into the requests that the allocation engine grants from. The engine
+sweeps the IDs of a port one per cycle with the map frame ``M``, and the
+mapper answers every sweep exactly four cycles later, in order. Each sweep
+also reads the ID's demand from the tracker, which answers two cycles later.
+Two RAMs hold the per-ID state: the profile table, written by firmware, and
+the budgets, written back by the engine after each pass. The 32 group scaling
+rows, their reciprocals and the scales of the current pass sit in flops in
+``ask_map_scale``.
 
-This build computes the fixed class and the status-reporting poll. For each
-swept ID, with ``I = 2^interval_log`` and ``pos = (M - phase) mod I``:
+For each swept ID, with ``I = 2^interval_log``, ``pos = (M - phase) mod I``
+and the rules of the interface note (Map contents), the answer holds:
 
-================ =========================================================
-field            value
-================ =========================================================
-``active``       ``enable`` and not ``tl_map_suppressed[port][terminal]``
-``budget``       ``fixed`` when ``pos = 0``, else the stored budget
-``report_req``   ``active``, status-reporting mode and ``pos = 0``
-``guaranteed``   ``budget + report_req`` when active, else 0
-``frames_left``  ``I - pos``
-``terminal``     from the profile
-``weight``       from the profile
-``maximum``      from the profile
-``non_assured``  0
-``best_effort``  0
-================ =========================================================
+================== ==================================================================
+field              value
+================== ==================================================================
+``active``         ``enable`` and not ``tl_map_suppressed[port][terminal]``
+``budget``         ``bf``, that is ``fixed`` when ``pos = 0``, else the stored budget
+``assured_budget`` ``ba``, that is ``assured`` when ``pos = 0``, else the stored budget
+``poll``           ``q``: 1 in status-reporting mode and ``monitor_step`` in
+                   traffic-monitoring mode when ``pos = 0``, else 0
+``report_req``     ``active``, status-reporting mode and ``pos = 0``
+``guaranteed``     ``G = q + bf + min(ba, d1)``
+``non_assured``    ``N = S(na)``
+``best_effort``    ``B = S(min(room, d1 - ga - na))``
+``frames_left``    ``I - pos``
+``terminal``,      from the profile
+``weight``,
+``maximum``
+================== ==================================================================
 
-An inactive ID still gets its budget in the answer, so the engine can write it
-back unchanged and the budget opens and carries over as for an active ID.
+An inactive ID, and an ID whose demand read was not answered, answers with
+``poll``, ``guaranteed``, ``non_assured`` and ``best_effort`` at zero but with
+both budgets, so the engine writes them back
+unchanged and they open and carry over as for an active ID. The engine splits
+each guaranteed grant as poll, fixed, assured and returns both remainders in
+``budget_write_t``.
 
 Ports
 -----
@@ -35,35 +45,92 @@ Ports
 =================================================== ===== =====================================================
 port                                                dir   use
 =================================================== ===== =====================================================
-``dba_map_sweep_valid``, ``dba_map_sweep``          in    one ID per cycle, any order
+``dba_map_sweep_valid``, ``dba_map_sweep``          in    one ID per cycle, never in frame cycles 0 and 1
 ``dba_map_frame``                                   in    map frame ``M``, only bits 5:0 are used
 ``map_dba_request_valid``, ``map_dba_request``      out   answer four cycles after the sweep
-``dba_map_budget_valid``, ``dba_map_budget``        in    remaining fixed words of one ID
+``dba_map_budget_valid``, ``dba_map_budget``        in    fixed and assured words left for one ID
+``map_dem_read_valid``, ``map_dem_read``            out   the sweep itself, in the sweep cycle
+``dem_map_demand_valid``, ``dem_map_demand``        in    demand ``d``, two cycles after the read
+``qm_map_group_yellow``                             in    sampled in the frame-start cycle
+``timer_map_frame_start``                           in    starts the scale computation
 ``tl_map_suppressed``                               in    sampled two cycles after the sweep
 ``csr_map_cfg_req``, ``map_csr_cfg_rsp``            both  profile and group scaling tables
-``map_dem_read_valid``, ``map_dem_read``            out   tied low, no class reads demand yet
-``dem_map_demand_valid``, ``dem_map_demand``        in    unused in this build
-``qm_map_group_yellow``                             in    unused in this build
-``timer_map_frame_start``                           in    unused in this build
 =================================================== ===== =====================================================
 
-Pipeline
---------
+Request pipeline
+----------------
 
 ============ ==================================================================
-cycle        sweep
+cycle        sweep in cycle ``c``
 ============ ==================================================================
-c            sweep accepted, profile and budget RAMs read at ``port * ALLOCS_PER_PORT + alloc``
-c + 1        RAM data out, needed profile fields registered
-c + 2        interval position, suppression lookup, budget select, poll flag
-c + 3        ``guaranteed`` formed with one add
+c            profile and budget RAMs read, demand read issued
+c + 1        interval position, budgets opened, poll chosen and the group's
+             scale looked up, all from the RAM outputs
+c + 2        ``d`` arrives; the three differences ``d - bf``, ``d - bf - ba`` and
+             ``d - bf - ba - non_assured``, the three candidates for ``G`` and for
+             ``maximum - G``, and the products ``S(non_assured)`` and
+             ``S(d - bf - ba)``, all side by side; the signs then select
+             ``G``, ``N``, ``maximum - G`` and the best-effort cap
+c + 3        ``room = maximum - G - N``, ``S(room)`` and ``S(cap)`` side by side,
+             the compare picks ``B``
 c + 4        ``map_dba_request_valid`` and the request, from flops
 ============ ==================================================================
+
+We never chain the subtraction, the compare and the multiply. In cycle
+``c + 2`` the only operation ahead of a multiplier is the low 16 bits of a
+three-input sum, and in cycle ``c + 3`` it is one 26-bit subtraction. Because
+``S`` is monotonic, ``S(min(a, b))`` is ``S(a)`` or ``S(b)`` as ``a < b``
+decides, so the compare runs beside the multipliers. The four multipliers are
+16 by 17 bits.
 
 The budget RAM has one read and one write port. A sweep read and an engine
 write can meet in one cycle on different IDs. The engine writes an ID only
 after its answer, so the read never needs the write that is still on its way,
 and there is no forwarding.
+
+Congestion scale
+----------------
+
+``ask_map_scale`` keeps, per group, the row (``Lo``, ``Up``), the reciprocal
+``K = floor(2^32 / (Up - Lo))`` in 33 bits and the scale ``s`` in 17 bits.
+
+============ ==================================================================
+cycle        frame start in cycle ``F``
+============ ==================================================================
+F            per group: ``Up - Y`` and the case (full, zero or between) from
+             ``qm_map_group_yellow``, registered
+F + 1        groups 0 to 15 multiplied, ``s = (Up - Y) * K`` bits 31:16
+F + 2        groups 16 to 31 multiplied on the same 16 multipliers
+F + 3        every scale of the pass is in flops
+============ ==================================================================
+
+The first sweep may come in cycle ``F + 2``. It looks its scale up in
+``F + 3`` and first multiplies by it in ``F + 4``, so no answer waits. Since
+``Up - Y < Up - Lo``, the product stays below 2^32 and its bits 31:16 are the
+scale. A group whose case is full or zero skips the product.
+
+The serial divider runs when a scaling row is written with ``Up > Lo``. It is
+a restoring division of 2^32 by ``Up - Lo``, one quotient bit per cycle.
+
+============ ==================================================================
+cycle        group scaling write taken in cycle ``T``
+============ ==================================================================
+T            row and span registered, divider cleared
+T + 1        33 division steps, to ``T + 33``
+T + 34       done
+T + 35       ack; the row and ``K`` are written at the end of this cycle
+============ ==================================================================
+
+A row with ``Up = 0`` needs no divide and is acknowledged in ``T + 2`` with
+``K = 0``. A row with ``Up > 0`` and ``Up <= Lo`` is refused with ``error`` in
+``T + 1`` and changes nothing. A read is answered in ``T + 1``.
+
+The row and its ``K`` become visible in the cycle after the ack, so a row
+acknowledged before frame ``N`` starts is sampled in ``F`` and one
+acknowledged in ``F`` is not. An ack in ``F`` or ``F + 1`` would otherwise
+change ``K`` between the sample and its multiply round, so the write is held
+back until the end of ``F + 2`` and the row counts from the next pass. The
+unit takes no new command while a write is held back.
 
 Tables
 ------
@@ -74,34 +141,40 @@ in every cycle it reads, so a table command waits for a cycle with no sweep.
 During the request sweep of a pass this is up to about 2,100 cycles, and
 ``STATUS.table_busy`` stays set for that long. A read is acknowledged one
 cycle after its RAM access with the row in bits 122:0. A write changes only
-the profile. The stored budget is kept, so a new ``fixed`` value opens at the
-start of the ID's next interval.
+the profile. The stored budgets are kept, so a new ``fixed`` or ``assured``
+value opens at the start of the ID's next interval.
 
-The group scaling table (number 7) is 32 rows of 42 bits in flops. Its
-commands are served at once, sweep or not. The rows are kept for the scaled
-classes and are not used yet.
+The group scaling table (number 7) is served by ``ask_map_scale`` whether or
+not a sweep runs, with the timing above.
 
-Both tables acknowledge one cycle after the command is taken. The request is
-ignored in the cycle of the ack and the one after, while the register block
-drops it.
-An index at or above ``512 * NUM_PORTS``, or with an allocation index at or
-above ``ALLOCS_PER_PORT``, and a group scaling index at or above 32 are
-acknowledged with ``error`` and change nothing.
+The request is ignored in the cycle of the ack and the one after, while the
+register block drops it. An index at or above ``512 * NUM_PORTS``, or with an
+allocation index at or above ``ALLOCS_PER_PORT``, and a group scaling index at
+or above 32 are acknowledged with ``error`` and change nothing.
 
-RAMs
-----
+RAMs and flops
+--------------
 
 =========== ======================= ===== ============== =========================================
 RAM         rows                    width wrapper        macros, full size and layout size
 =========== ======================= ===== ============== =========================================
 profile     ``NUM_PORTS * ALLOCS``  123   ``ask_ram_1p`` 8 and 1 ``fakeram7_256x256``
-budget      ``NUM_PORTS * ALLOCS``  22    ``ask_ram_2p`` 16 and 2 ``fakeregfile_128x64``
+budgets     ``NUM_PORTS * ALLOCS``  44    ``ask_ram_2p`` 16 and 2 ``fakeregfile_128x64``
 =========== ======================= ===== ============== =========================================
+
+The scaling unit holds 32 rows of 42 bits, 32 reciprocals of 33 bits, 32
+scales of 17 bits and the frame-start sample of 23 bits per group, about
+3,700 flops at both sizes, and 16 multipliers of 21 by 33 bits.
+
+Synthesized on its own at the slow corner, with 100 ps at its ports for the
+neighbouring flops, the mapper meets the clock with 74 ps to spare. The
+latest paths are the best-effort stage in ``c + 3`` and the scale products.
 
 Reset
 -----
 
-Every flop of the control path is reset. After reset a walk writes zero to
+Every flop of the control path is reset. Scales reset to 65,536 and rows and
+reciprocals to zero, which is scaling off. After reset a walk writes zero to
 every profile and budget row, one row per cycle, and ``init_done`` stays low
 until the last row is written. The walk yields the profile RAM to the sweep,
 so it takes ``NUM_PORTS * ALLOCS_PER_PORT`` cycles plus one per sweep in that
@@ -118,31 +191,44 @@ Special cases
   64 frames.
 - A sweep for a port at or above ``NUM_PORTS`` or an index at or above
   ``ALLOCS_PER_PORT`` is answered with an all-zero request.
-
-Not built yet
--------------
-
-The assured, non-assured and best-effort requests, the congestion scale from
-the group yellow depths, and the demand reads that feed them are not built.
-The group scaling rows and every profile field are stored so that firmware
-can already program them.
+- A demand above ``bf + ba + non_assured`` by 65,536 or more caps the best
+  effort at the room, which is at most ``maximum``, so the cap is held at
+  65,536 words.
 
 Verification
 ------------
 
-The bound checker asserts the four-cycle answer, the request invariants
-(``guaranteed`` is zero when inactive and ``budget + report_req`` when active,
-``frames_left`` within 1 to 64), that no table access takes the profile RAM
-in a sweep cycle, that the engine never writes the budget it is reading, and
-the table handshake.
+The bound checker asserts the four-cycle answer, one demand read per sweep
+answered two cycles later, no sweep in the first two cycles of a frame, the
+request invariants (zero requests when inactive, ``G`` between ``q + bf`` and
+``q + bf + ba``, ``report_req`` with a one-word poll, ``frames_left`` within 1
+to 64, best effort within ``maximum``), scales within 0 to 65,536, that no
+table access takes the profile RAM in a sweep cycle, that the engine never
+writes the budget it is reading, the table handshake, and the divider
+handshake: no ack while dividing, the committed ``K`` equal to
+``floor(2^32 / (Up - Lo))`` and no commit in ``F`` or ``F + 1``. Cover points
+count scales strictly between 0 and 65,536, writes held back at frame start,
+and answers with both non-assured and best-effort words.
 
 =========================== ===================================================================
 test                        what it covers
 =========================== ===================================================================
-``unit-mapdem-map``         160 IDs on four ports with every interval log, random phases and
-                            modes, 140 map frames, clipped grants written back, suppression
-                            changes, profile writes and reads that wait behind the sweep,
-                            table errors, a reset in mid-sweep and sweeps in the first cycles
-                            after it
+``unit-mapdem-map``         160 IDs on four ports with every interval log and mode, random
+                            phases, 140 map frames of sweeps with the demand driven by the
+                            testbench on and around every budget edge and at the top, yellow
+                            depths moving below, between and above the thresholds, scaling
+                            rows with ``Up = 0``, spans of 1, 2 and up to 2^21 - 1, refused
+                            rows, rows acknowledged in a frame's first two cycles, clipped
+                            guaranteed grants split into both budgets and carried over,
+                            suppression changes, profile writes and reads that wait behind the
+                            sweep, table errors, a reset in mid-sweep and sweeps in the first
+                            cycles after it
 ``unit-mapdem-map-random``  the same from a random initial state
 =========================== ===================================================================
+
+The testbench's model forms each request, the scales and the budget split
+from the interface note alone, and the run fails unless polls, monitoring
+probes, clipped grants, assured words carried over, scaled non-assured words,
+best effort held to the maximum, scaling off, zero and between scales, held
+back rows, refused rows, a span of 1, and depths between the thresholds at a
+span of 2 and at spans of 2^20 or more all occur.

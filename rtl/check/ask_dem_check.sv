@@ -4,24 +4,33 @@ module ask_dem_check
 #(
     parameter int unsigned NUM_PORTS = 4
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic          [NUM_PORTS-1:0] ing_dem_report_valid,
-    input report_event_t [NUM_PORTS-1:0] ing_dem_report,
-    input logic          [NUM_PORTS-1:0] tl_dem_charge_valid,
-    input charge_event_t [NUM_PORTS-1:0] tl_dem_charge,
-    input logic                          map_dem_read_valid,
-    input sweep_req_t                    map_dem_read,
-    input logic                          dem_map_demand_valid,
-    input logic          [NUM_PORTS-1:0] dem_csr_report_ignored,
-    input logic                          csr_dem_cfg_valid,
-    input logic                          csr_dem_cfg_write,
-    input cfg_table_e                    csr_dem_cfg_table,
-    input logic                          dem_csr_cfg_ack,
-    input logic                          dem_csr_cfg_error,
-    input logic                          dem_csr_cfg_init_done,
-    input logic                          read_open,
-    input logic                          cfg_read_issue_s0
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic          [    NUM_PORTS-1:0] ing_dem_report_valid,
+    input report_event_t [    NUM_PORTS-1:0] ing_dem_report,
+    input logic          [    NUM_PORTS-1:0] tl_dem_charge_valid,
+    input charge_event_t [    NUM_PORTS-1:0] tl_dem_charge,
+    input logic                              map_dem_read_valid,
+    input sweep_req_t                        map_dem_read,
+    input logic                              dem_map_demand_valid,
+    input logic          [    NUM_PORTS-1:0] dem_csr_report_ignored,
+    input logic                              csr_dem_cfg_valid,
+    input logic                              csr_dem_cfg_write,
+    input cfg_table_e                        csr_dem_cfg_table,
+    input logic                              dem_csr_cfg_ack,
+    input logic                              dem_csr_cfg_error,
+    input logic                              dem_csr_cfg_init_done,
+    input logic                              read_open,
+    input logic                              cfg_read_issue_s0,
+    input logic          [    NUM_PORTS-1:0] ing_dem_used_valid,
+    input logic                              estimate_write,
+    input logic                              estimate_walk,
+    input logic                              estimate_update_s1,
+    input logic                              estimate_read_s1,
+    input logic          [GRANT_WORDS_W-1:0] estimate_granted_s1,
+    input logic          [GRANT_WORDS_W-1:0] estimate_used_s1,
+    input logic          [  GRANT_WORDS_W:0] estimate_used_idle_s1,
+    input logic                              report_forwarded_s1
 );
 
   // Assertions are disabled through a copy of the reset, so that lint does not
@@ -67,6 +76,15 @@ module ask_dem_check
     ));
   end
 
+  // ESTIMATE WRITE-BACK
+  // Only a pass read of a monitoring ID writes its estimate, in the cycle after the read.
+  assert property (@(posedge clk) disable iff (in_reset)
+      estimate_write && !estimate_walk |-> estimate_read_s1 && estimate_update_s1);
+  assert property (@(posedge clk) disable iff (in_reset)
+      estimate_update_s1 && estimate_read_s1 |-> $past(
+      map_dem_read_valid
+  ));
+
   // TABLE HANDSHAKE
   assert property (@(posedge clk) disable iff (in_reset)
       dem_csr_cfg_ack |-> csr_dem_cfg_valid && (csr_dem_cfg_table == TBL_DEMAND));
@@ -77,6 +95,13 @@ module ask_dem_check
       dem_csr_cfg_init_done |=> dem_csr_cfg_init_done);
 
   // COVER POINTS
+  logic estimate_granted;
+  logic estimate_filled;
+
+  assign estimate_granted = estimate_granted_s1 != '0;
+  assign estimate_filled = (estimate_used_s1 != '0) &&
+      (estimate_used_idle_s1 >= (GRANT_WORDS_W + 1)'(estimate_granted_s1));
+
   logic report_meets_read;
 
   always_comb begin
@@ -91,28 +116,47 @@ module ask_dem_check
 
   cover_report_meets_read :
   cover property (@(posedge clk) disable iff (in_reset) report_meets_read);
+  cover_report_forwarded :
+  cover property (@(posedge clk) disable iff (in_reset) estimate_read_s1 && report_forwarded_s1);
+  cover_estimate_grows :
+  cover property (@(posedge clk) disable iff (in_reset)
+      estimate_write && estimate_granted && estimate_filled);
+  cover_estimate_collapses :
+  cover property (@(posedge clk) disable iff (in_reset)
+      estimate_write && estimate_granted && !estimate_filled);
+  cover_used_event :
+  cover property (@(posedge clk) disable iff (in_reset) |ing_dem_used_valid);
 
 endmodule
 
 bind ask_dem ask_dem_check #(
     .NUM_PORTS(NUM_PORTS)
 ) u_ask_dem_check (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .ing_dem_report_valid  (ing_dem_report_valid),
-    .ing_dem_report        (ing_dem_report),
-    .tl_dem_charge_valid   (tl_dem_charge_valid),
-    .tl_dem_charge         (tl_dem_charge),
-    .map_dem_read_valid    (map_dem_read_valid),
-    .map_dem_read          (map_dem_read),
-    .dem_map_demand_valid  (dem_map_demand_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .ing_dem_report_valid(ing_dem_report_valid),
+    .ing_dem_report(ing_dem_report),
+    .tl_dem_charge_valid(tl_dem_charge_valid),
+    .tl_dem_charge(tl_dem_charge),
+    .map_dem_read_valid(map_dem_read_valid),
+    .map_dem_read(map_dem_read),
+    .dem_map_demand_valid(dem_map_demand_valid),
     .dem_csr_report_ignored(dem_csr_report_ignored),
-    .csr_dem_cfg_valid     (csr_dem_cfg_req.valid),
-    .csr_dem_cfg_write     (csr_dem_cfg_req.write),
-    .csr_dem_cfg_table     (csr_dem_cfg_req.table_id),
-    .dem_csr_cfg_ack       (dem_csr_cfg_rsp.ack),
-    .dem_csr_cfg_error     (dem_csr_cfg_rsp.error),
-    .dem_csr_cfg_init_done (dem_csr_cfg_rsp.init_done),
-    .read_open             (read_open),
-    .cfg_read_issue_s0     (cfg_read_issue_s0)
+    .csr_dem_cfg_valid(csr_dem_cfg_req.valid),
+    .csr_dem_cfg_write(csr_dem_cfg_req.write),
+    .csr_dem_cfg_table(csr_dem_cfg_req.table_id),
+    .dem_csr_cfg_ack(dem_csr_cfg_rsp.ack),
+    .dem_csr_cfg_error(dem_csr_cfg_rsp.error),
+    .dem_csr_cfg_init_done(dem_csr_cfg_rsp.init_done),
+    .read_open(read_open),
+    .cfg_read_issue_s0(cfg_read_issue_s0),
+    .ing_dem_used_valid(ing_dem_used_valid),
+    .estimate_write(g_bank[0].u_bank.u_estimate.estimate_wen),
+    .estimate_walk(g_bank[0].u_bank.u_estimate.bank_estimate_walk_valid),
+    .estimate_update_s1(g_bank[0].u_bank.u_estimate.read_update_s1),
+    .estimate_read_s1(g_bank[0].u_bank.u_estimate.read_valid_s1),
+    .estimate_granted_s1(g_bank[0].u_bank.u_estimate.granted_s1),
+    .estimate_used_s1(g_bank[0].u_bank.u_estimate.used_s1),
+    .estimate_used_idle_s1(g_bank[0].u_bank.u_estimate.used_idle_s1),
+    .report_forwarded_s1(g_bank[0].u_bank.read_entry_s1 != g_bank[0].u_bank.slot_rdata_s1[g_bank[0].u_bank.read_slot_s1])
 );

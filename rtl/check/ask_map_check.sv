@@ -1,37 +1,45 @@
-// Assertions on the sweep, budget and table handshakes of ask_map.
+// Assertions on the sweep, request, scale and table handshakes of ask_map.
 module ask_map_check
   import ask_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned ALLOCS_PER_PORT = 512
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           dba_map_sweep_valid,
-    input sweep_req_t                     dba_map_sweep,
-    input logic                           map_dba_request_valid,
-    input logic                           map_dba_request_active,
-    input logic                           map_dba_request_report_req,
-    input logic       [              6:0] map_dba_request_frames_left,
-    input logic       [     BUDGET_W-1:0] map_dba_request_budget,
-    input logic       [     BUDGET_W+1:0] map_dba_request_guaranteed,
-    input logic       [GRANT_WORDS_W-1:0] map_dba_request_non_assured,
-    input logic       [GRANT_WORDS_W-1:0] map_dba_request_best_effort,
-    input logic                           dba_map_budget_valid,
-    input logic       [       PORT_W-1:0] dba_map_budget_port,
-    input logic       [      ALLOC_W-1:0] dba_map_budget_alloc,
-    input logic                           map_dem_read_valid,
-    input logic                           csr_map_cfg_valid,
-    input cfg_table_e                     csr_map_cfg_table,
-    input logic                           map_csr_cfg_ack,
-    input logic                           map_csr_cfg_init_done,
-    input logic                           cfg_profile_ram_s0
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               timer_map_frame_start,
+    input logic                                               dba_map_sweep_valid,
+    input sweep_req_t                                         dba_map_sweep,
+    input logic                                               map_dba_request_valid,
+    input request_t                                           map_dba_request,
+    input logic                                               dba_map_budget_valid,
+    input logic             [    PORT_W-1:0]                  dba_map_budget_port,
+    input logic             [   ALLOC_W-1:0]                  dba_map_budget_alloc,
+    input logic                                               map_dem_read_valid,
+    input sweep_req_t                                         map_dem_read,
+    input logic                                               dem_map_demand_valid,
+    input logic                                               csr_map_cfg_valid,
+    input cfg_table_e                                         csr_map_cfg_table,
+    input logic                                               map_csr_cfg_ack,
+    input logic                                               map_csr_cfg_init_done,
+    input logic                                               cfg_profile_ram_s0,
+    input logic             [NUM_GROUPS-1:0][GRANT_WORDS_W:0] group_scale,
+    input logic                                               scale_divide,
+    input logic                                               scale_ack,
+    input logic                                               scale_commit,
+    input logic                                               scale_commit_pending,
+    input logic                                               scale_round_first,
+    input group_scale_row_t                                   scale_command_row,
+    input logic             [          32:0]                  scale_quotient
 );
 
   // Assertions are disabled through a copy of the reset, so that lint does not
   // see the reset used both asynchronously and synchronously.
   logic in_reset;
   assign in_reset = !rst_n;
+
+  localparam logic [32:0] TWO_TO_32 = 33'h1_0000_0000;
+  localparam int unsigned GUARANTEED_W = BUDGET_W + 2;
 
   // SWEEP ANSWERED FOUR CYCLES LATER
   assert property (@(posedge clk) disable iff (in_reset)
@@ -40,21 +48,41 @@ module ask_map_check
       dba_map_sweep_valid, 4
   ));
 
+  // DEMAND READ PER SWEEP, ANSWERED BEFORE THE STAGE THAT USES IT
+  assert property (@(posedge clk) disable iff (in_reset) map_dem_read_valid == dba_map_sweep_valid);
+  assert property (@(posedge clk) disable iff (in_reset)
+      map_dem_read_valid |-> map_dem_read == dba_map_sweep);
+  assert property (@(posedge clk) disable iff (in_reset)
+      map_dem_read_valid |-> ##2 dem_map_demand_valid);
+
+  // The scales of a frame are complete from its third cycle, when the first sweep may use them.
+  assert property (@(posedge clk) disable iff (in_reset)
+      timer_map_frame_start |-> !dba_map_sweep_valid ##1 !dba_map_sweep_valid);
+
   // REQUEST INVARIANTS
   assert property (@(posedge clk) disable iff (in_reset)
-      map_dba_request_valid && !map_dba_request_active |-> map_dba_request_guaranteed == '0);
+      map_dba_request_valid && !map_dba_request.active |->
+      map_dba_request.guaranteed == '0 && map_dba_request.poll == '0 &&
+      map_dba_request.non_assured == '0 && map_dba_request.best_effort == '0 &&
+      !map_dba_request.report_req);
   assert property (@(posedge clk) disable iff (in_reset)
-      map_dba_request_valid && map_dba_request_active |->
-      map_dba_request_guaranteed ==
-      ((BUDGET_W + 2)'(map_dba_request_budget) + (BUDGET_W + 2)'(map_dba_request_report_req)));
+      map_dba_request_valid && map_dba_request.active |->
+      (map_dba_request.guaranteed >=
+       GUARANTEED_W'(map_dba_request.poll) + GUARANTEED_W'(map_dba_request.budget)) &&
+      (map_dba_request.guaranteed <=
+       GUARANTEED_W'(map_dba_request.poll) + GUARANTEED_W'(map_dba_request.budget) +
+       GUARANTEED_W'(map_dba_request.assured_budget)));
   assert property (@(posedge clk) disable iff (in_reset)
-      map_dba_request_valid && map_dba_request_report_req |-> map_dba_request_active);
+      map_dba_request_valid && map_dba_request.report_req |-> map_dba_request.poll == 16'd1);
   assert property (@(posedge clk) disable iff (in_reset)
-      map_dba_request_valid && map_dba_request_active |->
-      (map_dba_request_frames_left >= 7'd1) && (map_dba_request_frames_left <= 7'd64));
+      map_dba_request_valid && map_dba_request.active |->
+      (map_dba_request.frames_left >= 7'd1) && (map_dba_request.frames_left <= 7'd64));
+
+  // Best effort only fills the room under the maximum.
   assert property (@(posedge clk) disable iff (in_reset)
-      map_dba_request_valid |-> map_dba_request_non_assured == '0 &&
-      map_dba_request_best_effort == '0);
+      map_dba_request_valid && (map_dba_request.best_effort != '0) |->
+      (GUARANTEED_W'(map_dba_request.maximum) >= map_dba_request.guaranteed +
+       GUARANTEED_W'(map_dba_request.non_assured) + GUARANTEED_W'(map_dba_request.best_effort)));
 
   // ENGINE NEVER WRITES THE BUDGET BEING READ
   assert property (@(posedge clk) disable iff (in_reset)
@@ -68,6 +96,23 @@ module ask_map_check
   // PROFILE RAM SHARED WITH THE SWEEP
   assert property (@(posedge clk) disable iff (in_reset) cfg_profile_ram_s0 |-> !dba_map_sweep_valid);
 
+  // SCALE RANGE
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    assert property (@(posedge clk) disable iff (in_reset)
+        group_scale[g] <= (GRANT_WORDS_W + 1)'(TWO_TO_32 >> GRANT_WORDS_W));
+  end
+
+  // DIVIDER HANDSHAKE
+  // A write is acknowledged only after the divide, and commits the exact reciprocal.
+  assert property (@(posedge clk) disable iff (in_reset) scale_ack |-> !scale_divide);
+  assert property (@(posedge clk) disable iff (in_reset)
+      scale_commit && (scale_command_row.upper > scale_command_row.lower) |->
+      scale_quotient == 33'(TWO_TO_32 / 33'(scale_command_row.upper - scale_command_row.lower)));
+  assert property (@(posedge clk) disable iff (in_reset)
+      scale_commit |-> !timer_map_frame_start && !scale_round_first);
+  assert property (@(posedge clk) disable iff (in_reset)
+      scale_commit_pending && !scale_commit |=> scale_commit_pending);
+
   // TABLE HANDSHAKE
   assert property (@(posedge clk) disable iff (in_reset)
       map_csr_cfg_ack |-> csr_map_cfg_valid &&
@@ -78,8 +123,31 @@ module ask_map_check
       map_csr_cfg_init_done |=> map_csr_cfg_init_done);
   assert property (@(posedge clk) disable iff (in_reset) csr_map_cfg_valid |-> map_csr_cfg_init_done);
 
-  // NO DEMAND READS YET
-  assert property (@(posedge clk) disable iff (in_reset) !map_dem_read_valid);
+  // Terminal and weight pass through unchanged.
+  logic request_unused;
+  assign request_unused = ^{map_dba_request.terminal, map_dba_request.weight};
+
+  // COVER POINTS
+  logic scale_between;
+
+  always_comb begin
+    scale_between = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if ((group_scale[g] != '0) && !group_scale[g][GRANT_WORDS_W]) begin
+        scale_between = 1'b1;
+      end
+    end
+  end
+
+  cover_scale_between :
+  cover property (@(posedge clk) disable iff (in_reset) scale_between);
+  cover_commit_deferred :
+  cover property (@(posedge clk) disable iff (in_reset)
+      scale_commit_pending && (timer_map_frame_start || scale_round_first));
+  cover_best_effort :
+  cover property (@(posedge clk) disable iff (in_reset)
+      map_dba_request_valid && (map_dba_request.best_effort != '0) &&
+      (map_dba_request.non_assured != '0));
 
 endmodule
 
@@ -87,25 +155,30 @@ bind ask_map ask_map_check #(
     .NUM_PORTS      (NUM_PORTS),
     .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
 ) u_ask_map_check (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .dba_map_sweep_valid        (dba_map_sweep_valid),
-    .dba_map_sweep              (dba_map_sweep),
-    .map_dba_request_valid      (map_dba_request_valid),
-    .map_dba_request_active     (map_dba_request.active),
-    .map_dba_request_report_req (map_dba_request.report_req),
-    .map_dba_request_frames_left(map_dba_request.frames_left),
-    .map_dba_request_budget     (map_dba_request.budget),
-    .map_dba_request_guaranteed (map_dba_request.guaranteed),
-    .map_dba_request_non_assured(map_dba_request.non_assured),
-    .map_dba_request_best_effort(map_dba_request.best_effort),
-    .dba_map_budget_valid       (dba_map_budget_valid),
-    .dba_map_budget_port        (dba_map_budget.port),
-    .dba_map_budget_alloc       (dba_map_budget.alloc),
-    .map_dem_read_valid         (map_dem_read_valid),
-    .csr_map_cfg_valid          (csr_map_cfg_req.valid),
-    .csr_map_cfg_table          (csr_map_cfg_req.table_id),
-    .map_csr_cfg_ack            (map_csr_cfg_rsp.ack),
-    .map_csr_cfg_init_done      (map_csr_cfg_rsp.init_done),
-    .cfg_profile_ram_s0         (cfg_profile_ram_s0)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .timer_map_frame_start(timer_map_frame_start),
+    .dba_map_sweep_valid  (dba_map_sweep_valid),
+    .dba_map_sweep        (dba_map_sweep),
+    .map_dba_request_valid(map_dba_request_valid),
+    .map_dba_request      (map_dba_request),
+    .dba_map_budget_valid (dba_map_budget_valid),
+    .dba_map_budget_port  (dba_map_budget.port),
+    .dba_map_budget_alloc (dba_map_budget.alloc),
+    .map_dem_read_valid   (map_dem_read_valid),
+    .map_dem_read         (map_dem_read),
+    .dem_map_demand_valid (dem_map_demand_valid),
+    .csr_map_cfg_valid    (csr_map_cfg_req.valid),
+    .csr_map_cfg_table    (csr_map_cfg_req.table_id),
+    .map_csr_cfg_ack      (map_csr_cfg_rsp.ack),
+    .map_csr_cfg_init_done(map_csr_cfg_rsp.init_done),
+    .cfg_profile_ram_s0   (cfg_profile_ram_s0),
+    .group_scale          (group_scale),
+    .scale_divide         (u_scale.state_q == u_scale.CMD_DIVIDE),
+    .scale_ack            (scale_ack),
+    .scale_commit         (u_scale.commit_now),
+    .scale_commit_pending (u_scale.commit_pending_q),
+    .scale_round_first    (u_scale.round_first_q),
+    .scale_command_row    (u_scale.command_row_q),
+    .scale_quotient       (u_scale.quotient_q)
 );

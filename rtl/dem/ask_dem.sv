@@ -5,34 +5,37 @@ module ask_dem
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned ALLOCS_PER_PORT = 512
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           timer_dem_frame_start,
-    input  logic          [FRAME_NO_W-1:0] timer_dem_frame_number,
-    input  logic          [ NUM_PORTS-1:0] ing_dem_report_valid,
-    input  report_event_t [ NUM_PORTS-1:0] ing_dem_report,
-    input  logic          [ NUM_PORTS-1:0] ing_dem_used_valid,
-    input  used_event_t   [ NUM_PORTS-1:0] ing_dem_used,
-    input  logic          [ NUM_PORTS-1:0] tl_dem_charge_valid,
-    input  charge_event_t [ NUM_PORTS-1:0] tl_dem_charge,
-    input  logic                           map_dem_read_valid,
-    input  sweep_req_t                     map_dem_read,
-    output logic                           dem_map_demand_valid,
-    output logic          [  DEMAND_W-1:0] dem_map_demand,
-    output logic          [ NUM_PORTS-1:0] dem_csr_report_ignored,
-    input  cfg_req_t                       csr_dem_cfg_req,
-    output cfg_rsp_t                       dem_csr_cfg_rsp
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              timer_dem_frame_start,
+    input  logic          [FRAME_NO_W-1:0]                    timer_dem_frame_number,
+    input  logic          [ NUM_PORTS-1:0]                    ing_dem_report_valid,
+    input  report_event_t [ NUM_PORTS-1:0]                    ing_dem_report,
+    input  logic          [ NUM_PORTS-1:0]                    ing_dem_used_valid,
+    input  used_event_t   [ NUM_PORTS-1:0]                    ing_dem_used,
+    input  logic          [ NUM_PORTS-1:0][GRANT_WORDS_W-1:0] csr_dem_idle_words,
+    input  logic          [ NUM_PORTS-1:0]                    tl_dem_charge_valid,
+    input  charge_event_t [ NUM_PORTS-1:0]                    tl_dem_charge,
+    input  logic                                              map_dem_read_valid,
+    input  sweep_req_t                                        map_dem_read,
+    output logic                                              dem_map_demand_valid,
+    output logic          [  DEMAND_W-1:0]                    dem_map_demand,
+    output logic          [ NUM_PORTS-1:0]                    dem_csr_report_ignored,
+    input  cfg_req_t                                          csr_dem_cfg_req,
+    output cfg_rsp_t                                          dem_csr_cfg_rsp
 );
 
   localparam int unsigned ROW_W = (ALLOCS_PER_PORT > 1) ? $clog2(ALLOCS_PER_PORT) : 1;
   localparam int unsigned PORT_SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
-  // Reads wait this many cycles after frame start, for reports that arrived at the boundary.
-  localparam int unsigned READ_SETTLE = 5;
+  // Reads wait two cycles after frame start. A report pulsed at frame start is then still
+  // in flight, and the bank forwards it.
+  localparam int unsigned READ_SETTLE = 2;
   localparam int unsigned SETTLE_W = $clog2(READ_SETTLE + 1);
 
   localparam int unsigned PROFILE_ENABLE_BIT = 122;
   localparam int unsigned PROFILE_MODE_BIT = 121;
+  localparam int unsigned PROFILE_STEP_LSB = 0;
 
   function automatic logic id_in_range(input logic [PORT_W-1:0] port,
                                        input logic [ALLOC_W-1:0] alloc);
@@ -131,6 +134,7 @@ module ask_dem
   logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_charged_older_s1;
   logic [NUM_PORTS-1:0] bank_charged_ahead_s1;
   logic [NUM_PORTS-1:0] bank_monitor_s1;
+  logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_estimate_s1;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bank
     logic bank_read_valid;
@@ -142,31 +146,37 @@ module ask_dem
     ask_dem_bank #(
         .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
     ) u_bank (
-        .clk                      (clk),
-        .rst_n                    (rst_n),
-        .timer_bank_frame_start   (timer_dem_frame_start),
-        .timer_bank_frame_number  (timer_dem_frame_number),
-        .dem_bank_walk_valid      (walk_active_q),
-        .dem_bank_walk_row        (walk_row_q),
-        .dem_bank_init_done       (!walk_active_q),
-        .ing_bank_report_valid    (ing_dem_report_valid[p]),
-        .ing_bank_report          (ing_dem_report[p]),
-        .bank_dem_report_ignored  (dem_csr_report_ignored[p]),
-        .tl_bank_charge_valid     (tl_dem_charge_valid[p]),
-        .tl_bank_charge           (tl_dem_charge[p]),
-        .dem_bank_profile_valid   (bank_profile_valid),
-        .dem_bank_profile_alloc   (cfg_alloc),
-        .dem_bank_profile_enable  (csr_dem_cfg_req.data[PROFILE_ENABLE_BIT]),
-        .dem_bank_profile_mode    (demand_mode_e'(csr_dem_cfg_req.data[PROFILE_MODE_BIT])),
-        .dem_bank_read_valid      (bank_read_valid),
-        .dem_bank_read_row        (ROW_W'(read_alloc_s0)),
-        .bank_dem_report_words_s1 (bank_report_words_s1[p]),
-        .bank_dem_report_base_s1  (bank_report_base_s1[p]),
-        .bank_dem_report_tag_s1   (bank_report_tag_s1[p]),
-        .bank_dem_charged_s1      (bank_charged_s1[p]),
-        .bank_dem_charged_older_s1(bank_charged_older_s1[p]),
-        .bank_dem_charged_ahead_s1(bank_charged_ahead_s1[p]),
-        .bank_dem_monitor_s1      (bank_monitor_s1[p])
+        .clk                          (clk),
+        .rst_n                        (rst_n),
+        .timer_bank_frame_start       (timer_dem_frame_start),
+        .timer_bank_frame_number      (timer_dem_frame_number),
+        .dem_bank_walk_valid          (walk_active_q),
+        .dem_bank_walk_row            (walk_row_q),
+        .dem_bank_init_done           (!walk_active_q),
+        .ing_bank_report_valid        (ing_dem_report_valid[p]),
+        .ing_bank_report              (ing_dem_report[p]),
+        .bank_dem_report_ignored      (dem_csr_report_ignored[p]),
+        .tl_bank_charge_valid         (tl_dem_charge_valid[p]),
+        .tl_bank_charge               (tl_dem_charge[p]),
+        .ing_bank_used_valid          (ing_dem_used_valid[p]),
+        .ing_bank_used                (ing_dem_used[p]),
+        .csr_bank_idle_words          (csr_dem_idle_words[p]),
+        .dem_bank_profile_valid       (bank_profile_valid),
+        .dem_bank_profile_alloc       (cfg_alloc),
+        .dem_bank_profile_enable      (csr_dem_cfg_req.data[PROFILE_ENABLE_BIT]),
+        .dem_bank_profile_mode        (demand_mode_e'(csr_dem_cfg_req.data[PROFILE_MODE_BIT])),
+        .dem_bank_profile_monitor_step(csr_dem_cfg_req.data[PROFILE_STEP_LSB+:GRANT_WORDS_W]),
+        .dem_bank_read_valid          (bank_read_valid),
+        .dem_bank_read_pass           (map_dem_read_valid),
+        .dem_bank_read_row            (ROW_W'(read_alloc_s0)),
+        .bank_dem_report_words_s1     (bank_report_words_s1[p]),
+        .bank_dem_report_base_s1      (bank_report_base_s1[p]),
+        .bank_dem_report_tag_s1       (bank_report_tag_s1[p]),
+        .bank_dem_charged_s1          (bank_charged_s1[p]),
+        .bank_dem_charged_older_s1    (bank_charged_older_s1[p]),
+        .bank_dem_charged_ahead_s1    (bank_charged_ahead_s1[p]),
+        .bank_dem_monitor_s1          (bank_monitor_s1[p]),
+        .bank_dem_estimate_s1         (bank_estimate_s1[p])
     );
   end
 
@@ -200,6 +210,7 @@ module ask_dem
   logic [FRAME_TAG_W-1:0] report_tag_s1;
   logic [DEMAND_W-1:0] charged_s1;
   logic monitor_s1;
+  logic [DEMAND_W-1:0] estimate_s1;
   logic [DEMAND_W-1:0] since_report_s1;
   logic [DEMAND_W-1:0] left_s1;
   logic [DEMAND_W-1:0] demand_s1;
@@ -210,6 +221,7 @@ module ask_dem
     report_tag_s1 = bank_report_tag_s1[0];
     charged_s1 = bank_charged_ahead_s1[0] ? bank_charged_older_s1[0] : bank_charged_s1[0];
     monitor_s1 = bank_monitor_s1[0];
+    estimate_s1 = bank_estimate_s1[0];
     for (int p = 1; p < NUM_PORTS; p++) begin
       if (32'(read_port_s1) == p) begin
         report_words_s1 = bank_report_words_s1[p];
@@ -217,6 +229,7 @@ module ask_dem
         report_tag_s1 = bank_report_tag_s1[p];
         charged_s1 = bank_charged_ahead_s1[p] ? bank_charged_older_s1[p] : bank_charged_s1[p];
         monitor_s1 = bank_monitor_s1[p];
+        estimate_s1 = bank_estimate_s1[p];
       end
     end
   end
@@ -224,9 +237,16 @@ module ask_dem
   assign since_report_s1 = charged_s1 - report_base_s1;
   assign left_s1 = report_words_s1 + report_base_s1 - charged_s1;
 
-  // Monitoring estimates are not built, so such an ID shows no demand.
-  assign demand_s1 = (read_live_s1 && !monitor_s1 && (since_report_s1 <= report_words_s1)) ?
-      left_s1 : '0;
+  always_comb begin
+    demand_s1 = '0;
+    if (read_live_s1) begin
+      if (monitor_s1) begin
+        demand_s1 = estimate_s1;
+      end else if (since_report_s1 <= report_words_s1) begin
+        demand_s1 = left_s1;
+      end
+    end
+  end
 
   // READ STAGE 2, ANSWER
   logic [CFG_DATA_W-1:0] cfg_rdata_s2;
@@ -251,7 +271,7 @@ module ask_dem
 
   always_ff @(posedge clk) begin
     if (read_table_s1) begin
-      cfg_rdata_s2 <= CFG_DATA_W'({report_tag_s1, since_report_s1, report_words_s1});
+      cfg_rdata_s2 <= CFG_DATA_W'({estimate_s1, report_tag_s1, since_report_s1, report_words_s1});
     end
   end
 

@@ -24,25 +24,33 @@ module ask_dem_bank
     input  logic          tl_bank_charge_valid,
     input  charge_event_t tl_bank_charge,
 
+    input logic                            ing_bank_used_valid,
+    input used_event_t                     ing_bank_used,
+    input logic        [GRANT_WORDS_W-1:0] csr_bank_idle_words,
+
     // PROFILE SNOOP
-    input logic                       dem_bank_profile_valid,
-    input logic         [ALLOC_W-1:0] dem_bank_profile_alloc,
-    input logic                       dem_bank_profile_enable,
-    input demand_mode_e               dem_bank_profile_mode,
+    input logic                             dem_bank_profile_valid,
+    input logic         [      ALLOC_W-1:0] dem_bank_profile_alloc,
+    input logic                             dem_bank_profile_enable,
+    input demand_mode_e                     dem_bank_profile_mode,
+    input logic         [GRANT_WORDS_W-1:0] dem_bank_profile_monitor_step,
 
     // DEMAND READ, DATA ONE CYCLE AFTER THE REQUEST
-    input  logic                   dem_bank_read_valid,
-    input  logic [      ROW_W-1:0] dem_bank_read_row,
-    output logic [   DEMAND_W-1:0] bank_dem_report_words_s1,
-    output logic [   DEMAND_W-1:0] bank_dem_report_base_s1,
+    input logic dem_bank_read_valid,
+    input logic dem_bank_read_pass,  // read by the pass, updates the estimate
+    input logic [ROW_W-1:0] dem_bank_read_row,
+    output logic [DEMAND_W-1:0] bank_dem_report_words_s1,
+    output logic [DEMAND_W-1:0] bank_dem_report_base_s1,
     output logic [FRAME_TAG_W-1:0] bank_dem_report_tag_s1,
-    output logic [   DEMAND_W-1:0] bank_dem_charged_s1,
-    output logic [   DEMAND_W-1:0] bank_dem_charged_older_s1,
-    output logic                   bank_dem_charged_ahead_s1,
-    output logic                   bank_dem_monitor_s1
+    output logic [DEMAND_W-1:0] bank_dem_charged_s1,
+    output logic [DEMAND_W-1:0] bank_dem_charged_older_s1,
+    output logic bank_dem_charged_ahead_s1,
+    output logic bank_dem_monitor_s1,
+    output logic [DEMAND_W-1:0] bank_dem_estimate_s1
 );
 
-  localparam int unsigned HISTORY = 4;  // charges kept per ID
+  // Reports need the charges of the last four map frames and the estimate needs a fifth.
+  localparam int unsigned HISTORY = 5;
   localparam int unsigned SUM_W = GRANT_WORDS_W + 2;
 
   // Charge history, newest charge in words[0] for map frame last_frame.
@@ -52,10 +60,10 @@ module ask_dem_bank
     logic [DEMAND_W-1:0] total;  // every charge since reset, modulo 2^32
   } history_row_t;
 
-  // Copy for demand reads: the total with and without the newest charge.
+  // Copy for demand reads: the history and the total without the newest charge.
   typedef struct packed {
     logic [DEMAND_W-1:0] older;
-    logic [DEMAND_W-1:0] total;
+    history_row_t history;
   } charged_row_t;
 
   // Report and the charge total up to its send frame.
@@ -124,12 +132,8 @@ module ask_dem_bank
                                        tl_bank_charge.frame_tag);
   assign charge_frame_s0 = timer_bank_frame_number + FRAME_NO_W'(2) - FRAME_NO_W'(charge_lead_s0);
 
-  // Grant words count whether or not the grant carried the report word
-  logic charge_report_req_unused;
-  assign charge_report_req_unused = tl_bank_charge.report_req;
-
   // HISTORY RAMS
-  // Two copies give the charge update and the report each a read port of their own.
+  // The charge update, the report and the read each have a copy of their own to read.
   logic history_wen;
   logic [ROW_W-1:0] history_waddr;
   history_row_t history_wdata;
@@ -211,7 +215,8 @@ module ask_dem_bank
   always_ff @(posedge clk) begin
     if (charge_accept_s0) begin
       charge_row_s1   <= charge_row_s0;
-      charge_words_s1 <= tl_bank_charge.words;
+      // The report word of a grant is not data, so S and the history leave it out.
+      charge_words_s1 <= tl_bank_charge.words - GRANT_WORDS_W'(tl_bank_charge.report_req);
       charge_frame_s1 <= charge_frame_s0;
     end
   end
@@ -243,7 +248,7 @@ module ask_dem_bank
   // CHARGE STAGE 2, SHIFT THE HISTORY
   logic [FRAME_NO_W-1:0] charge_step_s2;
   history_row_t charge_next_s2;
-  charged_row_t charge_charged_next_s2;
+  logic [DEMAND_W-1:0] charge_older_next_s2;
 
   assign charge_step_s2 = charge_frame_s2 - charge_history_s2.last_frame;
 
@@ -252,25 +257,18 @@ module ask_dem_bank
     charge_next_s2.last_frame = charge_frame_s2;
     charge_next_s2.words = '0;
     charge_next_s2.words[0] = charge_words_s2;
-    charge_charged_next_s2.total = charge_next_s2.total;
-    charge_charged_next_s2.older = charge_history_s2.total;
+    charge_older_next_s2 = charge_history_s2.total;
     case (charge_step_s2)
       FRAME_NO_W'(0): begin
         // A second charge for one map frame adds to it.
         charge_next_s2.words = charge_history_s2.words;
         charge_next_s2.words[0] = charge_history_s2.words[0] + charge_words_s2;
-        charge_charged_next_s2.older = charge_history_s2.total -
-            DEMAND_W'(charge_history_s2.words[0]);
+        charge_older_next_s2 = charge_history_s2.total - DEMAND_W'(charge_history_s2.words[0]);
       end
-      FRAME_NO_W'(1): begin
-        charge_next_s2.words[3:1] = charge_history_s2.words[2:0];
-      end
-      FRAME_NO_W'(2): begin
-        charge_next_s2.words[3:2] = charge_history_s2.words[1:0];
-      end
-      FRAME_NO_W'(3): begin
-        charge_next_s2.words[3] = charge_history_s2.words[0];
-      end
+      FRAME_NO_W'(1): charge_next_s2.words[4:1] = charge_history_s2.words[3:0];
+      FRAME_NO_W'(2): charge_next_s2.words[4:2] = charge_history_s2.words[2:0];
+      FRAME_NO_W'(3): charge_next_s2.words[4:3] = charge_history_s2.words[1:0];
+      FRAME_NO_W'(4): charge_next_s2.words[4] = charge_history_s2.words[0];
       default: ;
     endcase
   end
@@ -291,7 +289,8 @@ module ask_dem_bank
     if (charge_valid_s2) begin
       charge_row_s3 <= charge_row_s2;
       charge_history_s3 <= charge_next_s2;
-      charge_charged_s3 <= charge_charged_next_s2;
+      charge_charged_s3.history <= charge_next_s2;
+      charge_charged_s3.older <= charge_older_next_s2;
     end
   end
 
@@ -354,40 +353,49 @@ module ask_dem_bank
   end
 
   // REPORT STAGE 2, CHARGES AFTER THE SEND FRAME
+  // The base is formed for every count of newer entries while the count itself is found, and
+  // the count only selects, so the frame compare is not in series with the subtraction.
+  localparam int unsigned AFTER_CHOICES = 5;
+
   logic [FRAME_NO_W-1:0] report_newer_s2;  // history entries newer than the send frame
-  logic [SUM_W-1:0] report_pair_low_s2;
-  logic [SUM_W-1:0] report_pair_high_s2;
-  logic [SUM_W-1:0] report_after_s2;
+  logic [AFTER_CHOICES-1:0][DEMAND_W-1:0] report_base_choice_s2;
+  logic [DEMAND_W-1:0] report_base_s2;
 
   assign report_newer_s2 = report_history_s2.last_frame - report_send_frame_s2;
-  assign report_pair_low_s2 = SUM_W'(report_history_s2.words[0]) +
-      SUM_W'(report_history_s2.words[1]);
-  assign report_pair_high_s2 = SUM_W'(report_history_s2.words[2]) +
-      SUM_W'(report_history_s2.words[3]);
+
+  always_comb begin
+    logic [SUM_W-1:0] after;
+    after = '0;
+    for (int k = 0; k < AFTER_CHOICES; k++) begin
+      report_base_choice_s2[k] = report_history_s2.total - DEMAND_W'(after);
+      if (k < AFTER_CHOICES - 1) begin
+        after = after + SUM_W'(report_history_s2.words[k]);
+      end
+    end
+  end
 
   // A newest charge at or before the send frame, including a stale one, excludes nothing.
   always_comb begin
     if (report_newer_s2 == '0 || report_newer_s2[FRAME_NO_W-1]) begin
-      report_after_s2 = '0;
+      report_base_s2 = report_base_choice_s2[0];
     end else if (report_newer_s2 == FRAME_NO_W'(1)) begin
-      report_after_s2 = SUM_W'(report_history_s2.words[0]);
+      report_base_s2 = report_base_choice_s2[1];
     end else if (report_newer_s2 == FRAME_NO_W'(2)) begin
-      report_after_s2 = report_pair_low_s2;
+      report_base_s2 = report_base_choice_s2[2];
     end else if (report_newer_s2 == FRAME_NO_W'(3)) begin
-      report_after_s2 = report_pair_low_s2 + SUM_W'(report_history_s2.words[2]);
+      report_base_s2 = report_base_choice_s2[3];
     end else begin
-      report_after_s2 = report_pair_low_s2 + report_pair_high_s2;
+      report_base_s2 = report_base_choice_s2[4];
     end
   end
 
-  // REPORT STAGE 3, BASE
+  // REPORT STAGE 3, SLOT WRITE
+  // The base is formed a stage early so that a read at frame cycle 2 can still take a report
+  // pulsed in the first cycle of the frame from the forwarding registers below.
   logic report_valid_s3;
   logic [ROW_W-1:0] report_row_s3;
   logic report_slot_s3;
-  logic [DEMAND_W-1:0] report_words_s3;
-  logic [FRAME_TAG_W-1:0] report_tag_s3;
-  logic [DEMAND_W-1:0] report_total_s3;
-  logic [SUM_W-1:0] report_after_s3;
+  slot_row_t report_entry_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,16 +407,15 @@ module ask_dem_bank
 
   always_ff @(posedge clk) begin
     if (report_valid_s2) begin
-      report_row_s3   <= report_row_s2;
-      report_slot_s3  <= report_slot_s2;
-      report_words_s3 <= report_words_s2;
-      report_tag_s3   <= report_tag_s2;
-      report_total_s3 <= report_history_s2.total;
-      report_after_s3 <= report_after_s2;
+      report_row_s3 <= report_row_s2;
+      report_slot_s3 <= report_slot_s2;
+      report_entry_s3.tag <= report_tag_s2;
+      report_entry_s3.base <= report_base_s2;
+      report_entry_s3.words <= report_words_s2;
     end
   end
 
-  // REPORT STAGE 4, SLOT WRITE
+  // REPORT STAGE 4, LAST WRITE KEPT FOR FORWARDING
   logic report_valid_s4;
   logic [ROW_W-1:0] report_row_s4;
   logic report_slot_s4;
@@ -418,17 +425,15 @@ module ask_dem_bank
     if (!rst_n) begin
       report_valid_s4 <= 1'b0;
     end else begin
-      report_valid_s4 <= report_valid_s3;
+      report_valid_s4 <= report_valid_s3 && !dem_bank_walk_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (report_valid_s3) begin
-      report_row_s4 <= report_row_s3;
-      report_slot_s4 <= report_slot_s3;
-      report_entry_s4.tag <= report_tag_s3;
-      report_entry_s4.base <= report_total_s3 - DEMAND_W'(report_after_s3);
-      report_entry_s4.words <= report_words_s3;
+      report_row_s4   <= report_row_s3;
+      report_slot_s4  <= report_slot_s3;
+      report_entry_s4 <= report_entry_s3;
     end
   end
 
@@ -445,9 +450,9 @@ module ask_dem_bank
     slot_row_t slot_wdata;
 
     always_comb begin
-      slot_wen   = report_valid_s4 && (report_slot_s4 == 1'(s));
-      slot_waddr = report_row_s4;
-      slot_wdata = report_entry_s4;
+      slot_wen   = report_valid_s3 && (report_slot_s3 == 1'(s));
+      slot_waddr = report_row_s3;
+      slot_wdata = report_entry_s3;
       if (dem_bank_walk_valid) begin
         slot_wen   = 1'b1;
         slot_waddr = dem_bank_walk_row;
@@ -471,20 +476,65 @@ module ask_dem_bank
 
   // DEMAND READ STAGE 1
   logic read_slot_s1;
+  logic [ROW_W-1:0] read_row_s1;
+  slot_row_t read_entry_s1;
 
   always_ff @(posedge clk) begin
     if (dem_bank_read_valid) begin
       read_slot_s1 <= read_slot_s0;
+      read_row_s1 <= dem_bank_read_row;
       bank_dem_charged_ahead_s1 <= ahead_q[dem_bank_read_row];
       bank_dem_monitor_s1 <= monitor_q[dem_bank_read_row];
     end
   end
 
-  assign bank_dem_report_words_s1 = slot_rdata_s1[read_slot_s1].words;
-  assign bank_dem_report_base_s1 = slot_rdata_s1[read_slot_s1].base;
-  assign bank_dem_report_tag_s1 = slot_rdata_s1[read_slot_s1].tag;
-  assign bank_dem_charged_s1 = read_charged_s1.total;
+  // Reports written in the read cycle or the one after are taken from their stage registers.
+  always_comb begin
+    read_entry_s1 = slot_rdata_s1[read_slot_s1];
+    if (report_valid_s3 && (report_row_s3 == read_row_s1) && (report_slot_s3 == read_slot_s1)) begin
+      read_entry_s1 = report_entry_s3;
+    end else if (report_valid_s4 && (report_row_s4 == read_row_s1) &&
+                 (report_slot_s4 == read_slot_s1)) begin
+      read_entry_s1 = report_entry_s4;
+    end
+  end
+
+  assign bank_dem_report_words_s1 = read_entry_s1.words;
+  assign bank_dem_report_base_s1 = read_entry_s1.base;
+  assign bank_dem_report_tag_s1 = read_entry_s1.tag;
+  assign bank_dem_charged_s1 = read_charged_s1.history.total;
   assign bank_dem_charged_older_s1 = read_charged_s1.older;
+
+  // MONITORING ESTIMATE
+  logic read_update_s0;
+
+  assign read_update_s0 = dem_bank_read_pass && enable_q[dem_bank_read_row] &&
+      monitor_q[dem_bank_read_row];
+
+  ask_dem_estimate #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_estimate (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .timer_estimate_frame_start (timer_bank_frame_start),
+      .timer_estimate_frame_number(timer_bank_frame_number),
+      .bank_estimate_walk_valid   (dem_bank_walk_valid),
+      .bank_estimate_walk_row     (dem_bank_walk_row),
+      .bank_estimate_init_done    (dem_bank_init_done),
+      .ing_estimate_used_valid    (ing_bank_used_valid),
+      .ing_estimate_used          (ing_bank_used),
+      .csr_estimate_idle_words    (csr_bank_idle_words),
+      .bank_estimate_step_valid   (dem_bank_profile_valid),
+      .bank_estimate_step_alloc   (dem_bank_profile_alloc),
+      .bank_estimate_step         (dem_bank_profile_monitor_step),
+      .bank_estimate_read_valid   (dem_bank_read_valid),
+      .bank_estimate_read_pass    (dem_bank_read_pass),
+      .bank_estimate_read_update  (read_update_s0),
+      .bank_estimate_read_row     (dem_bank_read_row),
+      .bank_estimate_last_frame_s1(read_charged_s1.history.last_frame),
+      .bank_estimate_granted_s1   (read_charged_s1.history.words),
+      .estimate_bank_estimate_s1  (bank_dem_estimate_s1)
+  );
 
   // FLAG UPDATES
   logic [ROW_W-1:0] profile_row;

@@ -1,4 +1,4 @@
-// Grant-request mapper: service profiles, intervals and congestion scaling.
+// Grant-request mapper: service profiles, intervals, demand and congestion scaling.
 module ask_map
   import ask_pkg::*;
 #(
@@ -28,22 +28,22 @@ module ask_map
   localparam int unsigned PROFILE_ROWS = NUM_PORTS * ALLOCS_PER_PORT;
   localparam int unsigned ROW_W = (PROFILE_ROWS > 1) ? $clog2(PROFILE_ROWS) : 1;
   localparam int unsigned PROFILE_W = $bits(profile_row_t);
-  localparam int unsigned GROUP_SCALE_W = $bits(group_scale_row_t);
   localparam int unsigned POS_W = 6;  // position inside an interval of up to 64 frames
   localparam int unsigned FRAMES_LEFT_W = POS_W + 1;
   localparam logic [INTERVAL_LOG_W-1:0] MAX_INTERVAL_LOG = INTERVAL_LOG_W'(6);
+  localparam int unsigned SCALE_W = GRANT_WORDS_W + 1;
+  localparam int unsigned GUARANTEED_W = BUDGET_W + 2;
+  localparam int unsigned LEFT_W = DEMAND_W + 2;  // demand less budgets, signed
+  localparam int unsigned ROOM_W = GUARANTEED_W + 2;  // maximum less G, signed
+  localparam int unsigned SCALED_W = GRANT_WORDS_W + SCALE_W;
 
-  // Fields of a profile row that the request needs.
+  // Budgets kept per ID between passes.
   typedef struct packed {
-    logic enable;
-    demand_mode_e mode;
-    logic [TERM_W-1:0] terminal;
-    logic [INTERVAL_LOG_W-1:0] interval_log;
-    logic [POS_W-1:0] phase;
-    logic [WEIGHT_W-1:0] weight;
+    logic [BUDGET_W-1:0] assured;
     logic [BUDGET_W-1:0] fixed;
-    logic [GRANT_WORDS_W-1:0] maximum;
-  } profile_use_t;
+  } budget_row_t;
+
+  localparam int unsigned BUDGET_ROW_W = $bits(budget_row_t);
 
   function automatic logic [ROW_W-1:0] profile_row(input logic [PORT_W-1:0] port,
                                                    input logic [ALLOC_W-1:0] alloc);
@@ -53,6 +53,12 @@ module ask_map
   function automatic logic id_in_range(input logic [PORT_W-1:0] port,
                                        input logic [ALLOC_W-1:0] alloc);
     return (32'(port) < NUM_PORTS) && (32'(alloc) < ALLOCS_PER_PORT);
+  endfunction
+
+  // S(x) = floor(x * s / 65,536) for a request below 65,536 words.
+  function automatic logic [GRANT_WORDS_W-1:0] scaled(input logic [GRANT_WORDS_W-1:0] words,
+                                                      input logic [SCALE_W-1:0] scale);
+    return GRANT_WORDS_W'((SCALED_W'(words) * SCALED_W'(scale)) >> GRANT_WORDS_W);
   endfunction
 
   // RESET WALK
@@ -79,14 +85,12 @@ module ask_map
   logic cfg_profile_req;
   logic cfg_group_req;
   logic cfg_profile_in_range;
-  logic cfg_group_in_range;
   logic [PORT_W-1:0] cfg_port;
   logic [ALLOC_W-1:0] cfg_alloc;
   logic cfg_ack_s1;
   logic cfg_ack_s2;
   logic cfg_busy;
   logic cfg_profile_issue_s0;
-  logic cfg_group_issue_s0;
   logic cfg_profile_ram_s0;
 
   assign cfg_port = csr_map_cfg_req.index[ALLOC_W+:PORT_W];
@@ -97,7 +101,6 @@ module ask_map
       id_in_range(
       cfg_port, cfg_alloc
   );
-  assign cfg_group_in_range = 32'(csr_map_cfg_req.index) < NUM_GROUPS;
 
   // A request stays valid for one cycle after its ack, so two cycles are skipped.
   assign cfg_busy = cfg_ack_s1 || cfg_ack_s2;
@@ -105,7 +108,6 @@ module ask_map
   // Profile accesses take cycles with no sweep read.
   assign cfg_profile_issue_s0 = cfg_profile_req && !cfg_busy && !walk_active_q &&
       !dba_map_sweep_valid;
-  assign cfg_group_issue_s0 = cfg_group_req && !cfg_busy;
   assign cfg_profile_ram_s0 = cfg_profile_issue_s0 && cfg_profile_in_range;
 
   // PROFILE RAM
@@ -153,13 +155,14 @@ module ask_map
   // Engine writes are dropped during the walk, when every budget is still zero.
   logic budget_wen;
   logic [ROW_W-1:0] budget_waddr;
-  logic [BUDGET_W-1:0] budget_wdata;
-  logic [BUDGET_W-1:0] budget_rdata_s1;
+  budget_row_t budget_wdata;
+  budget_row_t budget_rdata_s1;
 
   always_comb begin
-    budget_wen   = 1'b0;
+    budget_wen = 1'b0;
     budget_waddr = profile_row(dba_map_budget.port, dba_map_budget.alloc);
-    budget_wdata = dba_map_budget.remaining;
+    budget_wdata.fixed = dba_map_budget.remaining;
+    budget_wdata.assured = dba_map_budget.assured_remaining;
     if (walk_active_q) begin
       budget_wen   = walk_write;
       budget_waddr = walk_row_q;
@@ -170,7 +173,7 @@ module ask_map
   end
 
   ask_ram_2p #(
-      .WIDTH(BUDGET_W),
+      .WIDTH(BUDGET_ROW_W),
       .DEPTH(PROFILE_ROWS)
   ) u_budget_ram (
       .clk  (clk),
@@ -180,6 +183,32 @@ module ask_map
       .wen  (budget_wen),
       .waddr(budget_waddr),
       .wdata(budget_wdata)
+  );
+
+  // DEMAND READS
+  // Every sweep reads its demand, which comes back two cycles later.
+  assign map_dem_read_valid = dba_map_sweep_valid;
+  assign map_dem_read = dba_map_sweep;
+
+  // CONGESTION SCALE
+  logic [NUM_GROUPS-1:0][SCALE_W-1:0] group_scale;
+  logic scale_ack;
+  logic scale_error;
+  logic [CFG_DATA_W-1:0] scale_rdata;
+
+  ask_map_scale u_scale (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .timer_scale_frame_start(timer_map_frame_start),
+      .qm_scale_group_yellow  (qm_map_group_yellow),
+      .map_scale_cfg_valid    (cfg_group_req),
+      .map_scale_cfg_write    (csr_map_cfg_req.write),
+      .map_scale_cfg_index    (csr_map_cfg_req.index),
+      .map_scale_cfg_row      (csr_map_cfg_req.data[$bits(group_scale_row_t)-1:0]),
+      .scale_map_cfg_ack      (scale_ack),
+      .scale_map_cfg_error    (scale_error),
+      .scale_map_cfg_rdata    (scale_rdata),
+      .scale_map_scale        (group_scale)
   );
 
   // SWEEP STAGE 1, RAM READ
@@ -204,18 +233,47 @@ module ask_map
     end
   end
 
-  // Only the interval position is taken from the map frame, and frame start waits for the
-  // group depth sampling of the scaled classes
-  logic map_inputs_unused;
-  assign map_inputs_unused = ^{dba_map_frame[FRAME_NO_W-1:POS_W], timer_map_frame_start};
+  // Only the interval position is taken from the map frame.
+  logic map_frame_unused;
+  assign map_frame_unused = ^dba_map_frame[FRAME_NO_W-1:POS_W];
 
-  // SWEEP STAGE 2, PROFILE REGISTERED
+  // SWEEP STAGE 1, INTERVAL POSITION AND BUDGETS
+  // Interval logs above 6 are served as 64 frames, the longest interval the phase can place.
+  logic [INTERVAL_LOG_W-1:0] interval_log_s1;
+  logic [POS_W-1:0] pos_mask_s1;
+  logic [POS_W-1:0] pos_s1;
+  logic opens_s1;
+  logic [GRANT_WORDS_W-1:0] poll_s1;
+
+  assign interval_log_s1 = (profile_rdata_s1.interval_log > MAX_INTERVAL_LOG) ? MAX_INTERVAL_LOG :
+      profile_rdata_s1.interval_log;
+  assign pos_mask_s1 = POS_W'((FRAMES_LEFT_W'(1) << interval_log_s1) - 1'b1);
+  assign pos_s1 = (map_frame_s1 - profile_rdata_s1.phase) & pos_mask_s1;
+  assign opens_s1 = (pos_s1 == '0);
+
+  always_comb begin
+    poll_s1 = '0;
+    if (opens_s1) begin
+      poll_s1 = (profile_rdata_s1.mode == MODE_MONITOR) ? profile_rdata_s1.monitor_step :
+          GRANT_WORDS_W'(1);
+    end
+  end
+
+  // SWEEP STAGE 2, OPERANDS REGISTERED
   logic sweep_valid_s2;
   logic sweep_live_s2;
   logic [PORT_W-1:0] sweep_port_s2;
-  logic [POS_W-1:0] map_frame_s2;
-  profile_use_t profile_s2;
-  logic [BUDGET_W-1:0] stored_budget_s2;
+  logic enable_s2;
+  logic status_poll_s2;
+  logic [TERM_W-1:0] terminal_s2;
+  logic [WEIGHT_W-1:0] weight_s2;
+  logic [FRAMES_LEFT_W-1:0] frames_left_s2;
+  logic [BUDGET_W-1:0] fixed_s2;
+  logic [BUDGET_W-1:0] assured_s2;
+  logic [GRANT_WORDS_W-1:0] poll_s2;
+  logic [GRANT_WORDS_W-1:0] non_assured_s2;
+  logic [GRANT_WORDS_W-1:0] maximum_s2;
+  logic [SCALE_W-1:0] scale_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,55 +287,130 @@ module ask_map
     if (sweep_valid_s1) begin
       sweep_live_s2 <= sweep_live_s1;
       sweep_port_s2 <= sweep_port_s1;
-      map_frame_s2 <= map_frame_s1;
-      profile_s2.enable <= profile_rdata_s1.enable;
-      profile_s2.mode <= profile_rdata_s1.mode;
-      profile_s2.terminal <= profile_rdata_s1.terminal;
-      profile_s2.interval_log <= profile_rdata_s1.interval_log;
-      profile_s2.phase <= profile_rdata_s1.phase;
-      profile_s2.weight <= profile_rdata_s1.weight;
-      profile_s2.fixed <= profile_rdata_s1.fixed;
-      profile_s2.maximum <= profile_rdata_s1.maximum;
-      stored_budget_s2 <= budget_rdata_s1;
+      enable_s2 <= profile_rdata_s1.enable;
+      status_poll_s2 <= opens_s1 && (profile_rdata_s1.mode == MODE_STATUS);
+      terminal_s2 <= profile_rdata_s1.terminal;
+      weight_s2 <= profile_rdata_s1.weight;
+      frames_left_s2 <= (FRAMES_LEFT_W'(1) << interval_log_s1) - FRAMES_LEFT_W'(pos_s1);
+      fixed_s2 <= opens_s1 ? profile_rdata_s1.fixed : budget_rdata_s1.fixed;
+      assured_s2 <= opens_s1 ? profile_rdata_s1.assured : budget_rdata_s1.assured;
+      poll_s2 <= poll_s1;
+      non_assured_s2 <= profile_rdata_s1.non_assured;
+      maximum_s2 <= profile_rdata_s1.maximum;
+      scale_s2 <= group_scale[profile_rdata_s1.group];
     end
   end
 
-  // SWEEP STAGE 2, INTERVAL POSITION
-  // Interval logs above 6 are served as 64 frames, the longest interval the phase can place.
-  logic [INTERVAL_LOG_W-1:0] interval_log_s2;
-  logic [POS_W-1:0] pos_mask_s2;
-  logic [POS_W-1:0] pos_s2;
-  logic opens_s2;
+  // SWEEP STAGE 2, SUPPRESSION
   logic suppressed_s2;
   logic active_s2;
-
-  assign interval_log_s2 = (profile_s2.interval_log > MAX_INTERVAL_LOG) ? MAX_INTERVAL_LOG :
-      profile_s2.interval_log;
-  assign pos_mask_s2 = POS_W'((FRAMES_LEFT_W'(1) << interval_log_s2) - 1'b1);
-  assign pos_s2 = (map_frame_s2 - profile_s2.phase) & pos_mask_s2;
-  assign opens_s2 = (pos_s2 == '0);
 
   always_comb begin
     suppressed_s2 = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (32'(sweep_port_s2) == p) begin
-        suppressed_s2 = tl_map_suppressed[p][profile_s2.terminal];
+        suppressed_s2 = tl_map_suppressed[p][terminal_s2];
       end
     end
   end
 
-  assign active_s2 = sweep_live_s2 && profile_s2.enable && !suppressed_s2;
+  // An ID whose demand read went unanswered requests nothing, which keeps the valid off the
+  // arithmetic below.
+  assign active_s2 = sweep_live_s2 && enable_s2 && !suppressed_s2 && dem_map_demand_valid;
 
-  // SWEEP STAGE 3, BUDGET
+  // SWEEP STAGE 2, DEMAND LEFT AFTER EACH BUDGET
+  // The three differences and every candidate sum are formed side by side from registered
+  // operands, and the signs only select, to keep a single adder ahead of the multiplier.
+  logic [LEFT_W-1:0] demand_s2;
+  logic [LEFT_W-1:0] after_fixed_s2;
+  logic [LEFT_W-1:0] after_assured_s2;
+  logic [LEFT_W-1:0] after_non_assured_s2;
+  logic short_of_fixed_s2;
+  logic short_of_assured_s2;
+  logic short_of_non_assured_s2;
+
+  assign demand_s2 = LEFT_W'(dem_map_demand);
+  assign after_fixed_s2 = demand_s2 - LEFT_W'(fixed_s2);
+  assign after_assured_s2 = demand_s2 - LEFT_W'(fixed_s2) - LEFT_W'(assured_s2);
+  assign after_non_assured_s2 = demand_s2 - LEFT_W'(fixed_s2) - LEFT_W'(assured_s2) -
+      LEFT_W'(non_assured_s2);
+  assign short_of_fixed_s2 = after_fixed_s2[LEFT_W-1];
+  assign short_of_assured_s2 = after_assured_s2[LEFT_W-1];
+  assign short_of_non_assured_s2 = after_non_assured_s2[LEFT_W-1];
+
+  // SWEEP STAGE 2, GUARANTEED AND NON-ASSURED
+  logic [GUARANTEED_W-1:0] guaranteed_s2;
+  logic [ROOM_W-1:0] room_before_s2;  // maximum less G, before the non-assured words
+  logic [GRANT_WORDS_W-1:0] non_assured_request_s2;
+  logic [SCALE_W-1:0] best_effort_cap_s2;  // d1 - ga - na, held at 65,536
+  logic [GUARANTEED_W-1:0] guaranteed_fixed_s2;
+  logic [GUARANTEED_W-1:0] guaranteed_demand_s2;
+  logic [GUARANTEED_W-1:0] guaranteed_full_s2;
+  logic [ROOM_W-1:0] room_fixed_s2;
+  logic [ROOM_W-1:0] room_demand_s2;
+  logic [ROOM_W-1:0] room_full_s2;
+  logic [GRANT_WORDS_W-1:0] scaled_left_s2;
+  logic [GRANT_WORDS_W-1:0] scaled_non_assured_s2;
+
+  assign guaranteed_fixed_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(fixed_s2);
+  assign guaranteed_demand_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(demand_s2);
+  assign guaranteed_full_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(fixed_s2) +
+      GUARANTEED_W'(assured_s2);
+  assign room_fixed_s2 = ROOM_W'(maximum_s2) - ROOM_W'(poll_s2) - ROOM_W'(fixed_s2);
+  assign room_demand_s2 = ROOM_W'(maximum_s2) - ROOM_W'(poll_s2) - ROOM_W'(demand_s2);
+  assign room_full_s2 = ROOM_W'(maximum_s2) - ROOM_W'(poll_s2) - ROOM_W'(fixed_s2) -
+      ROOM_W'(assured_s2);
+
+  // Below the assured budget the demand left is under the non-assured cap, so it fits 16 bits.
+  assign scaled_left_s2 = scaled(after_assured_s2[GRANT_WORDS_W-1:0], scale_s2);
+  assign scaled_non_assured_s2 = scaled(non_assured_s2, scale_s2);
+
+  always_comb begin
+    if (short_of_fixed_s2) begin
+      guaranteed_s2  = guaranteed_fixed_s2;
+      room_before_s2 = room_fixed_s2;
+    end else if (short_of_assured_s2) begin
+      guaranteed_s2  = guaranteed_demand_s2;
+      room_before_s2 = room_demand_s2;
+    end else begin
+      guaranteed_s2  = guaranteed_full_s2;
+      room_before_s2 = room_full_s2;
+    end
+
+    if (short_of_assured_s2) begin
+      non_assured_request_s2 = '0;
+    end else if (short_of_non_assured_s2) begin
+      non_assured_request_s2 = scaled_left_s2;
+    end else begin
+      non_assured_request_s2 = scaled_non_assured_s2;
+    end
+
+    if (short_of_non_assured_s2) begin
+      best_effort_cap_s2 = '0;
+    end else if (after_non_assured_s2[LEFT_W-2:GRANT_WORDS_W] != '0) begin
+      best_effort_cap_s2 = SCALE_W'(1) << GRANT_WORDS_W;
+    end else begin
+      best_effort_cap_s2 = SCALE_W'(after_non_assured_s2[GRANT_WORDS_W-1:0]);
+    end
+  end
+
+  // SWEEP STAGE 3
   logic sweep_valid_s3;
   logic sweep_live_s3;
   logic active_s3;
   logic report_req_s3;
-  logic [BUDGET_W-1:0] budget_s3;
-  logic [FRAMES_LEFT_W-1:0] frames_left_s3;
   logic [TERM_W-1:0] terminal_s3;
   logic [WEIGHT_W-1:0] weight_s3;
+  logic [FRAMES_LEFT_W-1:0] frames_left_s3;
+  logic [BUDGET_W-1:0] fixed_s3;
+  logic [BUDGET_W-1:0] assured_s3;
+  logic [GRANT_WORDS_W-1:0] poll_s3;
   logic [GRANT_WORDS_W-1:0] maximum_s3;
+  logic [SCALE_W-1:0] scale_s3;
+  logic [GUARANTEED_W-1:0] guaranteed_s3;
+  logic [ROOM_W-1:0] room_before_s3;
+  logic [GRANT_WORDS_W-1:0] non_assured_s3;
+  logic [SCALE_W-1:0] best_effort_cap_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,16 +424,51 @@ module ask_map
     if (sweep_valid_s2) begin
       sweep_live_s3 <= sweep_live_s2;
       active_s3 <= active_s2;
-      report_req_s3 <= active_s2 && (profile_s2.mode == MODE_STATUS) && opens_s2;
-      budget_s3 <= opens_s2 ? profile_s2.fixed : stored_budget_s2;
-      frames_left_s3 <= (FRAMES_LEFT_W'(1) << interval_log_s2) - FRAMES_LEFT_W'(pos_s2);
-      terminal_s3 <= profile_s2.terminal;
-      weight_s3 <= profile_s2.weight;
-      maximum_s3 <= profile_s2.maximum;
+      report_req_s3 <= active_s2 && status_poll_s2;
+      terminal_s3 <= terminal_s2;
+      weight_s3 <= weight_s2;
+      frames_left_s3 <= frames_left_s2;
+      fixed_s3 <= fixed_s2;
+      assured_s3 <= assured_s2;
+      poll_s3 <= poll_s2;
+      maximum_s3 <= maximum_s2;
+      scale_s3 <= scale_s2;
+      guaranteed_s3 <= guaranteed_s2;
+      room_before_s3 <= room_before_s2;
+      non_assured_s3 <= non_assured_request_s2;
+      best_effort_cap_s3 <= best_effort_cap_s2;
     end
   end
 
-  // SWEEP STAGE 4, REQUEST
+  // SWEEP STAGE 3, BEST EFFORT
+  // S(min(room, cap)) is taken as whichever of S(room) and S(cap) the compare picks, so the
+  // room subtraction and the compare run beside the multiplier instead of ahead of it.
+  logic [ROOM_W-1:0] room_s3;
+  logic [GRANT_WORDS_W-1:0] room_low_s3;  // the multiplier's own narrow copy of the room
+  logic room_positive_s3;
+  logic room_below_cap_s3;
+  logic [GRANT_WORDS_W-1:0] scaled_room_s3;
+  logic [GRANT_WORDS_W-1:0] scaled_cap_s3;
+  logic [GRANT_WORDS_W-1:0] best_effort_s3;
+
+  assign room_s3 = room_before_s3 - ROOM_W'(non_assured_s3);
+  assign room_low_s3 = room_before_s3[GRANT_WORDS_W-1:0] - non_assured_s3;
+  assign room_positive_s3 = !room_s3[ROOM_W-1] && (room_s3 != '0);
+  assign room_below_cap_s3 = room_s3 < ROOM_W'(best_effort_cap_s3);
+  assign scaled_room_s3 = scaled(room_low_s3, scale_s3);
+  assign scaled_cap_s3 = scaled(best_effort_cap_s3[GRANT_WORDS_W-1:0], scale_s3);
+
+  always_comb begin
+    if (!room_positive_s3) begin
+      best_effort_s3 = '0;
+    end else if (room_below_cap_s3) begin
+      best_effort_s3 = scaled_room_s3;
+    end else begin
+      best_effort_s3 = scaled_cap_s3;
+    end
+  end
+
+  // SWEEP STAGE 3, REQUEST
   request_t request_s3;
 
   always_comb begin
@@ -310,11 +478,16 @@ module ask_map
       request_s3.terminal = terminal_s3;
       request_s3.report_req = report_req_s3;
       request_s3.frames_left = frames_left_s3;
-      request_s3.budget = budget_s3;
-      request_s3.poll = GRANT_WORDS_W'(report_req_s3);
-      request_s3.guaranteed = active_s3 ? ((BUDGET_W + 2)'(budget_s3) + (BUDGET_W + 2)'(report_req_s3)) : '0;
+      request_s3.budget = fixed_s3;
+      request_s3.assured_budget = assured_s3;
       request_s3.weight = weight_s3;
       request_s3.maximum = maximum_s3;
+      if (active_s3) begin
+        request_s3.poll = poll_s3;
+        request_s3.guaranteed = guaranteed_s3;
+        request_s3.non_assured = non_assured_s3;
+        request_s3.best_effort = best_effort_s3;
+      end
     end
   end
 
@@ -332,61 +505,37 @@ module ask_map
     end
   end
 
-  // GROUP SCALING TABLE
-  group_scale_row_t [NUM_GROUPS-1:0] group_scale_q;
-  logic [GROUP_W-1:0] cfg_group;
-
-  assign cfg_group = csr_map_cfg_req.index[GROUP_W-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_scale_q <= '0;
-    end else if (cfg_group_issue_s0 && cfg_group_in_range && csr_map_cfg_req.write) begin
-      group_scale_q[cfg_group] <= csr_map_cfg_req.data[GROUP_SCALE_W-1:0];
-    end
-  end
-
   // TABLE RESPONSE
+  logic cfg_profile_ack_s1;
   logic cfg_error_s1;
   logic cfg_profile_read_s1;
-  logic [GROUP_SCALE_W-1:0] cfg_group_rdata_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_ack_s1 <= 1'b0;
       cfg_ack_s2 <= 1'b0;
+      cfg_profile_ack_s1 <= 1'b0;
       cfg_error_s1 <= 1'b0;
       cfg_profile_read_s1 <= 1'b0;
-      cfg_group_rdata_s1 <= '0;
     end else begin
-      cfg_ack_s1 <= cfg_profile_issue_s0 || cfg_group_issue_s0;
       cfg_ack_s2 <= cfg_ack_s1;
-      cfg_error_s1 <= (cfg_profile_issue_s0 && !cfg_profile_in_range) ||
-          (cfg_group_issue_s0 && !cfg_group_in_range);
+      cfg_profile_ack_s1 <= cfg_profile_issue_s0;
+      cfg_error_s1 <= cfg_profile_issue_s0 && !cfg_profile_in_range;
       cfg_profile_read_s1 <= cfg_profile_ram_s0 && !csr_map_cfg_req.write;
-      if (cfg_group_issue_s0 && cfg_group_in_range && !csr_map_cfg_req.write) begin
-        cfg_group_rdata_s1 <= group_scale_q[cfg_group];
-      end else begin
-        cfg_group_rdata_s1 <= '0;
-      end
     end
   end
+
+  assign cfg_ack_s1 = cfg_profile_ack_s1;
 
   always_comb begin
     map_csr_cfg_rsp = '0;
     map_csr_cfg_rsp.init_done = !walk_active_q;
-    map_csr_cfg_rsp.ack = cfg_ack_s1;
-    map_csr_cfg_rsp.error = cfg_error_s1;
+    map_csr_cfg_rsp.ack = cfg_profile_ack_s1 || scale_ack;
+    map_csr_cfg_rsp.error = cfg_error_s1 || scale_error;
     if (cfg_profile_read_s1) begin
       map_csr_cfg_rsp.rdata = CFG_DATA_W'(profile_rdata_s1);
     end else begin
-      map_csr_cfg_rsp.rdata = CFG_DATA_W'(cfg_group_rdata_s1);
+      map_csr_cfg_rsp.rdata = scale_rdata;
     end
   end
-
-  // DEMAND READS
-  // No class reads demand until the scaled classes are built.
-  assign map_dem_read_valid = 1'b0;
-  assign map_dem_read = '0;
 
 endmodule

@@ -124,10 +124,39 @@ struct Request {
   bool report_req = false;
   int frames_left = 0;
   uint32_t budget = 0;
+  uint32_t assured_budget = 0;
+  uint32_t poll = 0;
   uint32_t guaranteed = 0;
+  uint32_t non_assured = 0;
+  uint32_t best_effort = 0;
   int weight = 0;
   uint32_t maximum = 0;
 };
+
+// GROUP SCALING ROW
+struct ScaleRow {
+  uint32_t lower = 0;
+  uint32_t upper = 0;
+
+  Row pack() const {
+    Row row;
+    row.set(0, 21, lower);
+    row.set(21, 21, upper);
+    return row;
+  }
+};
+
+// Scale of a group from its row and yellow depth, as the interface note defines it.
+uint32_t group_scale(const ScaleRow& row, uint32_t yellow) {
+  if (row.upper == 0 || yellow <= row.lower) return 65536;
+  if (yellow >= row.upper) return 0;
+  uint64_t reciprocal = (uint64_t{1} << 32) / (row.upper - row.lower);
+  return static_cast<uint32_t>((uint64_t{row.upper - yellow} * reciprocal) >> 16);
+}
+
+uint32_t scale_words(uint64_t words, uint32_t scale) {
+  return static_cast<uint32_t>((words * scale) >> 16);
+}
 
 struct CfgCommand {
   bool write = false;
@@ -197,6 +226,8 @@ class Bench {
     top_->report_valid = 0;
     top_->charge_valid = 0;
     top_->read_valid = 0;
+    top_->used_valid = 0;
+    top_->tb_demand_valid = 0;
     top_->cfg_valid = 0;
   }
 
@@ -208,6 +239,7 @@ class Bench {
     top_->clk = 0;
     top_->eval();
     monitor_cfg();
+    if (cycle_hook_) cycle_hook_();
     if (monitor) monitor();
     top_->clk = 1;
     top_->eval();
@@ -288,6 +320,44 @@ class Bench {
     check(top_->map_init_done && top_->dem_init_done, "init_done within the clear limit", 1, 0);
   }
 
+  // GROUP SCALING ROWS
+  // Each acknowledged write is kept with its ack cycle, so the rows of any frame can be found.
+  struct ScaleWrite {
+    uint64_t ack = 0;
+    int group = 0;
+    ScaleRow row;
+  };
+  std::vector<ScaleWrite> scale_writes_;
+  long scale_acks_at_start_ = 0;
+  long scale_refused_ = 0;
+
+  void write_scale_row(int group, const ScaleRow& row) {
+    CfgCommand command;
+    command.write = true;
+    command.table = kTableGroupScale;
+    command.index = static_cast<uint32_t>(group);
+    command.data = row.pack();
+    // A row whose upper threshold is set but not above the lower one is refused.
+    bool refused = row.upper != 0 && row.upper <= row.lower;
+    command.done = [this, group, row, refused](bool error, const Row&, uint64_t cycle) {
+      check_eq("group scaling write error", refused, error);
+      scale_refused_ += refused;
+      if (refused) return;
+      scale_writes_.push_back({cycle, group, row});
+      scale_acks_at_start_ += frame_cycle(cycle) <= 1;
+    };
+    cfg_queue_.push_back(command);
+  }
+
+  // Rows acknowledged before the given cycle.
+  std::vector<ScaleRow> scale_rows_before(uint64_t cycle) const {
+    std::vector<ScaleRow> rows(kGroups);
+    for (const ScaleWrite& write : scale_writes_) {
+      if (write.ack < cycle) rows[write.group] = write.row;
+    }
+    return rows;
+  }
+
   // TESTS
   int run_map();
   int run_dem();
@@ -305,6 +375,7 @@ class Bench {
   bool cfg_gap_ = false;
   uint64_t cfg_start_ = 0;
   std::function<void(const CfgCommand&, uint64_t)> cfg_start_hook_;
+  std::function<void()> cycle_hook_;  // runs in the monitor phase of every cycle
 
   uint32_t random(uint32_t limit) { return static_cast<uint32_t>(rng_() % limit); }
   bool chance(int percent) { return random(100) < static_cast<uint32_t>(percent); }
@@ -329,17 +400,12 @@ void Bench::table_errors() {
 
   std::vector<Row> rows(kGroups);
   for (int group = 0; group < kGroups; group += 3) {
-    rows[group].set(0, 21, random(1u << 21));
-    rows[group].set(21, 21, random(1u << 21));
-    CfgCommand command;
-    command.write = true;
-    command.table = kTableGroupScale;
-    command.index = group;
-    command.data = rows[group];
-    command.done = [this](bool error, const Row&, uint64_t) {
-      check_eq("group scaling write", 0, error);
-    };
-    cfg_queue_.push_back(command);
+    ScaleRow row;
+    row.lower = random(1u << 20);
+    row.upper = chance(20) ? 0 : row.lower + 1 + random(1u << 20);
+    rows[group] = row.pack();
+    write_scale_row(group, row);
+    write_scale_row(group, ScaleRow{row.lower + 5, row.lower + 5});
   }
   for (int group = 0; group < kGroups; group++) {
     CfgCommand command;
@@ -359,11 +425,14 @@ void Bench::table_errors() {
 // MAPPER
 int Bench::run_map() {
   reset();
+  top_->demand_from_tb = 1;
+  for (int group = 0; group < kGroups; group++) set_wide(top_->group_yellow, group * 21, 21, 0);
   wait_init();
   table_errors();
 
   std::vector<std::vector<Profile>> profiles(kPorts, std::vector<Profile>(kAllocs));
   std::vector<std::vector<uint32_t>> budgets(kPorts, std::vector<uint32_t>(kAllocs, 0));
+  std::vector<std::vector<uint32_t>> assured_budgets(kPorts, std::vector<uint32_t>(kAllocs, 0));
   std::vector<std::vector<bool>> suppressed(kPorts, std::vector<bool>(kTerminals, false));
 
   // IDS UNDER TEST
@@ -384,17 +453,17 @@ int Bench::run_map() {
   auto random_profile = [this](int index) {
     Profile profile;
     profile.enable = !chance(10);
-    profile.mode = chance(25) ? 1 : 0;
+    profile.mode = chance(30) ? 1 : 0;
     profile.terminal = static_cast<int>(random(kTerminals));
     profile.group = static_cast<int>(random(kGroups));
     profile.interval_log = index % 8;
     profile.phase = static_cast<int>(random(64));
     profile.weight = static_cast<int>(random(256));
     profile.fixed = chance(5) ? (1u << 22) - 2 : random(5000);
-    profile.assured = random(1u << 22);
-    profile.non_assured = random(1u << 16);
-    profile.maximum = random(1u << 16);
-    profile.monitor_step = random(1u << 16);
+    profile.assured = chance(10) ? random(1u << 22) : random(8000);
+    profile.non_assured = chance(20) ? random(1u << 16) : random(6000);
+    profile.maximum = chance(30) ? random(1u << 16) : 4000 + random(30000);
+    profile.monitor_step = chance(10) ? 0xffff - random(4) : random(3000);
     return profile;
   };
 
@@ -431,18 +500,124 @@ int Bench::run_map() {
   for (auto [port, alloc] : ids) read_profile(port, alloc);
   wait_cfg_idle();
 
+  // YELLOW DEPTHS AND SCALES
+  // Depths move every few cycles. The scales of each frame come from the rows acknowledged
+  // before its first cycle and the depths driven in that cycle.
+  std::vector<uint32_t> yellow(kGroups, 0);
+  std::map<uint64_t, std::vector<uint32_t>> frame_scales;
+  long scale_full = 0;
+  long scale_zero = 0;
+  long scale_between = 0;
+  long scale_off = 0;
+  long scale_span_one = 0;  // span 1, where no depth lies between the thresholds
+  long scale_span_two = 0;  // span 2 with the depth between, half scale
+  long scale_span_large = 0;  // span of 2^20 or more with the depth between
+
+  auto drive_yellow = [this, &yellow]() {
+    for (int group = 0; group < kGroups; group++) {
+      set_wide(top_->group_yellow, group * 21, 21, yellow[group]);
+    }
+  };
+
+  auto move_yellow = [this, &yellow]() {
+    const std::vector<ScaleRow> rows = scale_rows_before(cycle_ + 1);
+    for (int group = 0; group < kGroups; group++) {
+      if (!chance(20)) continue;
+      const ScaleRow& row = rows[group];
+      uint32_t pick = random(6);
+      if (pick == 0) {
+        yellow[group] = row.lower;
+      } else if (pick == 1) {
+        yellow[group] = row.upper;
+      } else if (pick == 2 && row.upper > row.lower + 1) {
+        yellow[group] = row.lower + 1 + random(row.upper - row.lower - 1);
+      } else if (pick == 3 && row.upper > 0) {
+        yellow[group] = row.upper - 1;
+      } else {
+        yellow[group] = random(1u << 21);
+      }
+    }
+  };
+
+  // The scale model runs in the monitor phase of every frame's first cycle.
+  auto sample_scales = [&]() {
+    if (frame_cycle(cycle_) != 0) return;
+    const std::vector<ScaleRow> rows = scale_rows_before(cycle_);
+    std::vector<uint32_t> scales(kGroups);
+    for (int group = 0; group < kGroups; group++) {
+      scales[group] = group_scale(rows[group], yellow[group]);
+      scale_off += rows[group].upper == 0;
+      scale_full += scales[group] == 65536;
+      scale_zero += scales[group] == 0;
+      scale_between += scales[group] > 0 && scales[group] < 65536;
+      uint32_t span = rows[group].upper > rows[group].lower ? rows[group].upper - rows[group].lower : 0;
+      bool between = yellow[group] > rows[group].lower && yellow[group] < rows[group].upper;
+      scale_span_one += span == 1;
+      scale_span_two += span == 2 && between;
+      scale_span_large += span >= (1u << 20) && between;
+    }
+    frame_scales[frame_of(cycle_)] = scales;
+  };
+
+  // Rows for the divider at span 1, 2 and large spans, and scaling off.
+  auto special_rows = [this](int round) {
+    std::vector<std::pair<int, ScaleRow>> rows;
+    rows.push_back({1, ScaleRow{1000, 1001}});
+    rows.push_back({2, ScaleRow{5000, 5002}});
+    rows.push_back({4, ScaleRow{0, (1u << 21) - 1}});
+    rows.push_back({5, ScaleRow{7, (1u << 21) - 1}});
+    rows.push_back({7, ScaleRow{300000, 0}});
+    rows.push_back({8, ScaleRow{60000, 50000}});
+    rows.push_back({10, ScaleRow{0, 1}});
+    rows.push_back({11, ScaleRow{1u << 20, (1u << 20) + 3}});
+    for (int group = 12; group < kGroups; group += 2) {
+      uint32_t lower = random(1u << 20);
+      uint32_t span = (round + group) % 3 == 0 ? 1 + random(64) : 1 + random(1u << 20);
+      rows.push_back({group, ScaleRow{lower, lower + span}});
+    }
+    return rows;
+  };
+  cycle_hook_ = sample_scales;
+  for (auto [group, row] : special_rows(0)) write_scale_row(group, row);
+  wait_cfg_idle();
+
+  // DEMAND CHOICE
+  // Demand lands on and around each budget edge, as well as at random and at the top.
+  auto pick_demand = [this](const Request& request, const Profile& profile) -> uint32_t {
+    uint64_t fixed = request.budget;
+    uint64_t assured = request.assured_budget;
+    uint64_t edges[] = {0, fixed, fixed + assured, fixed + assured + profile.non_assured,
+                        fixed + assured + profile.non_assured + profile.maximum};
+    uint32_t pick = random(10);
+    if (pick < 5) {
+      int64_t value = static_cast<int64_t>(edges[random(5)]) + static_cast<int64_t>(random(7)) - 3;
+      return static_cast<uint32_t>(std::max<int64_t>(0, value));
+    }
+    if (pick == 5) return 0xffffffffu - random(3);
+    if (pick == 6) return static_cast<uint32_t>(rng_());
+    return random(90000);
+  };
+
   // FRAMES
   std::deque<Request> expected;
+  std::deque<std::pair<uint64_t, uint32_t>> demands;  // cycle, demand for the mapper
   std::deque<std::pair<uint64_t, Request>> budget_writes;  // cycle, request it answers
   long sweeps = 0;
   long polls = 0;
+  long probes = 0;
   long clipped = 0;
   long opened = 0;
   long suppressed_seen = 0;
+  long assured_granted = 0;
+  long assured_carried = 0;
+  long non_assured_scaled = 0;
+  long best_effort_seen = 0;
+  long best_effort_capped = 0;
   uint64_t first_frame = 1000;
   int frames = 140;
 
-  auto model_request = [&](int port, int alloc, uint64_t map_frame) {
+  auto model_request = [&](int port, int alloc, uint64_t map_frame, uint32_t demand,
+                           uint32_t scale) {
     const Profile& profile = profiles[port][alloc];
     int interval_log = profile.interval_log > 6 ? 6 : profile.interval_log;
     int64_t interval = int64_t{1} << interval_log;
@@ -452,20 +627,47 @@ int Bench::run_map() {
     request.port = port;
     request.alloc = alloc;
     request.budget = pos == 0 ? profile.fixed : budgets[port][alloc];
+    request.assured_budget = pos == 0 ? profile.assured : assured_budgets[port][alloc];
     bool is_suppressed = suppressed[port][profile.terminal];
     request.active = profile.enable && !is_suppressed;
     request.report_req = request.active && profile.mode == 0 && pos == 0;
-    request.guaranteed = request.active ? request.budget + (request.report_req ? 1 : 0) : 0;
     request.frames_left = static_cast<int>(interval - pos);
     request.terminal = profile.terminal;
     request.weight = profile.weight;
     request.maximum = profile.maximum;
+    if (request.active) {
+      uint64_t poll = pos == 0 ? (profile.mode == 1 ? profile.monitor_step : 1) : 0;
+      uint64_t fixed = request.budget;
+      uint64_t assured = request.assured_budget;
+      uint64_t left = demand > fixed ? demand - fixed : 0;
+      uint64_t assured_words = std::min<uint64_t>(assured, left);
+      uint64_t guaranteed = poll + fixed + assured_words;
+      uint64_t non_assured = std::min<uint64_t>(profile.non_assured, left - assured_words);
+      uint64_t scaled_non_assured = scale_words(non_assured, scale);
+      int64_t room = static_cast<int64_t>(profile.maximum) - static_cast<int64_t>(guaranteed) -
+                     static_cast<int64_t>(scaled_non_assured);
+      uint64_t room_words = room > 0 ? static_cast<uint64_t>(room) : 0;
+      uint64_t best_effort =
+          scale_words(std::min<uint64_t>(room_words, left - assured_words - non_assured), scale);
+      request.poll = static_cast<uint32_t>(poll);
+      request.guaranteed = static_cast<uint32_t>(guaranteed);
+      request.non_assured = static_cast<uint32_t>(scaled_non_assured);
+      request.best_effort = static_cast<uint32_t>(best_effort);
+      probes += profile.mode == 1 && poll > 0;
+      assured_granted += assured_words > 0;
+      assured_carried += assured_words > 0 && pos != 0;
+      non_assured_scaled += scaled_non_assured > 0 && scale > 0 && scale < 65536;
+      best_effort_seen += best_effort > 0;
+      best_effort_capped += best_effort > 0 && room_words < left - assured_words - non_assured;
+    }
     opened += pos == 0;
     polls += request.report_req;
     suppressed_seen += profile.enable && is_suppressed;
     return request;
   };
 
+  drive_yellow();
+  cycle_hook_ = sample_scales;
   for (int frame = 0; frame < frames; frame++) {
     uint64_t map_frame = first_frame + static_cast<uint64_t>(frame);
 
@@ -481,11 +683,13 @@ int Bench::run_map() {
       }
     }
 
-    // A few table commands land in the middle of the sweep and must wait for idle cycles.
+    // Table commands land in the middle of the sweep. Profile commands wait for idle cycles,
+    // and group scaling rows change while frames start.
     if (frame % 7 == 3) {
       auto [port, alloc] = ids[random(static_cast<uint32_t>(ids.size()))];
       Profile profile = profiles[port][alloc];
       profile.fixed = random(5000);
+      profile.assured = random(3000);
       profile.enable = true;
       write_profile(port, alloc, profile);
     }
@@ -493,12 +697,16 @@ int Bench::run_map() {
       auto [port, alloc] = ids[random(static_cast<uint32_t>(ids.size()))];
       read_profile(port, alloc);
     }
+    if (frame % 5 == 1) {
+      for (auto [group, row] : special_rows(frame)) {
+        if (chance(30)) write_scale_row(group, row);
+      }
+    }
 
     std::size_t next = 0;
-    Request sweep_request;
-    bool sweep_now = false;
     while (next < ids.size() || !expected.empty() || !budget_writes.empty() || !cfg_idle()) {
-      sweep_now = next < ids.size() && !chance(10);
+      // No sweep in the first two cycles of a frame, as the engine never sweeps there.
+      bool sweep_now = next < ids.size() && !chance(10) && frame_cycle(cycle_) >= 2;
       int sweep_port = sweep_now ? ids[next].first : 0;
       int sweep_alloc = sweep_now ? ids[next].second : 0;
       bool budget_now = !budget_writes.empty() && budget_writes.front().first <= cycle_;
@@ -507,37 +715,63 @@ int Bench::run_map() {
           budget_request.alloc == sweep_alloc) {
         budget_now = false;
       }
+      if (chance(5)) move_yellow();
+
+      // A row written 35 cycles before a frame starts is acknowledged in the frame's first or
+      // second cycle, and must wait for the next pass.
+      uint64_t before_start = frame_len_ - frame_cycle(cycle_);
+      if (cfg_idle() && frame % 2 == 0 && (before_start == 35 || before_start == 34)) {
+        ScaleRow row;
+        row.lower = random(1u << 18);
+        row.upper = row.lower + 1 + random(1u << 18);
+        write_scale_row(static_cast<int>(random(kGroups)), row);
+      }
       step(
           [&]() {
+            drive_yellow();
             if (sweep_now) {
               top_->sweep_valid = 1;
               top_->sweep_port = sweep_port;
               top_->sweep_alloc = sweep_alloc;
               top_->sweep_frame = static_cast<uint32_t>(map_frame);
             }
+            if (!demands.empty() && demands.front().first == cycle_) {
+              top_->tb_demand_valid = 1;
+              top_->tb_demand = demands.front().second;
+              demands.pop_front();
+            }
             if (budget_now) {
-              // The engine grants all of G or a clipped part; the report word is taken first.
+              // The engine grants all of G or a clipped part, split as poll, fixed, assured.
               uint32_t granted = budget_request.guaranteed;
               if (budget_request.active && chance(40)) {
                 granted = random(budget_request.guaranteed + 1);
                 clipped += granted < budget_request.guaranteed;
               }
-              uint32_t fixed_words = granted;
-              if (budget_request.report_req && granted > 0) fixed_words = granted - 1;
+              uint32_t poll_words = std::min(granted, budget_request.poll);
+              uint32_t fixed_words = std::min(granted - poll_words, budget_request.budget);
+              uint32_t assured_words = granted - poll_words - fixed_words;
               uint32_t remaining = budget_request.budget - fixed_words;
+              uint32_t assured_remaining = budget_request.assured_budget - assured_words;
               top_->budget_valid = 1;
               top_->budget_port = budget_request.port;
               top_->budget_alloc = budget_request.alloc;
               top_->budget_remaining = remaining;
+              top_->budget_assured_remaining = assured_remaining;
               budgets[budget_request.port][budget_request.alloc] = remaining;
+              assured_budgets[budget_request.port][budget_request.alloc] = assured_remaining;
               budget_writes.pop_front();
             }
           },
           [&]() {
             if (sweep_now) {
-              Request request = model_request(sweep_port, sweep_alloc, map_frame);
+              const Profile& profile = profiles[sweep_port][sweep_alloc];
+              uint32_t scale = frame_scales[frame_of(cycle_)][profile.group];
+              Request opened_budgets = model_request(sweep_port, sweep_alloc, map_frame, 0, scale);
+              uint32_t demand = pick_demand(opened_budgets, profile);
+              Request request = model_request(sweep_port, sweep_alloc, map_frame, demand, scale);
               request.due = cycle_ + 4;
               expected.push_back(request);
+              demands.push_back({cycle_ + 2, demand});
               sweeps++;
               next++;
             }
@@ -549,27 +783,33 @@ int Bench::run_map() {
               check_eq("request active", want.active, top_->request_active);
               check_eq("request report_req", want.report_req, top_->request_report_req);
               check_eq("request budget", want.budget, top_->request_budget);
+              check_eq("request assured budget", want.assured_budget,
+                       top_->request_assured_budget);
+              check_eq("request poll", want.poll, top_->request_poll);
               check_eq("request guaranteed", want.guaranteed, top_->request_guaranteed);
+              check_eq("request non_assured", want.non_assured, top_->request_non_assured);
+              check_eq("request best_effort", want.best_effort, top_->request_best_effort);
               check_eq("request frames_left", static_cast<uint64_t>(want.frames_left),
                        top_->request_frames_left);
               check_eq("request terminal", static_cast<uint64_t>(want.terminal),
                        top_->request_terminal);
               check_eq("request weight", static_cast<uint64_t>(want.weight), top_->request_weight);
               check_eq("request maximum", want.maximum, top_->request_maximum);
-              check_eq("request non_assured", 0, top_->request_non_assured);
-              check_eq("request best_effort", 0, top_->request_best_effort);
               budget_writes.push_back({cycle_ + 1 + random(8), want});
             }
             if (due) expected.pop_front();
-            check_eq("no demand read", 0, top_->map_read_valid);
+            check_eq("demand read with the sweep", sweep_now, top_->map_read_valid);
           });
     }
     for (int i = 0; i < 6; i++) step(nullptr, nullptr);
   }
 
   // RESET IN MID-TRAFFIC
-  // A sweep and a profile write are in flight when reset is asserted.
+  // A sweep and a profile write are in flight when reset is asserted. From here the mapper
+  // takes its demand from the tracker, which answers zero.
+  top_->demand_from_tb = 0;
   write_profile(ids[0].first, ids[0].second, random_profile(3));
+  while (frame_cycle(cycle_) < 2 || frame_cycle(cycle_) > frame_len_ - 4) step(nullptr, nullptr);
   for (int i = 0; i < 3; i++) {
     step([&]() {
       top_->sweep_valid = 1;
@@ -577,14 +817,20 @@ int Bench::run_map() {
       top_->sweep_alloc = ids[i].second;
     }, nullptr);
   }
+  cycle_hook_ = nullptr;
   reset();
   cfg_queue_.clear();
   cfg_active_ = false;
   cfg_gap_ = false;
+  scale_writes_.clear();
   for (auto& row : profiles) std::fill(row.begin(), row.end(), Profile{});
   for (auto& row : budgets) std::fill(row.begin(), row.end(), 0u);
+  for (auto& row : assured_budgets) std::fill(row.begin(), row.end(), 0u);
 
-  // Sweeps in the first cycles after reset, before the clear, answer with an empty request.
+  // Sweeps from the first cycle the engine may sweep after reset, before the clear, answer
+  // with an empty request.
+  step(nullptr, nullptr);
+  step(nullptr, nullptr);
   for (int i = 0; i < 12; i++) {
     bool sweep_now = i < 6;
     step([&]() {
@@ -599,6 +845,8 @@ int Bench::run_map() {
       if (due) {
         check_eq("empty request active", 0, top_->request_active);
         check_eq("empty request budget", 0, top_->request_budget);
+        check_eq("empty request assured budget", 0, top_->request_assured_budget);
+        check_eq("empty request guaranteed", 0, top_->request_guaranteed);
         check_eq("empty request frames_left", 0, top_->request_frames_left);
         check_eq("empty request terminal", 0, top_->request_terminal);
       }
@@ -608,7 +856,8 @@ int Bench::run_map() {
   for (int i = 0; i < 8; i++) read_profile(ids[i].first, ids[i].second);
   wait_cfg_idle();
   for (std::size_t i = 0; i < ids.size(); i++) {
-    Request want = model_request(ids[i].first, ids[i].second, 77);
+    while (frame_cycle(cycle_) < 2 || frame_cycle(cycle_) > frame_len_ - 6) step(nullptr, nullptr);
+    Request want = model_request(ids[i].first, ids[i].second, 77, 0, 65536);
     step([&]() {
       top_->sweep_valid = 1;
       top_->sweep_port = ids[i].first;
@@ -620,15 +869,30 @@ int Bench::run_map() {
       check_eq("cleared request valid", 1, top_->request_valid);
       check_eq("cleared request active", want.active, top_->request_active);
       check_eq("cleared request budget", want.budget, top_->request_budget);
+      check_eq("cleared request assured budget", want.assured_budget,
+               top_->request_assured_budget);
       check_eq("cleared request frames_left", static_cast<uint64_t>(want.frames_left),
                top_->request_frames_left);
     });
   }
 
-  std::printf("map: %ld sweeps, %ld interval starts, %ld polls, %ld clipped grants, "
-              "%ld suppressed\n",
-              sweeps, opened, polls, clipped, suppressed_seen);
-  check(polls > 0 && clipped > 0 && suppressed_seen > 0 && opened > 0, "cases covered", 1, 0);
+  std::printf("map: %ld sweeps, %ld interval starts, %ld polls, %ld monitoring probes, "
+              "%ld clipped grants, %ld suppressed, %ld with assured words (%ld carried over), "
+              "%ld scaled non-assured, %ld best effort (%ld held to the maximum)\n",
+              sweeps, opened, polls, probes, clipped, suppressed_seen, assured_granted,
+              assured_carried, non_assured_scaled, best_effort_seen, best_effort_capped);
+  std::printf("map: group scales per frame: %ld off, %ld full, %ld zero, %ld between; "
+              "%ld rows acknowledged in a frame's first two cycles\n",
+              scale_off, scale_full, scale_zero, scale_between, scale_acks_at_start_);
+  std::printf("map: %ld group scaling rows refused; spans of 1: %ld, of 2 with the depth "
+              "between: %ld, of 2^20 or more with the depth between: %ld\n",
+              scale_refused_, scale_span_one, scale_span_two, scale_span_large);
+  check(polls > 0 && probes > 0 && clipped > 0 && suppressed_seen > 0 && opened > 0 &&
+            assured_carried > 0 && non_assured_scaled > 0 && best_effort_capped > 0 &&
+            scale_off > 0 && scale_zero > 0 && scale_between > 0 && scale_acks_at_start_ > 0 &&
+            scale_refused_ > 0 && scale_span_one > 0 && scale_span_two > 0 &&
+            scale_span_large > 0,
+        "cases covered", 1, 0);
   return finish("unit-mapdem map");
 }
 
@@ -644,8 +908,29 @@ struct DemandModel {
   bool enable = false;
   bool monitor = false;
   bool settling = false;  // a profile write is in flight
+  uint32_t monitor_step = 0;
   std::vector<Report> reports;
   std::map<uint64_t, uint64_t> charges;  // map frame to words
+  std::map<uint64_t, uint64_t> used;  // frame to used words
+  uint64_t estimate = 0;
+  uint64_t last_pass_frame = ~uint64_t{0};
+
+  // The pass of frame N moves the estimate on from frame N - 2.
+  enum class Update { kUnchanged, kGrown, kCollapsed };
+  Update update_estimate(uint64_t frame, uint64_t idle_words) {
+    if (frame < 2) return Update::kUnchanged;
+    auto charged = charges.find(frame - 2);
+    uint64_t granted = charged == charges.end() ? 0 : charged->second;
+    auto found = used.find(frame - 2);
+    uint64_t used_words = found == used.end() ? 0 : found->second;
+    if (granted == 0) return Update::kUnchanged;
+    if (used_words > 0 && used_words + idle_words >= granted) {
+      estimate = std::min<uint64_t>(estimate + monitor_step, 0xffffffffu);
+      return Update::kGrown;
+    }
+    estimate = used_words;
+    return Update::kCollapsed;
+  }
 
   // Last report presented before frame N, and the words charged for t + 1 to N + 1.
   void usable(uint64_t frame, uint64_t& words, uint64_t& since, int& tag) const {
@@ -668,6 +953,7 @@ int Bench::run_dem() {
   frame_len_ = 400;
   const uint64_t deadline = 250;
   reset();
+  top_->demand_from_tb = 0;
   wait_init();
   table_errors();
 
@@ -701,26 +987,30 @@ int Bench::run_dem() {
     profile.mode = mode;
     profile.terminal = static_cast<int>(random(kTerminals));
     profile.fixed = random(100);
+    profile.monitor_step = chance(5) ? 0xffff : random(2000);
+    uint32_t step = profile.monitor_step;
     CfgCommand command;
     command.write = true;
     command.table = kTableProfile;
     command.index = static_cast<uint32_t>(512 * port + alloc);
     command.data = profile.pack();
-    command.done = [&model, port, alloc, enable, mode](bool, const Row&, uint64_t) {
+    command.done = [&model, port, alloc, enable, mode, step](bool, const Row&, uint64_t) {
       model[port][alloc].enable = enable;
       model[port][alloc].monitor = mode == 1;
+      model[port][alloc].monitor_step = step;
       model[port][alloc].settling = false;
     };
     cfg_queue_.push_back(command);
   };
   for (int port = 0; port < kPorts; port++) {
-    for (int alloc : enabled[port]) write_profile(port, alloc, true, chance(15) ? 1 : 0);
+    for (int alloc : enabled[port]) write_profile(port, alloc, true, chance(40) ? 1 : 0);
   }
   wait_cfg_idle();
 
   std::deque<std::tuple<uint64_t, uint64_t, int, int>> reads;  // due, value, port, alloc
   std::vector<std::deque<std::pair<uint64_t, bool>>> ignored(kPorts);  // due, ignored
   std::vector<std::deque<int>> charge_queue(kPorts);
+  std::vector<std::vector<int>> boundary_ids(kPorts);  // reported around the last frame start
   uint64_t charge_frame = 0;
   long report_count = 0;
   long ignored_count = 0;
@@ -730,7 +1020,17 @@ int Bench::run_dem() {
   long nonzero_reads = 0;
   long clamped_reads = 0;
   long table_reads = 0;
+  long used_events = 0;
+  long used_dropped = 0;
+  long estimate_unchanged = 0;
+  long estimate_grown = 0;
+  long estimate_collapsed = 0;
+  long estimate_resumed = 0;  // grew from zero after an idle probe
+  long estimate_probed_idle = 0;  // granted, used nothing, fell to zero
+  long forwarded_reads = 0;
   const uint64_t end_frame = 70;
+  std::vector<uint32_t> idle_words(kPorts, 0);
+  std::vector<uint32_t> idle_sampled(kPorts, 0);
 
   while (frame_of(cycle_) < end_frame || !reads.empty()) {
     uint64_t frame = frame_of(cycle_);
@@ -776,16 +1076,41 @@ int Bench::run_dem() {
         check_eq("demand table R", words, rdata.get(0, 32));
         check_eq("demand table S", since, rdata.get(32, 32));
         check_eq("demand table tag", static_cast<uint64_t>(tag), rdata.get(64, 2));
-        check_eq("demand table unused bits", 0, rdata.hi >> 2);
+        check_eq("demand table estimate", model[port][alloc].estimate, rdata.get(66, 32));
+        check_eq("demand table unused bits", 0, rdata.hi >> 34);
         table_reads++;
       };
       cfg_queue_.push_back(command);
     }
 
+    // IDLE WORDS, TAKEN BY THE TRACKER AT FRAME START
+    for (int port = 0; port < kPorts; port++) {
+      if (chance(1)) idle_words[port] = chance(50) ? 0 : random(2000);
+    }
+
+    // USED WORDS
+    // Most events name this frame or the one before; a few name an older frame and are dropped.
+    std::vector<int> used_alloc(kPorts, -1);
+    std::vector<int> used_tag(kPorts, 0);
+    std::vector<uint32_t> used_words(kPorts, 0);
+    for (int port = 0; port < kPorts && events; port++) {
+      if (!chance(6)) continue;
+      bool to_disabled = chance(5) && !disabled[port].empty();
+      const std::vector<int>& pool = to_disabled ? disabled[port] : enabled[port];
+      used_alloc[port] = pool[random(static_cast<uint32_t>(pool.size()))];
+      uint32_t pick = random(10);
+      uint64_t named = pick < 6 ? frame : (pick < 9 ? frame - 1 : frame - 2 - random(2));
+      used_tag[port] = static_cast<int>(named % 4);
+      used_words[port] = chance(3) ? 0xffff - random(10) : random(2500);
+    }
+
     // REPORTS
     std::vector<int> report_alloc(kPorts, -1);
     std::vector<Report> report_event(kPorts);
-    bool boundary = in_frame <= 1 || in_frame == frame_len_ - 1;
+    bool boundary = in_frame <= 1 || in_frame >= frame_len_ - 3;
+    if (in_frame == 6) {
+      for (auto& ids : boundary_ids) ids.clear();
+    }
     for (int port = 0; port < kPorts && events; port++) {
       if (!(chance(boundary ? 60 : 4))) continue;
       bool to_disabled = chance(8) && !disabled[port].empty();
@@ -808,14 +1133,27 @@ int Bench::run_dem() {
     bool read_now = false;
     int read_port = 0;
     int read_alloc = 0;
-    if (events && in_frame >= 5 && chance(35)) {
+    if (events && in_frame >= 2 && chance(in_frame < 6 ? 90 : 35)) {
       read_now = true;
       read_port = static_cast<int>(random(kPorts));
-      if (report_alloc[read_port] >= 0 && chance(50)) {
+      bool same_cycle = report_alloc[read_port] >= 0 && chance(50);
+      bool after_boundary = false;
+      if (same_cycle) {
         read_alloc = report_alloc[read_port];
-        same_cycle_reads++;
+      } else if (in_frame < 6 && !boundary_ids[read_port].empty()) {
+        read_alloc = boundary_ids[read_port][random(
+            static_cast<uint32_t>(boundary_ids[read_port].size()))];
+        after_boundary = true;
       } else {
         read_alloc = enabled[read_port][random(static_cast<uint32_t>(enabled[read_port].size()))];
+      }
+      // The pass reads a monitoring ID once per frame, and no read meets a profile write.
+      const DemandModel& id = model[read_port][read_alloc];
+      if (id.settling || (id.monitor && id.last_pass_frame == frame)) {
+        read_now = false;
+      } else {
+        same_cycle_reads += same_cycle;
+        forwarded_reads += after_boundary;
       }
     }
 
@@ -837,10 +1175,12 @@ int Bench::run_dem() {
               set_bits(top_->charge_alloc, port * 9, 9, static_cast<uint64_t>(alloc));
               top_->charge_tag = static_cast<CData>((top_->charge_tag & ~(3u << (2 * port))) |
                                                     ((charge_frame % 4) << (2 * port)));
-              top_->charge_report_req = static_cast<CData>(
-                  (top_->charge_report_req & ~(1u << port)) | ((chance(30) ? 1u : 0u) << port));
               set_bits(top_->charge_words, port * 16, 16, words);
-              model[port][alloc].charges[charge_frame] += words;
+              bool report_word = chance(30);
+              top_->charge_report_req = static_cast<CData>(
+                  (top_->charge_report_req & ~(1u << port)) | ((report_word ? 1u : 0u) << port));
+              // S and the estimate count data words, so the report word is left out.
+              model[port][alloc].charges[charge_frame] += words - (report_word ? 1 : 0);
               charge_queue[port].pop_front();
             }
           }
@@ -849,17 +1189,51 @@ int Bench::run_dem() {
             top_->read_port = read_port;
             top_->read_alloc = read_alloc;
           }
+          for (int port = 0; port < kPorts; port++) {
+            set_bits(top_->idle_words, port * 16, 16, idle_words[port]);
+            if (used_alloc[port] < 0) continue;
+            top_->used_valid |= 1u << port;
+            set_bits(top_->used_alloc, port * 9, 9, static_cast<uint64_t>(used_alloc[port]));
+            top_->used_tag = static_cast<CData>((top_->used_tag & ~(3u << (2 * port))) |
+                                                (static_cast<unsigned>(used_tag[port]) << (2 * port)));
+            set_bits(top_->used_words, port * 16, 16, used_words[port]);
+          }
         },
         [&]() {
           // The read sees only reports that arrived before this frame.
+          if (in_frame == 0) idle_sampled = idle_words;
+          for (int port = 0; port < kPorts; port++) {
+            if (used_alloc[port] < 0) continue;
+            uint64_t lag = (frame - static_cast<uint64_t>(used_tag[port])) % 4;
+            DemandModel& id = model[port][used_alloc[port]];
+            if (lag <= 1) {
+              uint64_t& total = id.used[frame - lag];
+              total = std::min<uint64_t>(total + used_words[port], 0xffff);
+              used_events++;
+            } else {
+              used_dropped++;
+            }
+          }
           if (read_now) {
             uint64_t words;
             uint64_t since;
             int tag;
-            const DemandModel& id = model[read_port][read_alloc];
+            DemandModel& id = model[read_port][read_alloc];
             id.usable(frame, words, since, tag);
-            uint64_t value = (id.monitor || since > words) ? 0 : words - since;
-            clamped_reads += since > words;
+            uint64_t value = since > words ? 0 : words - since;
+            if (id.monitor) {
+              uint64_t before = id.estimate;
+              DemandModel::Update update = id.update_estimate(frame, idle_sampled[read_port]);
+              estimate_unchanged += update == DemandModel::Update::kUnchanged && before > 0;
+              estimate_grown += update == DemandModel::Update::kGrown;
+              estimate_collapsed += update == DemandModel::Update::kCollapsed && before > 0;
+              estimate_resumed += update == DemandModel::Update::kGrown && before == 0;
+              estimate_probed_idle += update == DemandModel::Update::kCollapsed && id.estimate == 0;
+              id.last_pass_frame = frame;
+              value = id.estimate;
+            } else {
+              clamped_reads += since > words;
+            }
             nonzero_reads += value > 0;
             reads.push_back({cycle_ + 2, value, read_port, read_alloc});
           }
@@ -869,6 +1243,9 @@ int Bench::run_dem() {
             bool accept = id.enable;
             if (accept) {
               id.reports.push_back(report_event[port]);
+              if (in_frame <= 1 || in_frame >= frame_len_ - 3) {
+                boundary_ids[port].push_back(report_alloc[port]);
+              }
               report_count++;
               boundary_reports += boundary;
               late_reports += report_event[port].send_frame < report_event[port].arrival_frame &&
@@ -949,12 +1326,18 @@ int Bench::run_dem() {
   });
 
   std::printf("dem: %ld reports, %ld ignored, %ld at frame boundaries, %ld sent a frame early "
-              "after the deadline, %ld read in their own cycle, %ld nonzero reads, %ld clamped, "
-              "%ld table reads\n",
+              "after the deadline, %ld read in their own cycle, %ld read just after a boundary "
+              "report, %ld nonzero reads, %ld clamped, %ld table reads\n",
               report_count, ignored_count, boundary_reports, late_reports, same_cycle_reads,
-              nonzero_reads, clamped_reads, table_reads);
+              forwarded_reads, nonzero_reads, clamped_reads, table_reads);
+  std::printf("dem: %ld used events, %ld too late; estimates %ld grown (%ld from zero), "
+              "%ld fell to the used words, %ld probed idle, %ld kept with no grant\n",
+              used_events, used_dropped, estimate_grown, estimate_resumed, estimate_collapsed,
+              estimate_probed_idle, estimate_unchanged);
   check(ignored_count > 0 && boundary_reports > 0 && late_reports > 0 && same_cycle_reads > 0 &&
-            nonzero_reads > 0 && clamped_reads > 0 && table_reads > 0,
+            forwarded_reads > 0 && nonzero_reads > 0 && clamped_reads > 0 && table_reads > 0 &&
+            used_dropped > 0 && estimate_grown > 0 && estimate_resumed > 0 &&
+            estimate_collapsed > 0 && estimate_probed_idle > 0 && estimate_unchanged > 0,
         "cases covered", 1, 0);
   return finish("unit-mapdem dem");
 }

@@ -2,7 +2,8 @@ UNIT_TESTS += unit-mapdem-map unit-mapdem-map-random unit-mapdem-dem unit-mapdem
 
 MAPDEM_BUILD := $(BUILD)/unit-mapdem
 MAPDEM_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
-	rtl/map/ask_map.sv rtl/dem/ask_dem_bank.sv rtl/dem/ask_dem.sv \
+	rtl/map/ask_map_scale.sv rtl/map/ask_map.sv \
+	rtl/dem/ask_dem_estimate.sv rtl/dem/ask_dem_bank.sv rtl/dem/ask_dem.sv \
 	rtl/check/ask_map_check.sv rtl/check/ask_dem_check.sv dv/unit/mapdem/tb_mapdem.sv
 
 $(MAPDEM_BUILD)/Vtb: $(MAPDEM_SOURCES) dv/unit/mapdem/tb_mapdem.cpp

@@ -1,0 +1,263 @@
+// Congestion scale per group: scaling rows, their divider and the frame-start sample.
+module ask_map_scale
+  import ask_pkg::*;
+#(
+    localparam int unsigned SCALE_W = GRANT_WORDS_W + 1  // 0 to 65,536
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // TIMEBASE AND DEPTHS
+    input logic                               timer_scale_frame_start,
+    input logic [NUM_GROUPS-1:0][BYTES_W-1:0] qm_scale_group_yellow,
+
+    // GROUP SCALING TABLE
+    input logic map_scale_cfg_valid,  // group scaling request on the bus
+    input logic map_scale_cfg_write,
+    input logic [CFG_INDEX_W-1:0] map_scale_cfg_index,
+    input group_scale_row_t map_scale_cfg_row,
+    output logic scale_map_cfg_ack,
+    output logic scale_map_cfg_error,
+    output logic [CFG_DATA_W-1:0] scale_map_cfg_rdata,
+
+    // SCALE FOR THE CURRENT PASS
+    output logic [NUM_GROUPS-1:0][SCALE_W-1:0] scale_map_scale
+);
+
+  localparam int unsigned RECIPROCAL_W = 33;  // 2^32 / 1 needs the extra bit
+  localparam int unsigned DIVIDE_STEPS = RECIPROCAL_W;
+  localparam int unsigned STEP_W = $clog2(DIVIDE_STEPS + 1);
+  localparam int unsigned GROUP_SCALE_W = $bits(group_scale_row_t);
+  localparam int unsigned MULTIPLIERS = NUM_GROUPS / 2;
+  localparam int unsigned PRODUCT_W = BYTES_W + RECIPROCAL_W;
+  localparam logic [SCALE_W-1:0] SCALE_FULL = SCALE_W'(1) << (SCALE_W - 1);
+
+  typedef enum logic [1:0] {
+    KIND_FULL,
+    KIND_ZERO,
+    KIND_SPAN
+  } scale_kind_e;
+
+  // ROWS AND RECIPROCALS
+  group_scale_row_t [NUM_GROUPS-1:0] row_q;
+  logic [NUM_GROUPS-1:0][RECIPROCAL_W-1:0] reciprocal_q;
+
+  // COMMAND STATE
+  typedef enum logic [1:0] {
+    CMD_IDLE,
+    CMD_DIVIDE,
+    CMD_ACK
+  } command_state_e;
+
+  command_state_e state_q;
+  logic ack_q;
+  logic ack_gap_q;
+  logic error_q;
+  logic [GROUP_SCALE_W-1:0] rdata_q;
+  logic commit_pending_q;
+  logic [GROUP_W-1:0] command_group_q;
+  group_scale_row_t command_row_q;
+  logic round_first_q;  // first multiply round, the cycle after the sample
+  logic round_second_q;
+
+  logic [GROUP_W-1:0] cfg_group;
+  logic cfg_in_range;
+  logic cfg_take;
+  group_scale_row_t cfg_row;
+  logic [BYTES_W-1:0] cfg_span;
+  logic cfg_needs_divide;
+  logic cfg_refused;  // upper threshold set but not above the lower one
+
+  assign cfg_group = map_scale_cfg_index[GROUP_W-1:0];
+  assign cfg_in_range = 32'(map_scale_cfg_index) < NUM_GROUPS;
+  assign cfg_row = map_scale_cfg_row;
+  assign cfg_span = cfg_row.upper - cfg_row.lower;
+  assign cfg_needs_divide = cfg_row.upper > cfg_row.lower;
+  assign cfg_refused = (cfg_row.upper != '0) && !cfg_needs_divide;
+
+  // The register block keeps the request up for the ack cycle and the one after.
+  assign cfg_take = map_scale_cfg_valid && (state_q == CMD_IDLE) && !ack_q && !ack_gap_q &&
+      !commit_pending_q;
+
+  // DIVIDER
+  // Restoring division of 2^32 by the span, one quotient bit per cycle.
+  logic [BYTES_W-1:0] divisor_q;
+  logic [BYTES_W-1:0] remainder_q;
+  logic [RECIPROCAL_W-1:0] quotient_q;
+  logic [STEP_W-1:0] steps_left_q;
+  logic [BYTES_W:0] remainder_shifted;
+  logic remainder_fits;
+
+  assign remainder_shifted = {remainder_q, steps_left_q == STEP_W'(DIVIDE_STEPS)};
+  assign remainder_fits = remainder_shifted >= (BYTES_W + 1)'(divisor_q);
+
+  always_ff @(posedge clk) begin
+    if (cfg_take && map_scale_cfg_write) begin
+      divisor_q   <= cfg_span;
+      remainder_q <= '0;
+      quotient_q  <= '0;
+    end else if (state_q == CMD_DIVIDE) begin
+      remainder_q <= remainder_fits ? BYTES_W'(remainder_shifted - (BYTES_W + 1)'(divisor_q)) :
+          BYTES_W'(remainder_shifted);
+      quotient_q <= {quotient_q[RECIPROCAL_W-2:0], remainder_fits};
+    end
+  end
+
+  // COMMAND SEQUENCE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CMD_IDLE;
+      steps_left_q <= '0;
+      ack_q <= 1'b0;
+      ack_gap_q <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+      command_group_q <= '0;
+      command_row_q <= '0;
+    end else begin
+      ack_q <= 1'b0;
+      ack_gap_q <= ack_q;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+      unique case (state_q)
+        CMD_IDLE: begin
+          if (cfg_take) begin
+            command_group_q <= cfg_group;
+            command_row_q   <= cfg_row;
+            if (!cfg_in_range || !map_scale_cfg_write || cfg_refused) begin
+              ack_q   <= 1'b1;
+              error_q <= !cfg_in_range || map_scale_cfg_write;
+              rdata_q <= (cfg_in_range && !map_scale_cfg_write) ? row_q[cfg_group] : '0;
+            end else if (cfg_needs_divide) begin
+              state_q <= CMD_DIVIDE;
+              steps_left_q <= STEP_W'(DIVIDE_STEPS);
+            end else begin
+              state_q <= CMD_ACK;
+            end
+          end
+        end
+        CMD_DIVIDE: begin
+          steps_left_q <= steps_left_q - 1'b1;
+          if (steps_left_q == STEP_W'(1)) begin
+            state_q <= CMD_ACK;
+          end
+        end
+        CMD_ACK: begin
+          ack_q   <= 1'b1;
+          state_q <= CMD_IDLE;
+        end
+        default: state_q <= CMD_IDLE;
+      endcase
+    end
+  end
+
+  // COMMIT
+  // A row acknowledged in the sample cycle or the cycle after waits until both reciprocals of
+  // its multiplier are taken, so that one pass never mixes an old row with a new one.
+  logic commit_now;
+
+  assign commit_now = commit_pending_q && !timer_scale_frame_start && !round_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending_q <= 1'b0;
+      row_q <= '0;
+      reciprocal_q <= '0;
+    end else begin
+      if (commit_now) begin
+        commit_pending_q <= 1'b0;
+        row_q[command_group_q] <= command_row_q;
+        reciprocal_q[command_group_q] <= (command_row_q.upper > command_row_q.lower) ?
+            quotient_q : '0;
+      end else if (state_q == CMD_ACK) begin
+        commit_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  assign scale_map_cfg_ack   = ack_q;
+  assign scale_map_cfg_error = error_q;
+  assign scale_map_cfg_rdata = CFG_DATA_W'(rdata_q);
+
+  // FRAME-START SAMPLE
+  // Each multiplier has operand registers of its own. The sample loads them with its first
+  // group and holds the second group aside, which the next cycle moves in.
+  typedef struct packed {
+    logic [BYTES_W-1:0] headroom;  // upper threshold less the depth
+    scale_kind_e kind;
+  } sample_t;
+
+  function automatic sample_t sample (input group_scale_row_t row,
+                                      input logic [BYTES_W-1:0] yellow);
+    sample.headroom = row.upper - yellow;
+    if ((row.upper == '0) || (yellow <= row.lower)) begin
+      sample.kind = KIND_FULL;
+    end else if (yellow >= row.upper) begin
+      sample.kind = KIND_ZERO;
+    end else begin
+      sample.kind = KIND_SPAN;
+    end
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_first_q  <= 1'b0;
+      round_second_q <= 1'b0;
+    end else begin
+      round_first_q  <= timer_scale_frame_start;
+      round_second_q <= round_first_q;
+    end
+  end
+
+  for (genvar m = 0; m < MULTIPLIERS; m++) begin : g_multiply
+    localparam int unsigned LOW = m;
+    localparam int unsigned HIGH = m + MULTIPLIERS;
+
+    sample_t operand_q;
+    sample_t second_q;
+    logic [RECIPROCAL_W-1:0] reciprocal_operand_q;
+    logic [PRODUCT_W-1:0] product;
+    logic [SCALE_W-1:0] scale;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        operand_q <= '{headroom: '0, kind: KIND_FULL};
+        second_q <= '{headroom: '0, kind: KIND_FULL};
+        reciprocal_operand_q <= '0;
+      end else if (timer_scale_frame_start) begin
+        operand_q <= sample (row_q[LOW], qm_scale_group_yellow[LOW]);
+        second_q <= sample (row_q[HIGH], qm_scale_group_yellow[HIGH]);
+        reciprocal_operand_q <= reciprocal_q[LOW];
+      end else if (round_first_q) begin
+        operand_q <= second_q;
+        reciprocal_operand_q <= reciprocal_q[HIGH];
+      end
+    end
+
+    // The headroom is below the span, so the product stays under 2^32.
+    assign product = PRODUCT_W'(operand_q.headroom) * PRODUCT_W'(reciprocal_operand_q);
+
+    always_comb begin
+      unique case (operand_q.kind)
+        KIND_ZERO: scale = '0;
+        KIND_SPAN: scale = SCALE_W'(product[2*GRANT_WORDS_W-1:GRANT_WORDS_W]);
+        default:   scale = SCALE_FULL;
+      endcase
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scale_map_scale[LOW]  <= SCALE_FULL;
+        scale_map_scale[HIGH] <= SCALE_FULL;
+      end else if (round_first_q) begin
+        scale_map_scale[LOW] <= scale;
+      end else if (round_second_q) begin
+        scale_map_scale[HIGH] <= scale;
+      end
+    end
+
+    logic product_unused;
+    assign product_unused = ^{product[PRODUCT_W-1:2*GRANT_WORDS_W], product[GRANT_WORDS_W-1:0]};
+  end
+
+endmodule
