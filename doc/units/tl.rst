@@ -34,6 +34,11 @@ port                                         dir   use
 ``tl_csr_pass_late``                         out   one pulse when the full map missed the deadline
 ``tl_csr_delim_fault``                       out   one pulse when a terminal becomes suppressed
 ``tl_csr_ranging``                           out   one pulse per report inside a quiet window
+``tl_csr_drift``                             out   one pulse in a cycle with a drift event
+``tl_csr_handover_cut``                      out   one pulse per cut handover
+``csr_tl_drift_limit``                       in    ``DRIFT_LIMIT`` of this port
+``csr_tl_pops``, ``tl_csr_queues``           both  heads, fill and drop counts of both event queues,
+                                                   and a pop per queue from a register read
 ``csr_tl_cfg_req``, ``tl_csr_cfg_rsp``       both  table 11 (terminal), index ``128 * PORT + terminal``
 ============================================ ===== ===================================================
 
@@ -111,10 +116,20 @@ After reset, frames 0 and 1 have empty maps at 9.95328 Gb/s that are not
 marked fallback, so the handover in frame 0 is one quiet record of size 0 with
 ``last``.
 
-A handover that is still running when its bank goes back to the allocation
-pass, at the rotation before frame ``N + 3``, stops there. Up to four records
-that were already read still drain, and the framer never sees ``last`` for that
-map. A new handover start also ends the one before it.
+A handover still running when the next one starts is cut. So is one still
+running at the rotation that returns its bank to the pass, which only happens
+when ``HANDOVER_CYCLE`` is 38,879 and the map was streamed from the active
+role. A row read issued in the cycle of the cut still lands, and the records
+in the FIFO drain ahead of the next map's quiet record. None of them has
+``last``, because ``last`` is decided when the final row is read. We chose
+this over marking the newest queued record, which could already be on the
+outputs with ``valid`` high and must not change. If the final row is read in
+the cycle of the cut, the map is complete and no cut is reported.
+``tl_csr_handover_cut`` pulses in the cycle after the cut.
+
+The checker numbers the maps at each handover start and asserts that every
+record pushed into the FIFO after a quiet record belongs to that quiet
+record's map, and that a quiet record always opens a new one.
 
 Strobes and windows
 -------------------
@@ -176,8 +191,9 @@ A report belongs to the frame ``X`` with ``X mod 4 = frame_tag``, where ``X``
 is the current or the previous frame. A report is handled as follows:
 
 #. Arrival (``c``): a report inside ``X``'s quiet window pulses
-   ``tl_csr_ranging`` in ``c + 1``. A report at or beyond the frame's last word,
-   or for a map with no bursts, is dropped.
+   ``tl_csr_ranging`` in ``c + 1`` and is pushed into the ranging queue at the
+   end of ``c + 1``. A report at or beyond the frame's last word, or for a map
+   with no bursts, is dropped.
 #. Split (``c + 1``): every burst of ``X`` compares its start word with the
    report word plus the delimiter words, a sum registered on arrival, and the
    last burst at or before the report and the first burst after it are found
@@ -187,7 +203,10 @@ is the current or the previous frame. A report is handled as follows:
    is within ``D +- TOLERANCE`` of its owner. Both candidates are compared with
    the window bounds in parallel, and the owner picks the result.
 #. Record (``c + 3``): the owner's seen bit, and its on-time bit when on time,
-   are set in the bit set of ``X``'s parity.
+   are set in the bit set of ``X``'s parity. An on-time report also writes
+   its offset, the key minus the owner's start word, so the latest on-time
+   report of a burst gives the burst's offset. Both differences are formed in
+   the owner stage beside the window compares.
 
 Two outcome walkers, one for the active and one for the previous frame, close
 bursts in time order. They use the walker registers described above, and at
@@ -197,7 +216,9 @@ frame. Its bits are read in ``T + 4``, so
 exactly the reports presented up to ``T`` count. The outcome is on time,
 out of window or missing, and it reaches the terminal row at the end of
 ``T + 5``. Two outcomes can land in one cycle, and the previous frame's is
-applied first.
+applied first. Each outcome carries the offset (zero unless on time) and bits
+7:0 of its frame number, which the delay line holds in place of the set
+parity.
 
 The frame's bit set is cleared at the rotation that makes it active. A report
 in flight at the rotation moves with its table, and one for the frame two back
@@ -214,11 +235,33 @@ count is at least a non-zero ``FAULT_LIMIT``. ``tl_csr_delim_fault`` pulses in
 the cycle after a row becomes suppressed. Suppression lasts until firmware
 writes the row.
 
+An on-time outcome also stores its offset, nine bits that cover
+``+-255`` words, and an on-time outcome with ``|offset| >= DRIFT_LIMIT``
+(limit not zero) sets the row's ``drift`` flag. The limit is read in the cycle
+the outcome is applied. Faults leave the offset as it was.
+
 A table command whose index has bits 15:7 equal to ``PORT`` is acknowledged in
-the next cycle. A read returns the row in bits 10:0 as it was in the request
-cycle, and any write clears it. An outcome in the same cycle as a clearing
+the next cycle. A read returns the row in bits 27:0 as it was in the request
+cycle, with the offset sign-extended to bits 26:11, and any write clears it. An outcome in the same cycle as a clearing
 write is applied to the cleared row. No table is held in RAM, so
 ``init_done`` is high from reset.
+
+Event queues
+------------
+
+The drift queue sits in ``ask_tl_terminal`` and takes up to two events per
+cycle, the older frame's first. The ranging queue sits in ``ask_tl_delim``
+and takes one per cycle. Both are 16-entry circular buffers in flops with a
+five-bit fill count and a 16-bit wrapping drop count.
+
+A pop from the register block arrives in the AR handshake cycle, while the
+register block returns the head of that same cycle, and it is ignored when
+the queue is empty. Room is counted after the pop, so a push that meets a pop
+on a full queue is kept. An event without room is dropped and counted, and
+its pulse to the register block still fires. The checker asserts that every
+event is either queued or counted, that nothing is dropped while there is
+room, that the drop counts follow, that no queue exceeds 16 entries and that
+no pop reaches an empty queue.
 
 RAMs and flops
 --------------
@@ -231,7 +274,10 @@ map bank (x4)   ``ALLOCS_PER_PORT``      42      ``ask_ram_1p`` fakeram7_256x32,
 burst tables    5 x 128 terminals        17      flops
 walkers         5 walkers and the head   56      flops
 outcome bits    2 x 128 terminals        2       flops
-terminal rows   128                      11      flops
+outcome offsets 2 x 128 terminals        9       flops
+terminal rows   128                      21      flops
+drift queue     16                       24      flops
+ranging queue   16                       32      flops
 =============== ======================== ======= ============== ===================================
 
 A bank row is ``alloc``, ``start``, ``size`` and ``report_req``. Terminal and
@@ -241,7 +287,9 @@ Reset
 -----
 
 Reset clears the done flags, roles, valid bits of every burst table, shapes,
-walkers, pipelines and terminal rows. The map banks are not cleared, because
+walkers, pipelines, terminal rows and the queue pointers, fill and drop
+counts. Offsets and queue entries are only read behind a set on-time bit or a
+non-zero fill. The map banks are not cleared, because
 no row is read beyond the count of a map written since reset. While reset is
 low the handover FIFO is empty, so ``tl_framer_grant_valid`` is low.
 
@@ -251,9 +299,11 @@ Verification
 The unit testbench (``dv/unit/tl``) runs ask_tl_timer and ask_tl with a C++
 stand-in for the allocation engine and a reference model written from the
 interface specification. It checks every cycle's strobe, window, terminal and
-rate, every handover record and charge, ``pass_late``, ``ranging`` and
-``delim_fault`` pulses, the suppressed vector at each frame start, and all 128
-terminal rows through the table bus once per frame. The script covers full,
+rate, every handover record and charge, ``pass_late``, ``ranging``,
+``delim_fault``, ``drift`` and ``handover_cut`` pulses, the suppressed vector
+at each frame start, all 128 terminal rows with their offsets and drift flags
+through the table bus once per frame, and both queues' fill and drop counts
+in every cycle. The script covers full,
 late-full and missing maps, a done in the deadline cycle, records written
 after the deadline and for other ports, both rates and rate changes, quiet
 windows, windows that overlap and are open at word 0, and reports that are on
@@ -262,31 +312,45 @@ span boundary, in the outcome cycle, in the last cycle of a frame, from the
 last burst in the next frame and for a frame that never ran. A terminal that
 never answers is suppressed at the fault limit and cleared by a write.
 
+``DRIFT_LIMIT`` changes every frame between 0 and 5, so on-time offsets fall
+at the limit, one word below and one word above it, on both sides of ``D``,
+and with the check off. Reads of both queues come at random, in the cycle of
+a push, and on empty queues. Frames without reads fill both queues past 16
+entries, and the frames after them read only in push cycles, so pops meet
+pushes on a full queue. In frame 12 the framer holds ``ready`` low from five
+cycles after the handover until the next handover has started, and the model
+expects the two records already taken, then exactly four more of that map
+without ``last``, a cut pulse and the next map whole. Frames 14 and 15 hand
+over in cycle 38,879 from the active role, and the framer takes nothing in
+frame 15, so that map is cut at the rotation.
+
 ==================================== ================================================ ==========
 test                                 run                                              checks
 ==================================== ================================================ ==========
-``unit-tl-grant-path``               18 frames, seed 1                                3,519,925
-``unit-tl-grant-path-random-init``   the same from a random initial state             3,519,925
-``unit-tl-grant-path-seed2``         22 frames, seed 2                                4,301,565
-``unit-tl-reset``                    reset during a handover in frame 4, random       3,521,359
+``unit-tl-grant-path``               18 frames, seed 1                                4,934,751
+``unit-tl-grant-path-random-init``   the same from a random initial state             4,934,751
+``unit-tl-grant-path-seed2``         22 frames, seed 2                                6,034,742
+``unit-tl-reset``                    reset during a handover in frame 4, random       4,936,837
                                      initial state, then 18 frames
+``unit-tl-port1``                    18 frames, seed 11, timeline of port 1           4,933,945
+``unit-tl-port2``                    18 frames, seed 21, timeline of port 2           4,935,077
+``unit-tl-port3``                    18 frames, seed 31, timeline of port 3           4,935,712
 ==================================== ================================================ ==========
 
-All four pass. The checker also asserts in every cycle that each walker's
+All seven pass. The checker also asserts in every cycle that each walker's
 entries are neighbouring bursts of its table with the table's start words, and
 at the rotation that the head is the first burst of the handed-over map.
 
 Searches use a pairwise tree of depth seven rather than lowest-bit isolation
 by a carry, which synthesis turned into a 128-cell ripple chain. The worst
 setup path inside ask_tl now runs from the owner stage to the record stage of
-the delimiter checks, with 417 ps of slack in the full build and 386 ps in the
-layout build. Most of the area is the burst tables and their 128-way
+the delimiter checks, with 325 ps of slack in the full build and 318 ps in the
+layout build, with the offsets and event queues in place. Most of the area is the burst tables and their 128-way
 multiplexers.
 
 Not built yet
 -------------
 
-- The cut of a handover that runs past its frame is not exercised by a test.
 - Report timing is taken at ``ing_tl_delim``, one cycle after the framer
   port, which the interface note states as the ``T - 1`` cut-off.
 - The formal proof of the map invariants covers the allocation engine's

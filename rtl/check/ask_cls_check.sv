@@ -15,6 +15,9 @@ module ask_cls_check
     input logic                      init_done,
     input logic                      cfg_go,
     input logic                      cfg_open,
+    input logic                      cfg_bad_policer,
+    input logic                      cfg_refused,
+    input logic                      vlan_ram_we,
     input logic                      cls_pol_op_valid,
     input logic                      cls_qm_desc_valid,
     input cls_desc_t                 cls_qm_desc,
@@ -26,7 +29,7 @@ module ask_cls_check
   localparam int unsigned ACK_BOUND = 8;
 
   logic inputs_unused;
-  assign inputs_unused = ^{timer_cls_now[NOW_W-1:2], cls_csr_cfg_rsp.init_done, cls_csr_cfg_rsp.error,
+  assign inputs_unused = ^{timer_cls_now[NOW_W-1:2], cls_csr_cfg_rsp.init_done,
                            cls_csr_cfg_rsp.rdata, cls_qm_desc[$bits(
       cls_desc_t
   )-2:0]};
@@ -67,6 +70,14 @@ module ask_cls_check
   assert property (@(posedge clk) disable iff (!rst_n)
       req_vlan && !cfg_open && init_done |-> ##[1:ACK_BOUND] cls_csr_cfg_rsp.ack);
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !cls_csr_cfg_rsp.ack);
+
+  // REFUSED ROWS
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_go && cfg_refused |-> !vlan_ram_we);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_go && cfg_refused |-> ##2 cls_csr_cfg_rsp.ack && cls_csr_cfg_rsp.error);
+
+  cover_policer_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_go && cfg_bad_policer);
 
 endmodule
 

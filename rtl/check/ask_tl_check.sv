@@ -7,67 +7,86 @@ module ask_tl_check
     parameter int unsigned CURSORS = 6,
     localparam int unsigned KEY_W = WORD_POS_W + 2
 ) (
-    input logic                                                         clk,
-    input logic                                                         rst_n,
-    input logic                                                         frame_last,
-    input logic [FRAME_CYCLE_W-1:0]                                     frame_cycle,
-    input logic [FRAME_CYCLE_W-1:0]                                     ahead_cycle_q,
-    input logic                                                         rotate,
-    input logic                                                         dba_tl_write_valid,
-    input logic [       PORT_W-1:0]                                     write_port,
-    input logic [   MAP_SLOT_W-1:0]                                     write_slot,
-    input logic                                                         dba_tl_done_valid,
-    input logic [       PORT_W-1:0]                                     done_port,
-    input logic [     MAP_SLOT_W:0]                                     done_count,
-    input logic                                                         selected_q,
-    input logic                                                         charge_busy_q,
-    input logic                                                         tl_dem_charge_valid,
-    input logic [              3:0]                                     bank_write,
-    input logic [              3:0]                                     bank_charge,
-    input logic [              3:0]                                     bank_stream,
-    input logic [              1:0]                                     role_active_q,
-    input logic [              1:0]                                     role_handed_q,
-    input logic [              1:0]                                     role_full_q,
-    input logic [              1:0]                                     role_fallback_q,
-    input logic [              2:0]                                     stream_fill_q,
-    input logic                                                         stream_push,
-    input logic                                                         stream_pop,
-    input logic                                                         tl_framer_grant_valid,
-    input logic                                                         tl_framer_grant_ready,
-    input logic [      ALLOC_W-1:0]                                     tl_framer_grant_alloc,
-    input logic [   WORD_POS_W-1:0]                                     tl_framer_grant_start,
-    input logic [GRANT_WORDS_W-1:0]                                     tl_framer_grant_size,
-    input logic                                                         tl_framer_grant_report_req,
-    input logic                                                         tl_framer_grant_quiet,
-    input logic                                                         tl_framer_grant_last,
-    input logic                                                         tl_framer_grant_fallback,
-    input logic                                                         tl_framer_burst_window,
-    input logic [       TERM_W-1:0]                                     tl_framer_burst_terminal,
-    input logic                                                         tl_csr_pass_late,
-    input logic                                                         cfg_req_valid,
-    input logic                                                         cfg_ack,
-    input logic                                                         cfg_error,
-    input logic [      CURSORS-1:0]                                     cursor_enable,
-    input logic [      CURSORS-1:0][TERMS_PER_PORT-1:0]                 cursor_table_valid,
-    input logic [      CURSORS-1:0][TERMS_PER_PORT-1:0][WORD_POS_W-1:0] cursor_table_start,
-    input logic [      CURSORS-1:0]                                     cursor_current_valid,
-    input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_current_terminal,
-    input logic [      CURSORS-1:0][    WORD_POS_W-1:0]                 cursor_current_start,
-    input logic [      CURSORS-1:0]                                     cursor_next_valid,
-    input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_next_terminal,
-    input logic [      CURSORS-1:0][    WORD_POS_W-1:0]                 cursor_next_start,
-    input logic [      CURSORS-1:0]                                     cursor_after_valid,
-    input logic [      CURSORS-1:0][        TERM_W-1:0]                 cursor_after_terminal,
-    input logic                                                         fallback_handed,
-    input logic                                                         outcome_older_valid,
-    input logic [              1:0]                                     outcome_older,
-    input logic                                                         outcome_newer_valid,
-    input logic [              1:0]                                     outcome_newer,
-    input logic                                                         delim_valid_s2,
-    input logic [        KEY_W-1:0]                                     delim_word_s2,
-    input logic [        KEY_W-1:0]                                     delim_start_s2,
-    input logic [        KEY_W-1:0]                                     delim_tolerance_s2,
-    input logic                                                         old_rate_due
+    input logic clk,
+    input logic rst_n,
+    input logic frame_last,
+    input logic [FRAME_CYCLE_W-1:0] frame_cycle,
+    input logic [FRAME_CYCLE_W-1:0] ahead_cycle_q,
+    input logic rotate,
+    input logic dba_tl_write_valid,
+    input logic [PORT_W-1:0] write_port,
+    input logic [MAP_SLOT_W-1:0] write_slot,
+    input logic dba_tl_done_valid,
+    input logic [PORT_W-1:0] done_port,
+    input logic [MAP_SLOT_W:0] done_count,
+    input logic selected_q,
+    input logic charge_busy_q,
+    input logic tl_dem_charge_valid,
+    input logic [3:0] bank_write,
+    input logic [3:0] bank_charge,
+    input logic [3:0] bank_stream,
+    input logic [1:0] role_active_q,
+    input logic [1:0] role_handed_q,
+    input logic [1:0] role_full_q,
+    input logic [1:0] role_fallback_q,
+    input logic [2:0] stream_fill_q,
+    input logic stream_push,
+    input logic stream_pop,
+    input logic tl_framer_grant_valid,
+    input logic tl_framer_grant_ready,
+    input logic [ALLOC_W-1:0] tl_framer_grant_alloc,
+    input logic [WORD_POS_W-1:0] tl_framer_grant_start,
+    input logic [GRANT_WORDS_W-1:0] tl_framer_grant_size,
+    input logic tl_framer_grant_report_req,
+    input logic tl_framer_grant_quiet,
+    input logic tl_framer_grant_last,
+    input logic tl_framer_grant_fallback,
+    input logic tl_framer_burst_window,
+    input logic [TERM_W-1:0] tl_framer_burst_terminal,
+    input logic tl_csr_pass_late,
+    input logic cfg_req_valid,
+    input logic cfg_ack,
+    input logic cfg_error,
+    input logic [CURSORS-1:0] cursor_enable,
+    input logic [CURSORS-1:0][TERMS_PER_PORT-1:0] cursor_table_valid,
+    input logic [CURSORS-1:0][TERMS_PER_PORT-1:0][WORD_POS_W-1:0] cursor_table_start,
+    input logic [CURSORS-1:0] cursor_current_valid,
+    input logic [CURSORS-1:0][TERM_W-1:0] cursor_current_terminal,
+    input logic [CURSORS-1:0][WORD_POS_W-1:0] cursor_current_start,
+    input logic [CURSORS-1:0] cursor_next_valid,
+    input logic [CURSORS-1:0][TERM_W-1:0] cursor_next_terminal,
+    input logic [CURSORS-1:0][WORD_POS_W-1:0] cursor_next_start,
+    input logic [CURSORS-1:0] cursor_after_valid,
+    input logic [CURSORS-1:0][TERM_W-1:0] cursor_after_terminal,
+    input logic fallback_handed,
+    input logic outcome_older_valid,
+    input logic [1:0] outcome_older,
+    input logic outcome_newer_valid,
+    input logic [1:0] outcome_newer,
+    input logic delim_valid_s2,
+    input logic [KEY_W-1:0] delim_word_s2,
+    input logic [KEY_W-1:0] delim_start_s2,
+    input logic [KEY_W-1:0] delim_tolerance_s2,
+    input logic old_rate_due,
+    input logic handover_start,
+    input logic stream_issue,
+    input logic stream_cut,
+    input logic inflight_quiet,
+    input logic drift_older,
+    input logic drift_newer,
+    input logic [1:0] drift_taken,
+    input logic [1:0] drift_lost,
+    input logic [TL_QUEUE_COUNT_W-1:0] drift_count,
+    input logic [TL_DROPPED_W-1:0] drift_dropped,
+    input logic drift_pop,
+    input logic drift_head_valid,
+    input logic ranging_push,
+    input logic ranging_take,
+    input logic ranging_drop,
+    input logic [TL_QUEUE_COUNT_W-1:0] ranging_count,
+    input logic [TL_DROPPED_W-1:0] ranging_dropped,
+    input logic ranging_pop,
+    input logic ranging_head_valid
 );
 
   localparam int unsigned STREAM_DEPTH = 4;
@@ -106,6 +125,100 @@ module ask_tl_check
 
   assert property (@(posedge clk) disable iff (!rst_n) stream_pop |-> stream_fill_q != '0)
   else $error("pop from an empty handover fifo");
+
+  // MAPS NEVER INTERLEAVE
+  // Each handover start opens a new map. Every record pushed after a map's
+  // quiet record must belong to that map.
+  logic map_issue_q;
+  logic map_inflight_q;
+  logic map_pushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_issue_q <= 1'b0;
+      map_inflight_q <= 1'b0;
+      map_pushed_q <= 1'b0;
+    end else begin
+      if (handover_start) begin
+        map_issue_q <= !map_issue_q;
+      end
+      if (stream_issue) begin
+        map_inflight_q <= map_issue_q;
+      end
+      if (stream_push) begin
+        map_pushed_q <= map_inflight_q;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_push && !inflight_quiet |-> map_inflight_q == map_pushed_q)
+  else $error("handover record of one map after the start of the next");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_push && inflight_quiet |-> map_inflight_q != map_pushed_q)
+  else $error("quiet record inside a map");
+
+  cover_handover_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_cut);
+
+  // EVENT QUEUES
+  localparam logic [TL_QUEUE_COUNT_W-1:0] QUEUE_FULL = TL_QUEUE_COUNT_W'(TL_QUEUE_DEPTH);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drift_count <= QUEUE_FULL && ranging_count <= QUEUE_FULL)
+  else $error("event queue over its depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      2'(drift_older) + 2'(drift_newer) == drift_taken + drift_lost)
+  else $error("drift event neither queued nor counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drift_lost != '0 |=> drift_count == QUEUE_FULL)
+  else $error("drift event dropped with room in the queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> drift_dropped == $past(
+      drift_dropped
+  ) + TL_DROPPED_W'($past(
+      drift_lost
+  )))
+  else $error("dropped drift events not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ranging_push == (ranging_take || ranging_drop))
+  else $error("ranging report neither queued nor counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ranging_drop |=> ranging_count == QUEUE_FULL)
+  else $error("ranging report dropped with room in the queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ranging_dropped == $past(
+      ranging_dropped
+  ) + TL_DROPPED_W'($past(
+      ranging_drop
+  )))
+  else $error("dropped ranging reports not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) drift_pop |-> drift_head_valid)
+  else $error("drift queue popped while empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ranging_pop |-> ranging_head_valid)
+  else $error("ranging queue popped while empty");
+
+  cover_drift_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) drift_lost != '0);
+
+  cover_drift_two_events :
+  cover property (@(posedge clk) disable iff (!rst_n) drift_older && drift_newer);
+
+  cover_drift_pop_meets_push_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drift_pop && (drift_taken != '0) && (drift_count == QUEUE_FULL));
+
+  cover_ranging_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) ranging_drop);
+
+  cover_ranging_pop_meets_push_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ranging_pop && ranging_take && (ranging_count == QUEUE_FULL));
 
   // MAP BANKS
   for (genvar b = 0; b < 4; b++) begin : g_bank
@@ -399,5 +512,24 @@ bind ask_tl ask_tl_check #(
     .delim_word_s2(u_delim.s2_key_q),
     .delim_start_s2(u_delim.s2_pick_earlier ? u_delim.s2_earlier_start : u_delim.s2_later_start),
     .delim_tolerance_s2(u_delim.s2_tolerance),
-    .old_rate_due(u_delim.older_due && (active_shape_q.rate_low != prev_shape_q.rate_low))
+    .old_rate_due(u_delim.older_due && (active_shape_q.rate_low != prev_shape_q.rate_low)),
+    .handover_start(handover_start),
+    .stream_issue(stream_issue),
+    .stream_cut(stream_cut),
+    .inflight_quiet(inflight_quiet_q),
+    .drift_older(u_terminal.older_drift),
+    .drift_newer(u_terminal.newer_drift),
+    .drift_taken(u_terminal.drift_taken),
+    .drift_lost(u_terminal.drift_lost),
+    .drift_count(u_terminal.drift_count_q),
+    .drift_dropped(u_terminal.drift_dropped_q),
+    .drift_pop(csr_tl_pops.drift),
+    .drift_head_valid(tl_csr_queues.drift.valid),
+    .ranging_push(u_delim.ranging_q),
+    .ranging_take(u_delim.ranging_take),
+    .ranging_drop(u_delim.ranging_drop),
+    .ranging_count(u_delim.ranging_count_q),
+    .ranging_dropped(u_delim.ranging_dropped_q),
+    .ranging_pop(csr_tl_pops.ranging),
+    .ranging_head_valid(tl_csr_queues.ranging.valid)
 );

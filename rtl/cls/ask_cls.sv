@@ -2,7 +2,8 @@
 module ask_cls
   import ask_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 4
+    parameter int unsigned NUM_PORTS = 4,
+    parameter int unsigned NUM_POLICERS = 4096
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -93,6 +94,8 @@ module ask_cls
   // TABLE COMMANDS
   logic cfg_ours;
   logic cfg_bad_index;
+  logic cfg_bad_policer;
+  logic cfg_refused;
   logic cfg_open;  // request seen, not yet acknowledged
   logic cfg_done;  // RAM access made
   logic cfg_go;
@@ -105,6 +108,9 @@ module ask_cls
 
   assign cfg_ours = csr_cls_cfg_req.valid && (csr_cls_cfg_req.table_id == TBL_VLAN);
   assign cfg_bad_index = csr_cls_cfg_req.index >= CFG_INDEX_W'(NUM_VLANS);
+  assign cfg_bad_policer = csr_cls_cfg_req.write &&
+      (32'(csr_cls_cfg_req.data[POL_W-1:0]) >= NUM_POLICERS);
+  assign cfg_refused = cfg_bad_index || cfg_bad_policer;
   assign cfg_go = cfg_ours && cfg_open && !cfg_done && !slot_phase_now && init_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -117,7 +123,7 @@ module ask_cls
     end else begin
       cfg_ack_s1   <= cfg_go;
       cfg_read_s1  <= cfg_go && !csr_cls_cfg_req.write && !cfg_bad_index;
-      cfg_error_s1 <= cfg_go && cfg_bad_index;
+      cfg_error_s1 <= cfg_go && cfg_refused;
       if (cfg_rsp_ack) begin
         cfg_open <= 1'b0;
         cfg_done <= 1'b0;
@@ -150,7 +156,7 @@ module ask_cls
       vlan_ram_addr = clear_vid;
     end else if (lookup_valid_s0) begin
       vlan_ram_en = 1'b1;
-    end else if (cfg_go && !cfg_bad_index) begin
+    end else if (cfg_go && !cfg_refused) begin
       vlan_ram_en = 1'b1;
       vlan_ram_we = csr_cls_cfg_req.write;
       vlan_ram_addr = csr_cls_cfg_req.index[VID_W-1:0];

@@ -37,6 +37,11 @@ module ask_tl
     output logic                               tl_csr_pass_late,
     output logic                               tl_csr_delim_fault,
     output logic                               tl_csr_ranging,
+    output logic                               tl_csr_drift,
+    output logic                               tl_csr_handover_cut,
+    input  logic          [               7:0] csr_tl_drift_limit,
+    input  tl_pops_t                           csr_tl_pops,
+    output tl_queues_t                         tl_csr_queues,
     input  cfg_req_t                           csr_tl_cfg_req,
     output cfg_rsp_t                           tl_csr_cfg_rsp
 );
@@ -400,8 +405,27 @@ module ask_tl
   assign stream_read = stream_issue && (stream_item_q != '0);
   assign stream_row = ROW_W'(stream_item_q - 1'b1);
 
-  // A handover still running when its bank goes back to the next pass stops
-  // there. Records already read still drain.
+  // A handover still running when the next one starts, or when its bank goes
+  // back to the pass, is cut. Records already read still drain ahead of the
+  // next map, and none of them is marked last.
+  logic stream_finishing;
+  logic stream_cut;
+  logic handover_cut_q;
+
+  assign stream_finishing = stream_issue && (stream_item_q == stream_count_q);
+  assign stream_cut = stream_busy_q && !stream_finishing &&
+      (handover_start || (rotate && (stream_bank_q == role_active_q)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handover_cut_q <= 1'b0;
+    end else begin
+      handover_cut_q <= stream_cut;
+    end
+  end
+
+  assign tl_csr_handover_cut = handover_cut_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_busy_q <= 1'b0;
@@ -619,17 +643,22 @@ module ask_tl
   );
 
   // DELIMITER CHECKS
-  logic                  outcome_older_valid;
-  logic     [TERM_W-1:0] outcome_older_terminal;
-  outcome_e              outcome_older;
-  logic                  outcome_newer_valid;
-  logic     [TERM_W-1:0] outcome_newer_terminal;
-  outcome_e              outcome_newer;
+  logic                          outcome_older_valid;
+  logic     [        TERM_W-1:0] outcome_older_terminal;
+  outcome_e                      outcome_older;
+  logic     [DRIFT_OFFSET_W-1:0] outcome_older_offset;
+  logic     [ DRIFT_FRAME_W-1:0] outcome_older_frame;
+  logic                          outcome_newer_valid;
+  logic     [        TERM_W-1:0] outcome_newer_terminal;
+  outcome_e                      outcome_newer;
+  logic     [DRIFT_OFFSET_W-1:0] outcome_newer_offset;
+  logic     [ DRIFT_FRAME_W-1:0] outcome_newer_frame;
 
   ask_tl_delim u_delim (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .tl_delim_frame_tag    (timer_tl_frame_number[FRAME_TAG_W-1:0]),
+      .tl_delim_frame_number (timer_tl_frame_number[RANGING_FRAME_W-1:0]),
       .tl_delim_frame_last   (frame_last),
       .tl_delim_ahead_cycle  (ahead_cycle_q),
       .tl_delim_ahead_parity (ahead_parity),
@@ -660,12 +689,19 @@ module ask_tl
       .ing_tl_delim_valid    (ing_tl_delim_valid),
       .ing_tl_delim          (ing_tl_delim),
       .tl_csr_ranging        (tl_csr_ranging),
+      .csr_tl_ranging_pop    (csr_tl_pops.ranging),
+      .tl_csr_ranging_event  (tl_csr_queues.ranging),
+      .tl_csr_ranging_status (tl_csr_queues.ranging_status),
       .outcome_older_valid   (outcome_older_valid),
       .outcome_older_terminal(outcome_older_terminal),
       .outcome_older         (outcome_older),
+      .outcome_older_offset  (outcome_older_offset),
+      .outcome_older_frame   (outcome_older_frame),
       .outcome_newer_valid   (outcome_newer_valid),
       .outcome_newer_terminal(outcome_newer_terminal),
-      .outcome_newer         (outcome_newer)
+      .outcome_newer         (outcome_newer),
+      .outcome_newer_offset  (outcome_newer_offset),
+      .outcome_newer_frame   (outcome_newer_frame)
   );
 
   // TERMINAL ROWS
@@ -675,14 +711,23 @@ module ask_tl
       .clk                   (clk),
       .rst_n                 (rst_n),
       .csr_tl_fault_limit    (csr_tl_regs.fault_limit),
+      .csr_tl_drift_limit    (csr_tl_drift_limit),
       .outcome_older_valid   (outcome_older_valid),
       .outcome_older_terminal(outcome_older_terminal),
       .outcome_older         (outcome_older),
+      .outcome_older_offset  (outcome_older_offset),
+      .outcome_older_frame   (outcome_older_frame),
       .outcome_newer_valid   (outcome_newer_valid),
       .outcome_newer_terminal(outcome_newer_terminal),
       .outcome_newer         (outcome_newer),
+      .outcome_newer_offset  (outcome_newer_offset),
+      .outcome_newer_frame   (outcome_newer_frame),
       .tl_map_suppressed     (tl_map_suppressed),
       .tl_csr_delim_fault    (tl_csr_delim_fault),
+      .tl_csr_drift          (tl_csr_drift),
+      .csr_tl_drift_pop      (csr_tl_pops.drift),
+      .tl_csr_drift_event    (tl_csr_queues.drift),
+      .tl_csr_drift_status   (tl_csr_queues.drift_status),
       .csr_tl_cfg_req        (csr_tl_cfg_req),
       .tl_csr_cfg_rsp        (tl_csr_cfg_rsp)
   );

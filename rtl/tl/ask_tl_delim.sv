@@ -5,6 +5,7 @@ module ask_tl_delim
     input logic clk,
     input logic rst_n,
     input logic [FRAME_TAG_W-1:0] tl_delim_frame_tag,  // current frame mod 4
+    input logic [RANGING_FRAME_W-1:0] tl_delim_frame_number,  // current frame, low bits
     input logic tl_delim_frame_last,
     input logic [FRAME_CYCLE_W-1:0] tl_delim_ahead_cycle,
     input logic tl_delim_ahead_parity,
@@ -35,12 +36,19 @@ module ask_tl_delim
     input logic ing_tl_delim_valid,
     input delim_event_t ing_tl_delim,
     output logic tl_csr_ranging,
+    input logic csr_tl_ranging_pop,
+    output ranging_event_t tl_csr_ranging_event,
+    output tl_queue_status_t tl_csr_ranging_status,
     output logic outcome_older_valid,
     output logic [TERM_W-1:0] outcome_older_terminal,
     output outcome_e outcome_older,
+    output logic [DRIFT_OFFSET_W-1:0] outcome_older_offset,
+    output logic [DRIFT_FRAME_W-1:0] outcome_older_frame,
     output logic outcome_newer_valid,
     output logic [TERM_W-1:0] outcome_newer_terminal,
-    output outcome_e outcome_newer
+    output outcome_e outcome_newer,
+    output logic [DRIFT_OFFSET_W-1:0] outcome_newer_offset,
+    output logic [DRIFT_FRAME_W-1:0] outcome_newer_frame
 );
 
   localparam int unsigned KEY_W = WORD_POS_W + 2;
@@ -50,6 +58,8 @@ module ask_tl_delim
   // Outcomes are taken this many cycles after their due cycle, once every
   // report that arrived by then has passed the attribution pipeline.
   localparam int unsigned OUTCOME_DELAY = 5;
+  localparam int unsigned QUEUE_PTR_W = $clog2(TL_QUEUE_DEPTH);
+  localparam logic [TL_QUEUE_COUNT_W-1:0] QUEUE_FULL = TL_QUEUE_COUNT_W'(TL_QUEUE_DEPTH);
 
   function automatic logic [CLOCK_W-1:0] frame_words(input logic rate_low);
     return rate_low ? WORDS_LOW : WORDS_HIGH;
@@ -58,16 +68,17 @@ module ask_tl_delim
   // ARRIVAL
   // In the last cycle of a frame the tables have already rotated, so the
   // report's frame sits one table further back.
-  logic                  arrive_now;
-  logic                  arrive_before;
-  logic                  hit_active;
-  logic                  hit_prev;
-  logic                  hit_older;
-  logic [WORD_POS_W-1:0] hit_quiet_length;
-  logic                  hit_rate_low;
-  logic                  hit_quiet;
-  logic                  hit_frame;
-  logic                  ranging_q;
+  logic                            arrive_now;
+  logic                            arrive_before;
+  logic                            hit_active;
+  logic                            hit_prev;
+  logic                            hit_older;
+  logic           [WORD_POS_W-1:0] hit_quiet_length;
+  logic                            hit_rate_low;
+  logic                            hit_quiet;
+  logic                            hit_frame;
+  logic                            ranging_q;
+  ranging_event_t                  ranging_entry_q;
 
   assign arrive_now = ing_tl_delim_valid && (ing_tl_delim.frame_tag == tl_delim_frame_tag);
   assign arrive_before = ing_tl_delim_valid &&
@@ -100,7 +111,70 @@ module ask_tl_delim
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (ing_tl_delim_valid) begin
+      ranging_entry_q.valid <= 1'b1;
+      ranging_entry_q.frame <= arrive_now ? tl_delim_frame_number : tl_delim_frame_number - 1'b1;
+      ranging_entry_q.word  <= ing_tl_delim.word;
+    end
+  end
+
   assign tl_csr_ranging = ranging_q;
+
+  // RANGING QUEUE
+  // A pop takes the head as it stood in the read cycle. A push in the same
+  // cycle lands behind it and uses the room the pop frees.
+  ranging_event_t                        ranging_store_q   [TL_QUEUE_DEPTH];
+  logic           [     QUEUE_PTR_W-1:0] ranging_read_q;
+  logic           [     QUEUE_PTR_W-1:0] ranging_write_q;
+  logic           [TL_QUEUE_COUNT_W-1:0] ranging_count_q;
+  logic           [    TL_DROPPED_W-1:0] ranging_dropped_q;
+  logic                                  ranging_pop;
+  logic                                  ranging_take;
+  logic                                  ranging_drop;
+
+  assign ranging_pop  = csr_tl_ranging_pop && (ranging_count_q != '0);
+  assign ranging_take = ranging_q && ((ranging_count_q != QUEUE_FULL) || ranging_pop);
+  assign ranging_drop = ranging_q && !ranging_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ranging_read_q <= '0;
+      ranging_write_q <= '0;
+      ranging_count_q <= '0;
+      ranging_dropped_q <= '0;
+    end else begin
+      if (ranging_pop) begin
+        ranging_read_q <= ranging_read_q + 1'b1;
+      end
+      if (ranging_take) begin
+        ranging_write_q <= ranging_write_q + 1'b1;
+      end
+      if (ranging_take && !ranging_pop) begin
+        ranging_count_q <= ranging_count_q + 1'b1;
+      end else if (ranging_pop && !ranging_take) begin
+        ranging_count_q <= ranging_count_q - 1'b1;
+      end
+      if (ranging_drop) begin
+        ranging_dropped_q <= ranging_dropped_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ranging_take) begin
+      ranging_store_q[ranging_write_q] <= ranging_entry_q;
+    end
+  end
+
+  always_comb begin
+    tl_csr_ranging_event = '0;
+    if (ranging_count_q != '0) begin
+      tl_csr_ranging_event = ranging_store_q[ranging_read_q];
+    end
+  end
+
+  assign tl_csr_ranging_status = '{dropped: ranging_dropped_q, entries: ranging_count_q};
 
   // STAGE 1, SPLIT THE TABLE AT THE REPORT WORD
   // Every stage moves a report from the active to the previous table at the
@@ -185,6 +259,8 @@ module ask_tl_delim
   logic                                      s2_earlier_on_time;
   logic                                      s2_later_on_time;
   logic                                      s2_on_time;
+  logic [         KEY_W-1:0]                 s2_earlier_offset;
+  logic [         KEY_W-1:0]                 s2_later_offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,14 +302,21 @@ module ask_tl_delim
   assign s2_later_on_time = (s2_low <= s2_later_start) && (s2_later_start <= s2_high);
   assign s2_on_time = s2_pick_earlier ? s2_earlier_on_time : s2_later_on_time;
 
+  // Key minus start equals report word minus D. Only on-time offsets are
+  // kept, and those fit the narrow field.
+  assign s2_earlier_offset = s2_key_q - s2_earlier_start;
+  assign s2_later_offset = s2_key_q - s2_later_start;
+
   // STAGE 3, RECORD THE REPORT
-  logic                      s3_valid_q;
-  logic                      s3_prev_q;
-  logic                      s3_set_q;
-  logic [        TERM_W-1:0] s3_owner_q;
-  logic                      s3_on_time_q;
-  logic [TERMS_PER_PORT-1:0] seen_q       [2];
-  logic [TERMS_PER_PORT-1:0] on_time_q    [2];
+  logic                                          s3_valid_q;
+  logic                                          s3_prev_q;
+  logic                                          s3_set_q;
+  logic [        TERM_W-1:0]                     s3_owner_q;
+  logic                                          s3_on_time_q;
+  logic [DRIFT_OFFSET_W-1:0]                     s3_offset_q;
+  logic [TERMS_PER_PORT-1:0]                     seen_q       [2];
+  logic [TERMS_PER_PORT-1:0]                     on_time_q    [2];
+  logic [TERMS_PER_PORT-1:0][DRIFT_OFFSET_W-1:0] offset_q     [2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,12 +325,14 @@ module ask_tl_delim
       s3_set_q <= 1'b0;
       s3_owner_q <= '0;
       s3_on_time_q <= 1'b0;
+      s3_offset_q <= '0;
     end else begin
       s3_valid_q <= s2_valid_q && !(tl_delim_rotate && s2_prev_q);
       s3_prev_q <= s2_prev_q || tl_delim_rotate;
       s3_set_q <= s2_set_q;
       s3_owner_q <= s2_pick_earlier ? s2_earlier_q : s2_later_q;
       s3_on_time_q <= s2_on_time;
+      s3_offset_q <= DRIFT_OFFSET_W'(s2_pick_earlier ? s2_earlier_offset : s2_later_offset);
     end
   end
 
@@ -265,6 +350,13 @@ module ask_tl_delim
         if (s3_on_time_q) begin
           on_time_q[s][s3_owner_q] <= 1'b1;
         end
+      end
+    end
+
+    // The latest on-time report of a burst gives its offset.
+    always_ff @(posedge clk) begin
+      if (s3_valid_q && s3_on_time_q && (s3_set_q == 1'(s)) && !(tl_delim_rotate && s3_prev_q)) begin
+        offset_q[s][s3_owner_q] <= s3_offset_q;
       end
     end
   end
@@ -377,11 +469,17 @@ module ask_tl_delim
   typedef struct packed {
     logic older_due;
     logic [TERM_W-1:0] older_terminal;
-    logic older_set;
+    logic [DRIFT_FRAME_W-1:0] older_frame;
     logic newer_due;
     logic [TERM_W-1:0] newer_terminal;
-    logic newer_set;
+    logic [DRIFT_FRAME_W-1:0] newer_frame;
   } due_t;
+
+  // The newer walker follows the frame after the rotation, which already
+  // counts in the last cycle of a frame.
+  logic [DRIFT_FRAME_W-1:0] ahead_frame;
+
+  assign ahead_frame = DRIFT_FRAME_W'(tl_delim_frame_number) + DRIFT_FRAME_W'(tl_delim_frame_last);
 
   due_t due_q[OUTCOME_DELAY];
 
@@ -393,10 +491,10 @@ module ask_tl_delim
     end else begin
       due_q[0].older_due <= older_due;
       due_q[0].older_terminal <= older_q.current.terminal;
-      due_q[0].older_set <= !tl_delim_ahead_parity;
+      due_q[0].older_frame <= ahead_frame - 1'b1;
       due_q[0].newer_due <= newer_due;
       due_q[0].newer_terminal <= newer_q.current.terminal;
-      due_q[0].newer_set <= tl_delim_ahead_parity;
+      due_q[0].newer_frame <= ahead_frame;
       for (int d = 1; d < OUTCOME_DELAY; d++) begin
         due_q[d] <= due_q[d-1];
       end
@@ -414,29 +512,40 @@ module ask_tl_delim
   endfunction
 
   due_t due_last;
+  logic older_set;
+  logic newer_set;
+  logic older_on_time;
+  logic newer_on_time;
+
   assign due_last = due_q[OUTCOME_DELAY-1];
+  assign older_set = due_last.older_frame[0];
+  assign newer_set = due_last.newer_frame[0];
+  assign older_on_time = on_time_q[older_set][due_last.older_terminal];
+  assign newer_on_time = on_time_q[newer_set][due_last.newer_terminal];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outcome_older_valid <= 1'b0;
       outcome_older_terminal <= '0;
       outcome_older <= OUTCOME_NONE;
+      outcome_older_offset <= '0;
+      outcome_older_frame <= '0;
       outcome_newer_valid <= 1'b0;
       outcome_newer_terminal <= '0;
       outcome_newer <= OUTCOME_NONE;
+      outcome_newer_offset <= '0;
+      outcome_newer_frame <= '0;
     end else begin
       outcome_older_valid <= due_last.older_due;
       outcome_older_terminal <= due_last.older_terminal;
-      outcome_older <= judge(
-          seen_q[due_last.older_set][due_last.older_terminal],
-          on_time_q[due_last.older_set][due_last.older_terminal]
-      );
+      outcome_older <= judge(seen_q[older_set][due_last.older_terminal], older_on_time);
+      outcome_older_offset <= older_on_time ? offset_q[older_set][due_last.older_terminal] : '0;
+      outcome_older_frame <= due_last.older_frame;
       outcome_newer_valid <= due_last.newer_due;
       outcome_newer_terminal <= due_last.newer_terminal;
-      outcome_newer <= judge(
-          seen_q[due_last.newer_set][due_last.newer_terminal],
-          on_time_q[due_last.newer_set][due_last.newer_terminal]
-      );
+      outcome_newer <= judge(seen_q[newer_set][due_last.newer_terminal], newer_on_time);
+      outcome_newer_offset <= newer_on_time ? offset_q[newer_set][due_last.newer_terminal] : '0;
+      outcome_newer_frame <= due_last.newer_frame;
     end
   end
 

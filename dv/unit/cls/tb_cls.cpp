@@ -1,6 +1,7 @@
 // Unit test of the VLAN classifier: frame slots, lookups and the visibility of table writes.
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <deque>
 #include <map>
@@ -22,6 +23,11 @@ static uint64_t get_bits(const uint32_t* w, int lsb, int width) {
 
 int main(int argc, char** argv) {
   VerilatedContext ctx; ctx.commandArgs(argc, argv);
+  // policers in the build: a VLAN row naming one at or above this is refused
+  uint32_t policers = 4096;
+  const char* arg = ctx.commandArgsPlusMatch("policers=");
+  if (arg && *arg) policers = (uint32_t)std::atoi(arg + 10);
+  int refusals = 0, refusal_edges = 0;
   Vask_cls top{&ctx};
   std::mt19937_64 rng(5);
   uint64_t cycle = 0; int checks = 0, fails = 0;
@@ -36,7 +42,7 @@ int main(int argc, char** argv) {
   struct Pulse { uint64_t at; int port; uint32_t vid, len, dei, first, count, tag; };
   std::deque<Pulse> pulses[4];
   // bus
-  bool busy = false; uint64_t raised = 0; bool wr = false; uint32_t idx = 0, data = 0; uint64_t idle_until = 0;
+  bool busy = false; bool refused = false; uint64_t raised = 0; bool wr = false; uint32_t idx = 0, data = 0; uint64_t idle_until = 0;
   bool init_seen = false;
   auto fail = [&](const char* what, uint64_t e, uint64_t s) { ++fails; if (fails < 30) printf("FAIL cycle %llu %s exp %llx seen %llx\n", (unsigned long long)cycle, what, (unsigned long long)e, (unsigned long long)s); };
   top.ing_cls_desc_valid = 0; std::memset(top.csr_cls_cfg_req.data(), 0, 20); top.rst_n = 0; top.clk = 0; top.eval(); for (int i=0;i<3;++i){top.clk=1;top.eval();top.clk=0;top.eval();} top.rst_n = 1; top.eval(); top.clk=1; top.eval();
@@ -84,14 +90,23 @@ int main(int argc, char** argv) {
     if (!busy && init_seen && cycle >= idle_until && rng() % 4 == 0) {
       busy = true; raised = cycle; wr = rng() % 3 != 0; idx = (uint32_t)(rng() % 16); if (rng() % 20 == 0) idx = 4096 + rng() % 100;
       data = (uint32_t)(rng() & 0x7fffffff);
-      if (wr && idx < 4096) { pending.push_back({raised + 2, idx, data}); history.push_back({raised + 2, idx, data}); }
+      // policer field: in range, on either side of the build's limit, or anywhere
+      switch (rng() % 4) {
+        case 0: data = (data & ~0xfffu) | (uint32_t)(rng() % policers); break;
+        case 1: data = (data & ~0xfffu) | (policers - 1 + (uint32_t)(rng() % 2)) % 4096; break;
+        default: break;
+      }
+      refused = wr && (data & 0xfff) >= policers;
+      if (wr && idx < 4096 && !refused) { pending.push_back({raised + 2, idx, data}); history.push_back({raised + 2, idx, data}); }
     }
     if (busy) { set_bits(r, 0, 32, data); set_bits(r, 128, 16, idx); set_bits(r, 144, 4, 1); set_bits(r, 148, 1, wr); set_bits(r, 149, 1, 1); }
     top.clk = 0; top.eval();
     const uint32_t* rsp = top.cls_csr_cfg_rsp.data();
     if (!init_seen && get_bits(rsp, 130, 1)) { init_seen = true; init_cycle = cycle; printf("init_done at %llu\n", (unsigned long long)cycle); }
     if (busy && get_bits(rsp, 129, 1)) {
-      ++checks; bool err = get_bits(rsp, 128, 1); if (err != (idx >= 4096)) fail("error", idx >= 4096, err);
+      ++checks; bool err = get_bits(rsp, 128, 1); bool want_err = idx >= 4096 || refused;
+      if (err != want_err) fail("error", want_err, err);
+      if (refused && idx < 4096) { ++refusals; if ((data & 0xfff) == policers) ++refusal_edges; }
       if (!wr && idx < 4096) { uint32_t want = table[idx]; for (auto& w : pending) if (w.vid == idx && w.visible_from <= cycle) want = w.bits; ++checks; uint32_t got = (uint32_t)get_bits(rsp, 0, 32); if (got != want) fail("read", want, got); }
       if (cycle - raised > 8) fail("ack late", 8, cycle - raised);
       busy = false; idle_until = cycle + 2;
@@ -123,6 +138,9 @@ int main(int argc, char** argv) {
     ctx.timeInc(1);
     top.clk = 1; top.eval(); ctx.timeInc(1);
   }
+  printf("policers %u: %d writes refused, %d naming exactly the first missing policer\n", policers, refusals,
+         refusal_edges);
+  if (policers < 4096 && (refusals == 0 || refusal_edges == 0)) fail("refused writes seen", 1, 0);
   printf("classifier: %d checks, %d failures\n", checks, fails);
   top.final();
   return fails || !checks;

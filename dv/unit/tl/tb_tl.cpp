@@ -18,7 +18,10 @@ namespace {
 constexpr int kFrameCycles = 38880;
 constexpr int kTerminals = 128;
 constexpr int kAllocs = 512;
-constexpr int kPort = 0;
+constexpr int kQueueDepth = 16;   // drift and ranging event queues
+constexpr int kReadAhead = 4;     // handover records read ahead of the framer
+constexpr int kRowDelay = 5;      // an outcome due in T reaches its row and the drift queue in T + 5
+int port_under_test = 0;
 constexpr int kBadTerminal = 7;    // never answers while granted
 constexpr int kWobblyTerminal = 9; // alternates between on time and one word late
 constexpr int kRowLatency = 12;    // cycles an outcome may take to reach the terminal row
@@ -89,6 +92,11 @@ struct Plan {
   int fault_limit = 3;
   double ready = 0.7;
   bool full_done_edge = false;  // full done exactly one cycle before the deadline
+  int drift_limit = 0;
+  double read_rate = 0.02;      // chance per cycle of reading each event queue
+  double read_at_push = 0.3;    // chance of a read in the cycle of a push
+  int ranging_reports = 2;      // reports in the quiet window of this frame's map
+  bool stall_handover = false;  // framer holds ready low from this handover past the next one
 };
 
 struct Report {
@@ -101,6 +109,7 @@ struct BurstState {
   int span_end = 0;
   bool seen = false;
   bool on_time = false;
+  int offset = 0;  // of the latest on-time report
   bool closed = false;
 };
 
@@ -112,6 +121,20 @@ struct Row {
   int fault_count = 0;
   int last_outcome = 0;
   bool suppressed = false;
+  int offset = 0;
+  bool drift = false;
+};
+
+struct DriftEvent {
+  int terminal, frame, offset;
+  uint32_t word() const {
+    return 0x80000000u | (uint32_t)terminal << 24 | (uint32_t)(frame & 0xff) << 16 | ((uint32_t)offset & 0xffff);
+  }
+};
+
+struct RangingEvent {
+  int frame, word;
+  uint32_t value() const { return 0x80000000u | (uint32_t)(frame & 0x7fff) << 16 | (uint32_t)word; }
 };
 
 struct WriteEvent {
@@ -144,7 +167,7 @@ struct Charge {
 class Harness {
  public:
   Harness(VerilatedContext* context, Vtb_tl* top, unsigned seed, int frames)
-      : context_(context), top_(top), rng_(seed), frames_(frames) {}
+      : context_(context), top_(top), rng_(seed), queue_rng_(seed * 7919 + 13), frames_(frames) {}
 
   // Runs from a reset. A run stopped early leaves the DUT mid-traffic for the next reset.
   int run(long stop_at);
@@ -153,6 +176,7 @@ class Harness {
   VerilatedContext* context_;
   Vtb_tl* top_;
   std::mt19937 rng_;
+  std::mt19937 queue_rng_;  // event queue reads and extra reports, apart from the main script
   int frames_;
   long cycle_ = 0;
   long end_ = 0;
@@ -180,6 +204,16 @@ class Harness {
   std::vector<long> fault_seen_;
   std::vector<long> ranging_expected_;
   std::vector<long> ranging_seen_;
+  std::map<long, std::vector<DriftEvent>> drift_pushes_;
+  std::map<long, std::vector<RangingEvent>> ranging_pushes_;
+  std::deque<DriftEvent> drift_queue_;
+  std::deque<RangingEvent> ranging_queue_;
+  long drift_dropped_ = 0;
+  long ranging_dropped_ = 0;
+  std::vector<long> drift_expected_;
+  std::vector<long> drift_seen_;
+  std::vector<long> cut_expected_;
+  std::vector<long> cut_seen_;
   std::vector<char> strobe_at_;
   std::vector<int> window_at_;
   bool frame_rate_low_ = false;
@@ -203,6 +237,7 @@ class Harness {
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+  bool queue_chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(queue_rng_) < p; }
 
   void check(bool ok, const char* what, long expected, long seen) {
     ++checks_;
@@ -222,7 +257,9 @@ class Harness {
   void make_reports(int frame);
   void model_report(long c, const Report& report);
   void model_outcomes(long c);
-  void apply_outcome(long c, int terminal, int outcome);
+  void apply_outcome(long c, int terminal, int outcome, int frame, int offset);
+  void event_queues();
+  bool stalled(int fn, int fc) const;
   void schedule_cfg(int frame);
   bool outcome_near(long c, long margin) const;
   bool terminal_outcome_near(int terminal, long c, long margin) const;
@@ -239,6 +276,7 @@ void Harness::make_plans() {
       continue;
     }
     p.terminals = uniform(8, 24);
+    p.drift_limit = (n * 7) % 6;
     switch (n) {
       case 1:
         p.quiet = 300;
@@ -298,6 +336,17 @@ void Harness::make_plans() {
         p.done_mode = 1;
         p.ready = 0.3;
         break;
+      case 12:
+        p.stall_handover = true;
+        break;
+      case 14:
+        // handover from the active role, cut at the rotation a frame later
+        p.handover = kFrameCycles - 1;
+        p.stall_handover = true;
+        break;
+      case 15:
+        p.handover = kFrameCycles - 1;
+        break;
       default:
         if (n > 10) {
           p.rate_low = chance(0.3);
@@ -307,6 +356,27 @@ void Harness::make_plans() {
         }
         break;
     }
+  }
+  // Drift and ranging events pile up without reads, then meet reads on a full queue.
+  for (int n = 4; n <= 6 && n < frames_; ++n) {
+    plans_[n].drift_limit = 1;
+    plans_[n].read_rate = 0.0;
+    plans_[n].read_at_push = 0.0;
+  }
+  for (int n = 7; n <= 8 && n < frames_; ++n) {
+    plans_[n].read_rate = 0.0;
+    plans_[n].read_at_push = 1.0;
+  }
+  if (frames_ > 10) {
+    plans_[8].ranging_reports = 24;  // map of frame 10, read in frame 10
+    plans_[9].read_rate = 0.0;
+    plans_[9].read_at_push = 0.0;
+    plans_[9].ranging_reports = 24;  // map of frame 11
+    plans_[10].read_rate = 0.0;
+    plans_[10].read_at_push = 0.0;
+    plans_[11].read_rate = 0.0;
+    plans_[11].read_at_push = 1.0;
+    plans_[11].drift_limit = 1;
   }
 }
 
@@ -396,7 +466,7 @@ void Harness::build_pass(int frame) {
   for (int kind = 0; kind < 2; ++kind) {
     const Map& m = kind ? fallback_maps_[frame + 2] : full_maps_[frame + 2];
     for (size_t s = 0; s < m.records.size(); ++s) {
-      events.push_back(WriteEvent{kPort, kind == 1, (int)s, m.records[s]});
+      events.push_back(WriteEvent{port_under_test, kind == 1, (int)s, m.records[s]});
     }
   }
   for (int i = 0; i < 40; ++i) {
@@ -406,7 +476,7 @@ void Harness::build_pass(int frame) {
     junk.size = uniform(1, 100);
     junk.burst_first = true;
     junk.terminal = uniform(0, 127);
-    events.push_back(WriteEvent{uniform(1, 3), chance(0.5), uniform(0, kAllocs - 1), junk});
+    events.push_back(WriteEvent{(port_under_test + uniform(1, 3)) % 4, chance(0.5), uniform(0, kAllocs - 1), junk});
   }
   std::shuffle(events.begin(), events.end(), rng_);
   long at = base + 1000;
@@ -417,11 +487,11 @@ void Harness::build_pass(int frame) {
 
   long deadline = base + plan.deadline;
   auto done_of = [&](const Map& m, bool fb) {
-    return DoneEvent{kPort, fb, (int)m.records.size(), m.rate_low, m.quiet, m.overhead(), m.delimiter};
+    return DoneEvent{port_under_test, fb, (int)m.records.size(), m.rate_low, m.quiet, m.overhead(), m.delimiter};
   };
   const Map& fm = full_maps_[frame + 2];
   const Map& bm = fallback_maps_[frame + 2];
-  dones_[at + 10].push_back(DoneEvent{2, false, 3, true, 7, 9, 2});
+  dones_[at + 10].push_back(DoneEvent{(port_under_test + 2) % 4, false, 3, true, 7, 9, 2});
   switch (plan.done_mode) {
     case 0:
       dones_[at + 20].push_back(done_of(bm, true));
@@ -430,7 +500,7 @@ void Harness::build_pass(int frame) {
       for (int i = 0; i < 5; ++i) {
         Record junk = fm.records.empty() ? Record{} : fm.records[0];
         junk.size = 9999;
-        writes_[deadline + 5 + i].push_back(WriteEvent{kPort, false, i, junk});
+        writes_[deadline + 5 + i].push_back(WriteEvent{port_under_test, false, i, junk});
       }
       break;
     case 1:
@@ -568,6 +638,11 @@ void Harness::make_reports(int frame) {
       int word = uniform(0, m.quiet - 1);
       add_report(base + m.last_cycle(word) + uniform(1, 40), tag, word);
     }
+    int extra = frame >= 2 ? plans_[frame - 2].ranging_reports - 2 : 0;
+    for (int i = 0; i < extra; ++i) {
+      int word = std::uniform_int_distribution<int>(0, m.quiet - 1)(queue_rng_);
+      add_report(base + m.last_cycle(word) + 1 + i, tag, word);
+    }
     // the latest a report may come, in the last cycle of the next frame
     add_report(base + 2 * kFrameCycles - 1, tag, uniform(0, m.quiet - 1));
     cover_["ranging report at the end of the next frame"]++;
@@ -591,6 +666,7 @@ void Harness::model_report(long c, const Report& report) {
   const Map& m = maps_[frame];
   if (report.word < m.quiet) {
     ranging_expected_.push_back(c + 1);
+    ranging_pushes_[c + 1].push_back(RangingEvent{frame, report.word});
     cover_["report in the quiet window"]++;
     return;
   }
@@ -604,15 +680,36 @@ void Harness::model_report(long c, const Report& report) {
   if (c > bs.tau) return;
   bs.seen = true;
   int d = m.bursts[owner].delimiter;
-  if (report.word >= d - m.tolerance && report.word <= d + m.tolerance) bs.on_time = true;
+  if (report.word >= d - m.tolerance && report.word <= d + m.tolerance) {
+    bs.on_time = true;
+    bs.offset = report.word - d;
+  }
 }
 
-void Harness::apply_outcome(long c, int terminal, int outcome) {
+void Harness::apply_outcome(long c, int terminal, int outcome, int frame, int offset) {
   Row& r = rows_[terminal];
   r.last_outcome = outcome;
   cover_[outcome == kOnTime ? "outcome on time" : outcome == kMissing ? "outcome missing" : "outcome out of window"]++;
   if (outcome == kOnTime) {
     r.fault_count = 0;
+    r.offset = offset;
+    // DRIFT_LIMIT as it stands when the outcome reaches the row
+    long at = c + kRowDelay;
+    int limit = plans_[std::min<int>((int)(at / kFrameCycles), frames_ + 1)].drift_limit;
+    int size = std::abs(offset);
+    if (limit == 0) {
+      if (size > 0) cover_["drift check off"]++;
+      return;
+    }
+    if (size == limit - 1) cover_["one word below the drift limit"]++;
+    if (size == limit) cover_["drift at the limit"]++;
+    if (size == limit + 1) cover_["one word above the drift limit"]++;
+    if (size >= limit) {
+      r.drift = true;
+      cover_[offset < 0 ? "negative drift" : "positive drift"]++;
+      drift_pushes_[at].push_back(DriftEvent{terminal, frame, offset});
+      if (drift_expected_.empty() || drift_expected_.back() != at + 1) drift_expected_.push_back(at + 1);
+    }
     return;
   }
   r.fault_count = std::min(r.fault_count + 1, 255);
@@ -635,7 +732,7 @@ void Harness::model_outcomes(long c) {
       if (bs.closed || bs.tau != c) continue;
       bs.closed = true;
       int outcome = bs.on_time ? kOnTime : bs.seen ? kOutOfWindow : kMissing;
-      apply_outcome(c, m.bursts[k].terminal, outcome);
+      apply_outcome(c, m.bursts[k].terminal, outcome, frame, bs.offset);
     }
   }
 }
@@ -659,17 +756,18 @@ bool Harness::terminal_outcome_near(int terminal, long c, long margin) const {
 void Harness::schedule_cfg(int frame) {
   long at = (long)frame * kFrameCycles + 25000;
   while (outcome_near(at, 80)) at += 37;
-  cfg_ops_.push_back(CfgOp{at, false, 11, kBadTerminal, true});
-  cfg_ops_.push_back(CfgOp{at + 3, false, 11, kWobblyTerminal, true});
+  int own = kTerminals * port_under_test;
+  cfg_ops_.push_back(CfgOp{at, false, 11, own + kBadTerminal, true});
+  cfg_ops_.push_back(CfgOp{at + 3, false, 11, own + kWobblyTerminal, true});
   for (int t = 0; t < kTerminals; ++t) {
-    cfg_ops_.push_back(CfgOp{at + 6 + t, false, 11, t, true});
+    cfg_ops_.push_back(CfgOp{at + 6 + t, false, 11, own + t, true});
   }
   // another port's row and another table are left to their owners
-  cfg_ops_.push_back(CfgOp{at + 9, false, 11, 128 + 5, false});
-  cfg_ops_.push_back(CfgOp{at + 12, true, 8, 5, false});
+  cfg_ops_.push_back(CfgOp{at + 9, false, 11, kTerminals * ((port_under_test + 1) % 4) + 5, false});
+  cfg_ops_.push_back(CfgOp{at + 12, true, 8, own + 5, false});
   if (frame == 11) {
-    cfg_ops_.push_back(CfgOp{at + 15, true, 11, kBadTerminal, true});
-    cfg_ops_.push_back(CfgOp{at + 18, false, 11, kBadTerminal, true});
+    cfg_ops_.push_back(CfgOp{at + 15, true, 11, own + kBadTerminal, true});
+    cfg_ops_.push_back(CfgOp{at + 18, false, 11, own + kBadTerminal, true});
   }
 }
 
@@ -682,11 +780,19 @@ void Harness::start_frame(int frame) {
   top_->regs_fault_limit = plan.fault_limit;
   top_->regs_report_lag = plan.report_lag;
   top_->regs_handover_cycle = plan.handover;
+  top_->regs_drift_limit = plan.drift_limit;
 
-  // the handover of this frame's map must be complete
-  check(expected_grants_.empty(), "handover records outstanding at frame start", 0,
-        (long)expected_grants_.size());
-  expected_grants_.clear();
+  // The handover of this frame's map must be complete, unless the framer
+  // stalls it or it started in the last cycle of the frame before.
+  if (frame > 0 && plans_[frame - 1].handover == kFrameCycles - 1 && !plans_[frame - 1].stall_handover) {
+    cover_["handover from the active role"]++;
+  } else if (frame > 0 && plans_[frame - 1].stall_handover) {
+    cover_["handover stalled past its frame"] += !expected_grants_.empty();
+  } else {
+    check(expected_grants_.empty(), "handover records outstanding at frame start", 0,
+          (long)expected_grants_.size());
+    expected_grants_.clear();
+  }
 
   if (frame == 12) bad_terminal_fixed_ = true;
 
@@ -738,6 +844,9 @@ int Harness::run(long stop_at) {
   top_->eval();
   top_->rst_n = 0;
   top_->grant_ready = 0;
+  top_->drift_pop = 0;
+  top_->ranging_pop = 0;
+  top_->regs_drift_limit = 0;
   top_->regs_deadline = 34000;
   top_->regs_handover_cycle = 36000;
   top_->eval();
@@ -751,7 +860,7 @@ int Harness::run(long stop_at) {
   top_->eval();
 
   // a table access in the first cycle after reset
-  cfg_ops_.push_back(CfgOp{0, false, 11, 3, true});
+  cfg_ops_.push_back(CfgOp{0, false, 11, kTerminals * port_under_test + 3, true});
 
   for (cycle_ = 0; cycle_ < end_; ++cycle_) {
     if (cycle_ == stop_at) {
@@ -813,6 +922,15 @@ int Harness::run(long stop_at) {
 
     // handover: the map for fn + 1 starts at the handover cycle of fn
     if (fc == plan.handover && maps_.count(fn + 1)) {
+      // A handover still running is cut. The framer gets the records read ahead
+      // of it and no last, then the next map.
+      if (expected_grants_.size() > (size_t)kReadAhead) {
+        expected_grants_.resize(kReadAhead);
+        // From the active role the cut comes one cycle earlier, at the rotation.
+        bool at_rotation = plan.handover == kFrameCycles - 1;
+        cut_expected_.push_back(at_rotation ? cycle_ : cycle_ + 1);
+        cover_[at_rotation ? "handover cut at the rotation" : "handover cut"]++;
+      }
       const Map& m = maps_[fn + 1];
       expected_grants_.push_back(GrantOut{0, 0, m.quiet, false, true, m.records.empty(), m.fallback});
       for (size_t i = 0; i < m.records.size(); ++i) {
@@ -822,6 +940,8 @@ int Harness::run(long stop_at) {
       }
     }
     bool ready = chance(plan.ready);
+    if (stalled(fn, fc)) ready = false;
+    if (plan.stall_handover && fc >= plan.handover && fc < plan.handover + 5) ready = true;
     top_->grant_ready = ready;
     if (top_->grant_valid && ready) {
       if (expected_grants_.empty()) {
@@ -889,6 +1009,9 @@ int Harness::run(long stop_at) {
     model_outcomes(cycle_);
     if (top_->ranging) ranging_seen_.push_back(cycle_);
     if (top_->delim_fault) fault_seen_.push_back(cycle_);
+    if (top_->drift) drift_seen_.push_back(cycle_);
+    if (top_->handover_cut) cut_seen_.push_back(cycle_);
+    event_queues();
 
     // configuration bus
     if (cfg_busy_) {
@@ -897,7 +1020,8 @@ int Harness::run(long stop_at) {
         check(!top_->cfg_error, "terminal table error", 0, top_->cfg_error);
         if (!cfg_current_.write && !terminal_outcome_near(cfg_current_.index % kTerminals, cfg_since_, kRowLatency)) {
           long want = cfg_expected_.fault_count | (cfg_expected_.last_outcome << 8) |
-                      ((long)cfg_expected_.suppressed << 10);
+                      ((long)cfg_expected_.suppressed << 10) | ((long)(cfg_expected_.offset & 0xffff) << 11) |
+                      ((long)cfg_expected_.drift << 27);
           check(top_->cfg_rdata == (unsigned)want, "terminal row", want, top_->cfg_rdata);
           if (cfg_expected_.suppressed) cover_["suppressed row read"]++;
         }
@@ -944,6 +1068,8 @@ int Harness::run(long stop_at) {
   };
   match(ranging_expected_, ranging_seen_, 0, 0, "ranging pulse");
   match(fault_expected_, fault_seen_, 1, kRowLatency, "delim_fault pulse");
+  match(drift_expected_, drift_seen_, 0, 0, "drift pulse");
+  match(cut_expected_, cut_seen_, 0, 0, "handover_cut pulse");
   check(pass_late_seen_ > 0, "pass_late pulses", 1, pass_late_seen_);
 
   const char* required[] = {"full map", "fallback map", "empty map", "fallback handover", "strobe",
@@ -954,13 +1080,99 @@ int Harness::run(long stop_at) {
                             "report on a span boundary", "report in the outcome cycle",
                             "report in the last cycle of its frame", "ranging report at the end of the next frame",
                             "outcome on time", "outcome out of window", "outcome missing", "suppression",
-                            "suppressed row read", "row cleared"};
+                            "suppressed row read", "row cleared", "drift at the limit",
+                            "one word below the drift limit", "one word above the drift limit", "negative drift",
+                            "positive drift", "drift check off", "drift queue overflow", "ranging queue overflow",
+                            "drift read meets push", "ranging read meets push",
+                            "drift read meets push on a full queue", "ranging read meets push on a full queue",
+                            "drift read of an empty queue", "ranging read of an empty queue",
+                            "handover cut", "handover stalled past its frame", "handover cut at the rotation",
+                            "handover from the active role"};
   for (const char* name : required) {
     std::printf("cover %-34s %ld\n", name, cover_[name]);
     check(cover_[name] > 0, name, 1, 0);
   }
   std::printf("%s: %ld checks, %ld failures\n", failures_ ? "FAILED" : "PASSED", checks_, failures_);
   return (failures_ == 0 && checks_ > 0) ? 0 : 1;
+}
+
+// The framer stalls from just after the marked frame's handover until past the next one.
+bool Harness::stalled(int fn, int fc) const {
+  if (plans_[fn].stall_handover && fc >= plans_[fn].handover + 5) return true;
+  return fn > 0 && plans_[fn - 1].stall_handover && fc < plans_[fn].handover + 20;
+}
+
+// Firmware reads of the two event queues, as the register block makes them: a
+// read returns the head of its cycle and pops it, and the pushes of the cycle
+// land behind.
+void Harness::event_queues() {
+  int fn = (int)(cycle_ / kFrameCycles);
+  const Plan& plan = plans_[std::min(fn, frames_ + 1)];
+
+  uint32_t drift_status = (uint32_t)(drift_dropped_ & 0xffff) << 16 | (uint32_t)drift_queue_.size();
+  check(top_->drift_status == drift_status, "DRIFT_STATUS", drift_status, top_->drift_status);
+  uint32_t ranging_status = (uint32_t)(ranging_dropped_ & 0xffff) << 16 | (uint32_t)ranging_queue_.size();
+  check(top_->ranging_status == ranging_status, "RANGING_STATUS", ranging_status, top_->ranging_status);
+
+  auto drift_push = drift_pushes_.find(cycle_);
+  auto ranging_push = ranging_pushes_.find(cycle_);
+  bool drift_read = queue_chance(plan.read_rate) || (drift_push != drift_pushes_.end() && queue_chance(plan.read_at_push));
+  bool ranging_read =
+      queue_chance(plan.read_rate) || (ranging_push != ranging_pushes_.end() && queue_chance(plan.read_at_push));
+
+  top_->drift_pop = 0;
+  if (drift_read) {
+    uint32_t want = drift_queue_.empty() ? 0 : drift_queue_.front().word();
+    check(top_->drift_event == want, "DRIFT_EVENT", want, top_->drift_event);
+    top_->drift_pop = top_->drift_event >> 31;
+    if (drift_queue_.empty()) {
+      cover_["drift read of an empty queue"]++;
+    } else {
+      if (drift_push != drift_pushes_.end()) cover_["drift read meets push"]++;
+      if (drift_push != drift_pushes_.end() && drift_queue_.size() == (size_t)kQueueDepth) {
+        cover_["drift read meets push on a full queue"]++;
+      }
+      drift_queue_.pop_front();
+    }
+  }
+  top_->ranging_pop = 0;
+  if (ranging_read) {
+    uint32_t want = ranging_queue_.empty() ? 0 : ranging_queue_.front().value();
+    check(top_->ranging_event == want, "RANGING_EVENT", want, top_->ranging_event);
+    top_->ranging_pop = top_->ranging_event >> 31;
+    if (ranging_queue_.empty()) {
+      cover_["ranging read of an empty queue"]++;
+    } else {
+      if (ranging_push != ranging_pushes_.end()) cover_["ranging read meets push"]++;
+      if (ranging_push != ranging_pushes_.end() && ranging_queue_.size() == (size_t)kQueueDepth) {
+        cover_["ranging read meets push on a full queue"]++;
+      }
+      ranging_queue_.pop_front();
+    }
+  }
+
+  if (drift_push != drift_pushes_.end()) {
+    for (const DriftEvent& e : drift_push->second) {
+      if (drift_queue_.size() < (size_t)kQueueDepth) {
+        drift_queue_.push_back(e);
+      } else {
+        ++drift_dropped_;
+        cover_["drift queue overflow"]++;
+      }
+    }
+    drift_pushes_.erase(drift_push);
+  }
+  if (ranging_push != ranging_pushes_.end()) {
+    for (const RangingEvent& e : ranging_push->second) {
+      if (ranging_queue_.size() < (size_t)kQueueDepth) {
+        ranging_queue_.push_back(e);
+      } else {
+        ++ranging_dropped_;
+        cover_["ranging queue overflow"]++;
+      }
+    }
+    ranging_pushes_.erase(ranging_push);
+  }
 }
 
 void Harness::tick() {
@@ -985,6 +1197,8 @@ int main(int argc, char** argv) {
   if (arg && *arg) seed = (unsigned)std::atoi(arg + 6);
   arg = context->commandArgsPlusMatch("frames=");
   if (arg && *arg) frames = std::atoi(arg + 8);
+  arg = context->commandArgsPlusMatch("port=");
+  if (arg && *arg) port_under_test = std::atoi(arg + 6);
   arg = context->commandArgsPlusMatch("test=");
   if (arg && *arg) test = arg + 6;
   auto top = std::make_unique<Vtb_tl>(context.get());

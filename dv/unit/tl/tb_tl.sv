@@ -59,6 +59,15 @@ module tb_tl
     output logic                      pass_late,
     output logic                      delim_fault,
     output logic                      ranging,
+    output logic                      drift,
+    output logic                      handover_cut,
+    input  logic [               7:0] regs_drift_limit,
+    input  logic                      drift_pop,
+    input  logic                      ranging_pop,
+    output logic [              31:0] drift_event,
+    output logic [              31:0] drift_status,
+    output logic [              31:0] ranging_event,
+    output logic [              31:0] ranging_status,
     input  logic                      cfg_valid,
     input  logic                      cfg_write,
     input  logic [               3:0] cfg_table,
@@ -78,6 +87,8 @@ module tb_tl
   charge_event_t charge;
   cfg_req_t cfg_req;
   cfg_rsp_t cfg_rsp;
+  tl_pops_t pops;
+  tl_queues_t queues;
 
   ask_tl_timer u_timer (
       .clk                   (clk),
@@ -159,10 +170,20 @@ module tb_tl
       .tl_csr_pass_late          (pass_late),
       .tl_csr_delim_fault        (delim_fault),
       .tl_csr_ranging            (ranging),
+      .tl_csr_drift              (drift),
+      .tl_csr_handover_cut       (handover_cut),
+      .csr_tl_drift_limit        (regs_drift_limit),
+      .csr_tl_pops               (pops),
+      .tl_csr_queues             (queues),
       .csr_tl_cfg_req            (cfg_req),
       .tl_csr_cfg_rsp            (cfg_rsp)
   );
 
+  assign pops = '{drift: drift_pop, ranging: ranging_pop};
+  assign drift_event = queues.drift;
+  assign drift_status = {queues.drift_status.dropped, 11'd0, queues.drift_status.entries};
+  assign ranging_event = queues.ranging;
+  assign ranging_status = {queues.ranging_status.dropped, 11'd0, queues.ranging_status.entries};
   assign charge_alloc = charge.alloc;
   assign charge_frame_tag = charge.frame_tag;
   assign charge_report_req = charge.report_req;
