@@ -2,36 +2,80 @@ Allocation engine (ask_dba)
 ===========================
 
 The allocation engine runs one pass per frame. The pass starts in the first
-cycle of frame ``N`` and builds, port after port, the fallback and full maps
-for frame ``M = N + 2``. It reads the port registers once, in that first
-cycle, and keeps them for the whole pass. Each port goes through five steps,
-each a streaming sweep of one item per cycle:
+cycle of frame ``N`` and builds the fallback and full maps of every port for
+frame ``M = N + 2``. It reads the port registers once, in that first cycle,
+and keeps them for the whole pass. Every step is a streaming sweep of one item
+per cycle, and no step searches a RAM.
+
+The pass has two halves. The first builds the fallback map of every port in
+turn, so that all four are complete by about cycle 7,270 whatever the load. The
+second goes back to port 0 and, port by port, shares what the guaranteed
+step left among the non-assured and best-effort requests, runs the fill and
+writes the full map.
+
+Fallback half, per port:
 
 #. request sweep: every allocation ID of the port is swept to the mapper and
-   its answer is stored in the request RAM, while the guaranteed words are
-   summed per ``frames_left`` value and one burst overhead is reserved per
-   terminal that holds a guaranteed request;
-#. cut: a scan of the 64 sums finds whether the requests fit the room
-   ``C = W - Qw - n_G * OH`` and, if not, the cut level ``f*`` and the words
-   left for it;
-#. grant sweep: the request RAM is read from the rotating index
-   ``r = M mod ALLOCS_PER_PORT``, wrapping, each grant is computed, its budget
-   write-back is sent to the mapper, the grant is stored and its words and
-   record are added to its terminal's totals;
-#. terminal scan: the 128 terminal totals of the port are turned into burst
-   start words and slot bases by prefix sums, from word ``Qw``;
-#. record sweep: the grant store is read in index order, and each grant
-   takes its start word and slot from its terminal's cursor and is written
-   to the timeline.
+   its answer is stored in the request RAMs. The guaranteed words are summed
+   per ``frames_left`` value in two parts, the first part (poll and fixed
+   words) and the assured part, and the port's tallies are formed: overhead
+   reservations per class, sums of ``N`` and ``B``, and the weights of the
+   IDs that ask for words in each class;
+#. cut: a scan of the 128 part sums finds whether the requests fit the room
+   ``C`` and, if not, the cut level, whether the cut is in the first or the
+   assured parts, and the words left there;
+#. guaranteed sweep: the request RAM is read from the rotating index ``r``,
+   each grant is computed, its budget write-back is sent to the mapper, the
+   grant is stored for both maps, and its terminal is marked open;
+#. terminal scan and record sweep, which place the fallback map.
 
-When all ports have their fallback map, the full maps are built by a second
-terminal scan and record sweep per port. Only the fixed class is built, so the
-full map holds the same grants as the fallback map.
+Full half, per port:
 
-We need no multiply for the room because the reservation is added one overhead
-at a time, as each terminal first shows a guaranteed request. Sums are kept in
-17 bits and saturate, which is above any room, so the fit and cut decisions
-are exact.
+#. non-assured step, then best-effort step. Each takes no sweep when its
+   share ``R`` is zero or below or no ID asks for words in the class, one
+   sweep when its requests fit, and otherwise two weighted rounds, each after
+   a serial divide for ``k``, and the last sweep from ``r``;
+#. fill sweep from ``r``, then the extension of the last open grant;
+#. terminal scan and record sweep, which place the full map.
+
+Cycle budget
+------------
+
+When the non-assured requests exceed their share, the last sweep of the step
+gives out every word that is left, so the best-effort share is zero or below
+and that step does nothing. The longest port therefore has non-assured
+requests that fit (one sweep) and over-subscribed best-effort requests (two
+divides and three sweeps), and runs the fill. A clipped port has nothing left
+after the guaranteed step and is shorter. No step depends on the rate or the
+quiet window.
+
+Each sweep of 512 IDs takes 512 issue cycles and drains before the next
+begins, so rows written back never meet a read of the next sweep.
+
+=============================================== ============ ==========
+step                                            per port     four ports
+=============================================== ============ ==========
+setup and done                                  2            8
+request sweep and answer drain                  519          2,076
+cut scan, 128 parts fetched a cycle ahead       130          520
+guaranteed sweep and write-back                 517          2,068
+terminal scan and record sweep                  650          2,600
+**fallback half**                               **1,818**    **7,272**
+setup, hand-over to the scan and done           3            12
+non-assured step, one sweep                     519          2,076
+best-effort step, two divides and three sweeps  1,621        6,484
+fill sweep and extension                        519          2,076
+terminal scan and record sweep                  649          2,596
+**full half**                                   **3,311**    **13,244**
+**end of the pass**                                          **20,516**
+=============================================== ============ ==========
+
+A sweep takes 517 cycles with its drain and a divide 33, and each class step
+spends one cycle on every decision between them.
+
+The measured worst case is 20,516 cycles at 9.95328 Gb/s and 20,517 at
+2.48832 Gb/s (``unit-dba-worst``), against the target of 30,000. A pass in
+which every port is clipped ends at about 12,470.
 
 Ports
 -----
@@ -46,12 +90,28 @@ port                                                dir   use
 ``dba_map_sweep_valid``, ``dba_map_sweep``          out   one ID per cycle
 ``dba_map_frame``                                   out   ``M``, held from pass start
 ``map_dba_request_valid``, ``map_dba_request``      in    answer exactly 4 cycles after its sweep
-``dba_map_budget_valid``, ``dba_map_budget``        out   one write-back per ID and pass
+``dba_map_budget_valid``, ``dba_map_budget``        out   one write-back per ID and pass, fixed and assured
 ``dba_tl_write_valid``, ``dba_tl_write``            out   one record per cycle on the shared bus
 ``dba_tl_done_valid``, ``dba_tl_done``              out   one pulse per map, after its last record
 ``dba_csr_clipped``                                 out   one-cycle pulse on the port's bit
 ``dba_csr_pass_cycles``                             out   frame cycle of the last full done
 =================================================== ===== ==================================================
+
+Modules
+-------
+
+============== ==============================================================
+module         contents
+============== ==============================================================
+ask_dba        pass sequencer, request sweep and request RAMs
+ask_dba_cut    part sums, guaranteed reservation, room and cut scan
+ask_dba_tally  class reservations, request sums and weight sums per port
+ask_dba_grant  guaranteed sweep and budget write-back
+ask_dba_share  class steps, fill sweep and the grants so far
+ask_dba_divide serial divider for ``k``
+ask_dba_fill   open terminals per port, fill words and the last open grant
+ask_dba_place  grant store, terminal totals, burst placement and records
+============== ==============================================================
 
 Pipelines
 ---------
@@ -64,24 +124,45 @@ cycle        request sweep
 ============ ======================================================================
 S            ``dba_map_sweep_valid`` with ``{alloc, port}``
 S + 4        answer from the mapper
-S + 5        answer registered, inactive IDs forced to ``G = 0``
-S + 6        request RAM written, sum of its ``frames_left`` bin and reservation updated
+S + 5        answer registered, inactive IDs forced to ``G = N = B = 0``
+S + 6        request RAMs written, part sums, tallies and reservation updated
 ============ ======================================================================
 
 ============ ======================================================================
-cycle        grant sweep
+cycle        guaranteed sweep
 ============ ======================================================================
-G            request RAM read at ``(r + k) mod ALLOCS_PER_PORT``
+G            request and budget RAMs read at ``(r + k) mod ALLOCS_PER_PORT``
 G + 1        RAM data
-G + 2        row registered, grant computed, words left at the cut level reduced
-G + 3        grant store written, terminal totals read
-G + 4        budget write-back on the port, terminal totals written
+G + 2        row registered, grant computed, words left at the cut reduced
+G + 3        grant stored for placement and the later steps, terminal marked open
+G + 4        budget split, first stage: ``rest = max(0, g - q)`` and ``bf + ba``
+G + 5        budget write-back on the port
 ============ ======================================================================
 
-The grant of an ID is ``G`` when the port fits or its ``frames_left`` is
-below the cut level, zero above it, and ``min(G, left)`` at it. The fixed
-words of a grant are ``g - 1`` when it carries the report request and ``g``
-otherwise, so the write-back is ``budget - max(0, g - report_req)``.
+The grant of an ID is ``G`` when the port fits or its ``frames_left`` is below
+the cut level, and zero above it. At the level it is ``min(h, left)`` when the
+cut is in the first parts, and ``h + min(ga, left)`` when it is in the assured
+parts, with ``h = min(q + bf, G)`` and ``ga = G - h``. The write-back keeps
+``bf - rest`` fixed words and ``ba`` assured words, or, when ``rest`` passes
+``bf``, none and ``bf + ba - rest``, which is the split in the order poll,
+fixed, assured.
+
+============ ======================================================================
+cycle        class or fill sweep
+============ ======================================================================
+P            request, class, guaranteed-grant and class-word RAMs read at ``r + k``
+P + 1        RAM data, both 8 x 16 halves of ``weight * k`` formed
+P + 2        row registered, need of the class, weighted share and unmet words
+P + 3        words given: all, weighted, last-sweep or fill words
+P + 4        class words written back, sums updated, full grant to placement
+============ ======================================================================
+
+The words left for the last sweep and the fill are a register updated every
+cycle at ``P + 3``, so items are served in sweep order without a search. The
+fill reads the open flag of the item's terminal from flops at ``P + 3``, where
+the flag set by the previous item is already visible. Both outcomes of the
+fill (terminal open, terminal opened now) are formed from one subtraction
+each.
 
 ============ ======================================================================
 cycle        terminal scan and record sweep
@@ -101,69 +182,119 @@ consecutive cycles. The row written in the previous cycle is still old in the
 RAM read data, so it is taken from a one-entry bypass when the terminal
 matches.
 
-The pass takes 1,753 cycles per port for the fallback map and 651 per port for
-the full map. With four ports the last full map is done at frame cycle 9,617.
+Arithmetic
+----------
+
+Request and part sums are kept in 17 bits and saturate, which is above any
+room, so the fit, cut and class decisions are exact. The class shares and the
+words left by each step are signed, because the reservations can take them
+below zero. The reservation of each class is the difference of two running
+reservations, formed as terminals first appear in nested sets (an ID with
+``G > 0``, one with ``G > 0`` or ``N > 0``, one with any request), so a
+terminal whose ``G`` shows up after its ``N`` is still counted in the right
+class, and no count is multiplied out.
+
+The divider is restoring, one quotient bit per cycle, with the 16-bit share
+shifted up by 16 bits as dividend and the 17-bit weight sum as divisor. A
+weight sum of zero gives ``k = 0`` at once. The weighted share is
+``weight * k_high + floor(weight * k_low / 65,536)``, which equals
+``floor(weight * k / 65,536)``.
+
+The class words of the port in hand read as zero until the first sweep of
+their class has written every row. The extension is registered before the
+rewrite of its grant, which adds its words to the terminal total without a
+new record. A full grant carries ``report_req`` only when its guaranteed
+grant is at least one word.
 
 RAMs
 ----
 
-================= ================================= ===== ============ =====================================
+================= ================================= ===== ============ ===================================
 RAM               rows                              bits  wrapper      full-size mapping
-================= ================================= ===== ============ =====================================
-request           ``ALLOCS_PER_PORT`` (512)         53    ask_ram_1p   4 x fakeram7_256x32
+================= ================================= ===== ============ ===================================
+request           ``NUM_PORTS * ALLOCS_PER_PORT``   48    ask_ram_1p   2 x fakeram7_2048x39
+class requests    ``NUM_PORTS * ALLOCS_PER_PORT``   56    ask_ram_1p   2 x fakeram7_2048x39
+budgets           ``ALLOCS_PER_PORT``               60    ask_ram_1p   4 x fakeram7_256x32
+guaranteed grants ``NUM_PORTS * ALLOCS_PER_PORT``   16    ask_ram_1p   1 x fakeram7_2048x39
+class words       ``ALLOCS_PER_PORT``               32    ask_ram_2p   4 x fakeregfile_128x64
 grant store       ``NUM_PORTS * ALLOCS_PER_PORT``   24    ask_ram_1p   1 x fakeram7_2048x39
 terminal totals   ``NUM_PORTS * 128``               26    ask_ram_2p   4 x fakeregfile_128x64
 terminal cursors  128                               26    ask_ram_2p   flops
-================= ================================= ===== ============ =====================================
+================= ================================= ===== ============ ===================================
 
-The request RAM holds one port at a time, because the steps of a port end
-before the next port is swept. The grant store and the terminal totals hold
-every port, since the full maps are built at the end of the pass. The 64
-sums and the 128 terminal flags are flops. In the layout build (one port,
-256 IDs) the request RAM maps to two fakeram7_256x32, the grant store to one,
-and the totals stay in flops.
+The request, class-request and guaranteed-grant RAMs hold every port, since
+the full half starts after all fallback maps. The budgets are used only by
+the guaranteed sweep and hold the port in hand. The grant store holds the
+fallback grants until the port's fallback map is written, and then its full
+grants. The 128 part sums, the tally flags of the port in hand and the open
+flags of every port (4 x 128) are flops. In the layout build (one port, 256
+IDs) the request, class-request and budget RAMs map to two fakeram7_256x32
+each, the grant store to one, the class words to two fakeregfile_128x64, and
+the guaranteed grants and terminal totals stay in flops.
 
 Reset and errors
 ----------------
 
-Reset returns the engine to idle and clears every valid, counter, sum and
-flag. The RAMs are not cleared, so no walk is needed after reset and
-``init_done`` is not involved. Every request row and grant row is written in
-a pass before it is read, the port's terminal totals are cleared by a
-128-cycle walk during its request sweep, and a cursor is written by the scan
-for every terminal that the record sweep will look up. A reset in the middle
-of a pass abandons it, and the next pass starts at cycle 0 for frame 2.
+Reset returns the engine to idle and clears every valid, counter, sum, tally
+and flag. The RAMs are not cleared, so no walk is needed after reset and
+``init_done`` is not involved. Every row is written in a pass before it is
+read, the port's terminal totals are cleared by a 128-cycle walk at the start
+of each half, and a cursor is written by the scan for every terminal that the
+record sweep will look up. A reset in the middle of a pass abandons it, and
+the next pass starts at cycle 0 of the next frame.
 
 Clipping is the only error this unit raises. A room below zero, for example a
 quiet window longer than the frame, clips every grant to zero and pulses the
-port's bit even when no ID asks for words. The engine needs about a quarter of
-the frame, so a pass never meets the next frame start. The checker asserts
-this, along with the mapper's four-cycle answer and ``frames_left`` from 1 to
-64.
+port's bit even when no ID asks for words.
+
+The checker asserts:
+
+- the mapper's four-cycle answer, ``frames_left`` from 1 to 64, and the pass
+  idle at every frame start and from frame cycle 30,000;
+- no guaranteed grant above ``G``, no class grant above the class need, no
+  last-sweep grant above the words left, no fill grant above the unmet words
+  or the room, and the class totals never above the share;
+- the divider started only when idle and answering only after a start, and a
+  divide state always with the divider running or answering;
+- ordered class reservations, so no class reservation is below zero.
+
+Cover points: a clipped map, a cut in the assured parts, both rounds run, a
+round with a zero weight sum, the last sweep giving words, the fill giving
+words, and the extension used.
 
 Verification
 ------------
 
 The testbench drives ask_dba and the frame timer with a stand-in mapper that
-answers every sweep from a table of requests after four cycles. Its reference
-model computes both maps, every budget write-back and the clipped bits from
-the interface specification. Every record is checked in its slot, every done
-in its fields and order, and the pass cycle register against the last full
-done.
+answers every sweep from a table of requests after four cycles. Requests are
+formed from profiles as the mapper forms them (poll, fixed and assured
+budgets, demand, class limits, maximum, scale and weight), and inactive IDs
+keep their request fields so that the engine must ignore them. The reference
+model computes both maps, both budget write-backs and the clipped bits from
+the interface note. Every record is checked in its slot, every done in its
+fields and order, and the pass cycle register against the last full done.
+The named cases are also checked against sizes worked out by hand.
 
-========================= ============================================================ =======
-test                      stimulus                                                     checks
-========================= ============================================================ =======
-``unit-dba-random``       six passes of random rates, overheads, windows and loads     168,960
-``unit-dba-random-init``  four random passes from a random initial state               125,033
-``unit-dba-clip``         the clipping cases below, then two random passes             60,220
-``unit-dba-quiet``        eight passes of quiet windows at both rates                  374,652
-``unit-dba-load``         all 2,048 IDs active, four on each of 512 terminals          177,291
-``unit-dba-reset``        a reset in the middle of a pass, then three passes           110,424
-``unit-dba-layout``       one port with 256 IDs, four random passes                    22,821
-========================= ============================================================ =======
+========================== ================================================================= =======
+test                       stimulus                                                          checks
+========================== ================================================================= =======
+``unit-dba-random``        six passes of random rates, overheads, windows and loads          249,018
+``unit-dba-random-init``   four random passes from a random initial state                    146,234
+``unit-dba-clip``          the clipping cases below, then a random pass                      86,288
+``unit-dba-quiet``         eight passes of quiet windows at both rates                       388,176
+``unit-dba-load``          all 2,048 IDs active, four on each of 512 terminals               183,644
+``unit-dba-reset``         a reset in the fallback half, then three passes                   133,720
+``unit-dba-share``         the class cases below, then six over-subscribed random passes     318,365
+``unit-dba-reset-share``   a reset in the full half, then the class cases and random passes  197,012
+``unit-dba-worst``         the worst case at both rates, printed against the target          226,885
+``unit-dba-layout``        one port with 256 IDs, four random passes                         16,587
+========================== ================================================================= =======
 
-The clipping cases are built on all four ports in one pass:
+Random loads range from light to far over capacity in each class: light,
+best effort over-subscribed, non-assured over-subscribed and guaranteed
+clipped, with a quarter of the words at the low rate.
+
+The clipping cases:
 
 * at 38,880 words, an ID with 100,000 fixed words per four-frame interval in
   its first frame beside an ID with 1,000 words per one-frame interval, which
@@ -171,22 +302,38 @@ The clipping cases are built on all four ports in one pass:
 * a low-rate port with a quiet window and 512 IDs at one level, served from
   the rotating index;
 * requests that fill the room exactly, which is not clipped;
-* requests one word over the room, cut at one frame left.
+* requests one word over the room, cut at one frame left;
+* a cut in the assured parts: ten IDs of 3,000 fixed and 1,000 assured words
+  at one level, where eight get 4,000, one 3,800 and one 3,000;
+* a cut in the first parts of ``frames_left = 2`` after the assured words of
+  ``frames_left = 1``, where the last ID gets 760 fixed words and none of the
+  level gets assured words.
 
-The quiet test has one window longer than the frame, which leaves a negative
-room. Loads in the random tests range from light to far over capacity.
+The class cases, each on a port of its own:
 
-With 2,048 active IDs on 512 terminals the pass ends at frame cycle 9,617,
-inside the 30,000-cycle target. Synthesis of the unit alone at the slow
-corner meets the 3,215 ps clock with an estimated 174 ps of slack. The
-longest path runs through the cut scan (bin select, saturating add and room
-compare).
+* shares at a round boundary: 80 words over weights 1, 2 and 5 give exactly
+  10, 20 and 50;
+* a round with ``Wt = 0``: both rounds add nothing and the last sweep gives
+  20 and 10 words in index order;
+* ``R`` exactly equal to the sum in both classes, served in one sweep each;
+* S5: 100 words over three requests of 60 with weights 3, 3 and 1 give 42,
+  42 and 14 in the first round, nothing in the second, and the 2 words left
+  go to the first unmet non-assured request before best effort gets any;
+* R7: 28 terminals with 38,500 guaranteed words and 8-word overheads beside
+  100 best-effort-only terminals. Every guaranteed word is granted without a
+  clip, the best-effort reservations are released, and the fill opens three
+  best-effort terminals with 50, 50 and 32 words;
+* R10: a 12-word overhead with 12 words left, every open terminal met and
+  one unopened terminal waiting. The last open grant below its maximum grows
+  by 12 words, and an ID at its maximum later in the sweep is passed over.
 
-Not built yet
--------------
+Synthesis
+---------
 
-* The non-assured, best-effort, release and fill steps. Their sweeps will go
-  between the fallback maps and the full maps, and the reservations of
-  terminals that received nothing stay unused until then.
-* Weight, maximum, non-assured and best-effort fields of the request are
-  taken in and ignored.
+Synthesis of the unit alone at the slow corner, with the block's constraints,
+gives 38,488 cells of which 9,780 are registers, and meets the 3,215 ps clock
+with 502 ps of slack, or 122 ps by the estimate of the layout. The latest path
+runs from the class select through the class share and fit test to the
+divider's dividend. The write-back split and the weighted-share multiply take
+two stages, and the cut scan and the fill read their 128-way select a cycle
+ahead, because in one stage they came within about 40 ps of the clock.

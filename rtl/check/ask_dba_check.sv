@@ -8,6 +8,7 @@ module ask_dba_check
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   timer_dba_frame_start,
+    input logic       [        FRAME_CYCLE_W-1:0] timer_dba_frame_cycle,
     input logic                                   dba_map_sweep_valid,
     input sweep_req_t                             dba_map_sweep,
     input logic       [           FRAME_NO_W-1:0] dba_map_frame,
@@ -34,13 +35,41 @@ module ask_dba_check
     input logic       [                     16:0] grant_words_g2,
     input logic       [                     16:0] grant_guaranteed_g2,
     input logic                                   grant_at_level_g2,
+    input logic                                   cut_assured,
     input logic       [                     16:0] grant_share_g2,
     input logic       [                     16:0] grant_left,
     input logic                                   grant_ram_write,
     input logic                                   grant_ram_sweep,
     input logic                                   scan_place_c2,
     input logic       [             WORD_POS_W:0] burst_start,
-    input logic       [        GRANT_WORDS_W-1:0] scan_words_c2
+    input logic       [        GRANT_WORDS_W-1:0] scan_words_c2,
+    input logic                                   share_divide_start,
+    input logic                                   share_divide_busy,
+    input logic                                   share_divide_done,
+    input logic       [                     16:0] share_divide_weight,
+    input logic                                   share_dividing,
+    input logic                                   share_sweeping,
+    input logic                                   share_mode_round,
+    input logic                                   share_mode_last,
+    input logic                                   share_mode_fill,
+    input logic                                   share_second_round,
+    input logic                                   share_after,
+    input logic                                   share_valid_p3,
+    input logic       [        GRANT_WORDS_W-1:0] share_need_p3,
+    input logic       [        GRANT_WORDS_W-1:0] share_add_p3,
+    input logic       [                     16:0] share_unmet_p3,
+    input logic       [        GRANT_WORDS_W-1:0] share_fill_words_p3,
+    input logic       [        GRANT_WORDS_W-1:0] share_round_words,
+    input logic       [                     16:0] share_given,
+    input logic       [        GRANT_WORDS_W-1:0] share_last_left,
+    input logic                                   share_extend,
+    input logic       [        GRANT_WORDS_W-1:0] share_extend_words,
+    input logic                                   fill_item_take_p3,
+    input logic       [                     16:0] fill_item_room_p3,
+    input logic       [                     16:0] fill_item_words_p3,
+    input logic       [                     16:0] tally_reserve_g,
+    input logic       [                     16:0] tally_reserve_gn,
+    input logic       [                     16:0] tally_reserve_gnb
 );
 
   localparam int unsigned FRAMES_LEFT_MAX = 64;
@@ -81,6 +110,12 @@ module ask_dba_check
       dba_map_frame
   ));
 
+  // The pass of every port and both maps ends by cycle 30,000 of its frame.
+  localparam int unsigned PASS_TARGET = 30000;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timer_dba_frame_cycle >= FRAME_CYCLE_W'(PASS_TARGET) |-> pass_idle);
+
   // GRANTS
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid_g2 |-> (grant_words_g2 <= grant_guaranteed_g2) && !grant_words_g2[16]);
@@ -113,9 +148,53 @@ module ask_dba_check
       dba_tl_done_valid |-> dba_tl_done_count <= (MAP_SLOT_W + 1)'(ALLOCS_PER_PORT));
   assert property (@(posedge clk) disable iff (!rst_n) dba_tl_done_valid |=> !dba_tl_done_valid);
 
+  // CLASS STEPS
+  // The divider is started only when idle, and a divide state always has it
+  // running or answering.
+  assert property (@(posedge clk) disable iff (!rst_n) share_divide_start |-> !share_divide_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) share_divide_done |-> $past(
+      share_divide_busy
+  ) || $past(
+      share_divide_start
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_dividing |-> share_divide_busy || share_divide_done);
+  assert property (@(posedge clk) disable iff (!rst_n) share_sweeping |-> !share_divide_busy);
+
+  // No class step gives an ID more than it asks, and no sum runs below zero.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_valid_p3 && !share_mode_fill |-> share_add_p3 <= share_need_p3);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_valid_p3 && share_mode_last |-> share_add_p3 <= share_last_left);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_after && !share_mode_last |-> share_given <= 17'(share_round_words));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_valid_p3 && share_mode_fill |-> 17'(share_fill_words_p3) <= share_unmet_p3);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_item_take_p3 |-> fill_item_words_p3 <= fill_item_room_p3);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tally_reserve_g <= tally_reserve_gn) && (tally_reserve_gn <= tally_reserve_gnb));
+
   // COVER POINTS
   cover_clipped_map :
   cover property (@(posedge clk) disable iff (!rst_n) dba_csr_clipped != '0);
+  cover_cut_in_assured_parts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_valid_g2 && grant_at_level_g2 && cut_assured);
+  cover_both_rounds :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      share_after && share_mode_round && share_second_round);
+  cover_round_without_weight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      share_divide_start && (share_divide_weight == '0));
+  cover_last_sweep_gives :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      share_valid_p3 && share_mode_last && (share_add_p3 != '0));
+  cover_fill_gives :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      share_valid_p3 && share_mode_fill && (share_fill_words_p3 != '0));
+  cover_extension :
+  cover property (@(posedge clk) disable iff (!rst_n) share_extend && (share_extend_words != '0));
 
   // POWER-OF-TWO ID COUNT
   initial begin
@@ -131,6 +210,7 @@ bind ask_dba ask_dba_check #(
     .clk                        (clk),
     .rst_n                      (rst_n),
     .timer_dba_frame_start      (timer_dba_frame_start),
+    .timer_dba_frame_cycle      (timer_dba_frame_cycle),
     .dba_map_sweep_valid        (dba_map_sweep_valid),
     .dba_map_sweep              (dba_map_sweep),
     .dba_map_frame              (dba_map_frame),
@@ -153,15 +233,43 @@ bind ask_dba ask_dba_check #(
     .port_quiet                 (port_plan.quiet_words),
     .port_overhead              (port_plan.overhead),
     .answer_count               (answer_count_q),
-    .grant_valid_g2             (grant_valid_g2),
-    .grant_words_g2             (grant_words_g2),
-    .grant_guaranteed_g2        (grant_row_g2.guaranteed),
-    .grant_at_level_g2          (grant_at_level_g2),
-    .grant_share_g2             (grant_share_g2),
-    .grant_left                 (grant_left_q),
+    .grant_valid_g2             (u_grant.grant_valid_g2),
+    .grant_words_g2             (u_grant.grant_words_g2),
+    .grant_guaranteed_g2        (u_grant.grant_row_g2.guaranteed),
+    .grant_at_level_g2          (u_grant.grant_at_level_g2),
+    .cut_assured                (cut_assured),
+    .grant_share_g2             (u_grant.grant_share_g2),
+    .grant_left                 (u_grant.grant_left_q),
     .grant_ram_write            (u_place.dba_place_grant_valid_g3),
     .grant_ram_sweep            (u_place.record_read_valid_r0),
     .scan_place_c2              (u_place.scan_place_c2),
     .burst_start                (u_place.burst_start_q),
-    .scan_words_c2              (u_place.scan_total_c2.words)
+    .scan_words_c2              (u_place.scan_total_c2.words),
+    .share_divide_start         (u_share.divide_start),
+    .share_divide_busy          (u_share.divide_busy),
+    .share_divide_done          (u_share.divide_done),
+    .share_divide_weight        (u_share.divide_weight),
+    .share_dividing             (u_share.in_divide),
+    .share_sweeping             (u_share.in_sweep),
+    .share_mode_round           (u_share.mode_round),
+    .share_mode_last            (u_share.mode_last),
+    .share_mode_fill            (u_share.mode_fill),
+    .share_second_round         (u_share.second_round_q),
+    .share_after                (u_share.in_after),
+    .share_valid_p3             (u_share.valid_p3),
+    .share_need_p3              (u_share.need_p3),
+    .share_add_p3               (u_share.add_p3),
+    .share_unmet_p3             (u_share.unmet_p3),
+    .share_fill_words_p3        (u_share.fill_words_p3),
+    .share_round_words          (u_share.round_words_q),
+    .share_given                (u_share.given_q),
+    .share_last_left            (u_share.last_left_q),
+    .share_extend               (u_share.share_dba_grant_extend),
+    .share_extend_words         (u_share.share_dba_grant_extra),
+    .fill_item_take_p3          (u_share.u_fill.item_take_p3),
+    .fill_item_room_p3          (u_share.u_fill.item_room_p3),
+    .fill_item_words_p3         (u_share.u_fill.item_words_p3),
+    .tally_reserve_g            (u_tally.reserve_g_q),
+    .tally_reserve_gn           (u_tally.reserve_gn_q),
+    .tally_reserve_gnb          (u_tally.reserve_gnb_q)
 );

@@ -30,18 +30,21 @@ module ask_dba
   localparam int unsigned ALLOC_COUNT_W = ALLOC_IDX_W + 1;
   localparam int unsigned FL_IDX_W = 6;  // frames left 1 to 64, stored less one
   localparam int unsigned SUM_W = 17;  // saturating, above any room
+  localparam int unsigned TALLY_W = 17;
+  localparam int unsigned ROOM_W = 19;
   localparam int unsigned OH_W = OVERHEAD_W + 2;
   localparam int unsigned RECORDS_W = MAP_SLOT_W + 1;
   localparam logic [WORD_POS_W-1:0] FRAME_WORDS_FULL = WORD_POS_W'(38880);
   localparam logic [WORD_POS_W-1:0] FRAME_WORDS_LOW = WORD_POS_W'(9720);
   localparam logic [PORT_W-1:0] LAST_PORT = PORT_W'(NUM_PORTS - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PH_IDLE,
     PH_SETUP,
     PH_REQUEST,
     PH_CUT,
     PH_GRANT,
+    PH_SHARE,
     PH_SCAN,
     PH_RECORD,
     PH_DONE
@@ -59,9 +62,22 @@ module ask_dba
     logic [TERM_W-1:0] terminal;
     logic report_req;
     logic [FL_IDX_W-1:0] bin;  // frames left less one
-    logic [BUDGET_W-1:0] budget;
     logic [SUM_W-1:0] guaranteed;
+    logic [SUM_W-1:0] first;  // poll and fixed words of the guaranteed request
   } request_row_t;
+
+  typedef struct packed {
+    logic [GRANT_WORDS_W-1:0] non_assured;
+    logic [GRANT_WORDS_W-1:0] best_effort;
+    logic [WEIGHT_W-1:0] weight;
+    logic [GRANT_WORDS_W-1:0] maximum;
+  } class_row_t;
+
+  typedef struct packed {
+    logic [GRANT_WORDS_W-1:0] poll;
+    logic [BUDGET_W-1:0] budget;
+    logic [BUDGET_W-1:0] assured_budget;
+  } budget_row_t;
 
   // PASS SEQUENCER
   phase_e phase_q;
@@ -74,10 +90,12 @@ module ask_dba
   logic grant_complete;
   logic cut_busy;
   logic place_busy;
+  logic share_busy;
   logic port_last;
   logic enter_request;
   logic enter_cut;
   logic enter_grant;
+  logic enter_share;
   logic enter_scan;
   logic enter_record;
   logic pass_idle;
@@ -98,7 +116,7 @@ module ask_dba
         end
       end
       PH_SETUP: begin
-        phase_d = (kind_q == MAP_FALLBACK) ? PH_REQUEST : PH_SCAN;
+        phase_d = (kind_q == MAP_FALLBACK) ? PH_REQUEST : PH_SHARE;
       end
       PH_REQUEST: begin
         if (request_complete) begin
@@ -112,6 +130,11 @@ module ask_dba
       end
       PH_GRANT: begin
         if (grant_complete) begin
+          phase_d = PH_SCAN;
+        end
+      end
+      PH_SHARE: begin
+        if (!share_busy && !place_busy) begin
           phase_d = PH_SCAN;
         end
       end
@@ -138,6 +161,7 @@ module ask_dba
   assign enter_request = (phase_q == PH_SETUP) && (phase_d == PH_REQUEST);
   assign enter_cut = (phase_q == PH_REQUEST) && (phase_d == PH_CUT);
   assign enter_grant = (phase_q == PH_CUT) && (phase_d == PH_GRANT);
+  assign enter_share = (phase_q == PH_SETUP) && (phase_d == PH_SHARE);
   assign enter_scan = (phase_q != PH_SCAN) && (phase_d == PH_SCAN);
   assign enter_record = (phase_q == PH_SCAN) && (phase_d == PH_RECORD);
 
@@ -201,14 +225,25 @@ module ask_dba
   assign dba_map_frame = map_frame_q;
 
   // PORT IN HAND
+  // The plan of the port in hand is registered. It is stale during the setup
+  // cycle, which reads none of it, and valid from the first step on.
   port_plan_t port_plan;
+  port_plan_t port_select;
 
   always_comb begin
-    port_plan = plan_q[0];
+    port_select = plan_q[0];
     for (int p = 1; p < NUM_PORTS; p++) begin
       if (port_q == PORT_W'(p)) begin
-        port_plan = plan_q[p];
+        port_select = plan_q[p];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_plan <= '0;
+    end else begin
+      port_plan <= port_select;
     end
   end
 
@@ -246,7 +281,11 @@ module ask_dba
   logic [ALLOC_IDX_W-1:0] answer_alloc_s1;
   logic [ALLOC_IDX_W-1:0] answer_alloc_s2;
   logic [BUDGET_W+1:0] answer_guaranteed_s1;
+  logic [BUDGET_W+1:0] answer_first_s1;
+  logic [BUDGET_W+1:0] answer_first_sum_s1;
   request_row_t answer_row_s2;
+  class_row_t answer_class_s2;
+  budget_row_t answer_budget_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +304,11 @@ module ask_dba
   end
 
   assign answer_guaranteed_s1 = answer_s1.active ? answer_s1.guaranteed : '0;
+  assign answer_first_sum_s1 = (BUDGET_W + 2)'(answer_s1.poll) + (BUDGET_W + 2)'(answer_s1.budget);
+  assign answer_first_s1 = (answer_first_sum_s1 < answer_guaranteed_s1) ? answer_first_sum_s1 :
+      answer_guaranteed_s1;
 
+  // An inactive ID asks for nothing in any class.
   always_ff @(posedge clk) begin
     if (map_dba_request_valid) begin
       answer_s1 <= map_dba_request;
@@ -277,7 +320,6 @@ module ask_dba
           terminal: answer_s1.terminal,
           report_req: answer_s1.report_req,
           bin: FL_IDX_W'(answer_s1.frames_left - 1'b1),
-          budget: answer_s1.budget,
           guaranteed:
           (
           answer_guaranteed_s1 > (BUDGET_W + 2)'({SUM_W{1'b1}})
@@ -287,7 +329,19 @@ module ask_dba
           SUM_W
           '(
           answer_guaranteed_s1
-          )
+          ),
+          first: (answer_first_s1 > (BUDGET_W + 2)'({SUM_W{1'b1}})) ? '1 : SUM_W'(answer_first_s1)
+      };
+      answer_class_s2 <= '{
+          non_assured: answer_s1.active ? answer_s1.non_assured : '0,
+          best_effort: answer_s1.active ? answer_s1.best_effort : '0,
+          weight: answer_s1.weight,
+          maximum: answer_s1.maximum
+      };
+      answer_budget_s2 <= '{
+          poll: answer_s1.poll,
+          budget: answer_s1.budget,
+          assured_budget: answer_s1.assured_budget
       };
     end
   end
@@ -296,44 +350,75 @@ module ask_dba
       (answer_count_q == ALLOC_COUNT_W'(ALLOCS_PER_PORT)) && !answer_valid_s1 && !answer_valid_s2 &&
       !place_busy;
 
-  // Weight, maximum and the later classes are not used by the fixed class
+  // Frames left reach 64, which the bin keeps as 63
   logic request_unused;
-  assign request_unused = ^{
-          answer_s1.non_assured,
-          answer_s1.best_effort,
-          answer_s1.weight,
-          answer_s1.maximum,
-          answer_s1.frames_left[6]
-      };
+  assign request_unused = answer_s1.frames_left[6];
 
   // REQUEST STORE
+  // Requests and class fields hold every port for the full half of the pass.
+  // Budgets are used only by the guaranteed sweep, so they hold the port in
+  // hand.
+  localparam int unsigned ROWS = NUM_PORTS * ALLOCS_PER_PORT;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
+
   logic request_ram_en;
-  logic request_ram_we;
-  logic [ALLOC_IDX_W-1:0] request_ram_addr;
+  logic [ROW_ADDR_W-1:0] request_ram_addr;
+  logic [ALLOC_IDX_W-1:0] request_ram_alloc;
   request_row_t request_ram_rdata;
+  class_row_t class_ram_rdata;
+  budget_row_t budget_ram_rdata;
   logic [ALLOC_IDX_W-1:0] grant_alloc_g0;
   logic grant_issue;
+  logic share_read_valid;
+  logic [ALLOC_IDX_W-1:0] share_read_alloc;
 
-  assign request_ram_we   = answer_valid_s2;
-  assign request_ram_en   = answer_valid_s2 || grant_issue;
-  assign request_ram_addr = answer_valid_s2 ? answer_alloc_s2 : grant_alloc_g0;
+  assign request_ram_en = answer_valid_s2 || grant_issue || share_read_valid;
+  assign request_ram_alloc = answer_valid_s2 ? answer_alloc_s2 :
+      (grant_issue ? grant_alloc_g0 : share_read_alloc);
+  assign request_ram_addr = ROW_ADDR_W'({port_q, request_ram_alloc});
 
   ask_ram_1p #(
       .WIDTH($bits(request_row_t)),
-      .DEPTH(ALLOCS_PER_PORT)
+      .DEPTH(ROWS)
   ) u_request_ram (
       .clk  (clk),
       .en   (request_ram_en),
-      .we   (request_ram_we),
+      .we   (answer_valid_s2),
       .addr (request_ram_addr),
       .wdata(answer_row_s2),
       .rdata(request_ram_rdata)
   );
 
+  ask_ram_1p #(
+      .WIDTH($bits(class_row_t)),
+      .DEPTH(ROWS)
+  ) u_class_ram (
+      .clk  (clk),
+      .en   (request_ram_en),
+      .we   (answer_valid_s2),
+      .addr (request_ram_addr),
+      .wdata(answer_class_s2),
+      .rdata(class_ram_rdata)
+  );
+
+  ask_ram_1p #(
+      .WIDTH($bits(budget_row_t)),
+      .DEPTH(ALLOCS_PER_PORT)
+  ) u_budget_ram (
+      .clk  (clk),
+      .en   (answer_valid_s2 || grant_issue),
+      .we   (answer_valid_s2),
+      .addr (request_ram_alloc),
+      .wdata(answer_budget_s2),
+      .rdata(budget_ram_rdata)
+  );
+
   // GUARANTEED CHECK
   logic cut_fits;
+  logic cut_assured;
   logic [FL_IDX_W-1:0] cut_level;
   logic [SUM_W-1:0] cut_left;
+  logic signed [ROOM_W-1:0] cut_room;
 
   ask_dba_cut u_cut (
       .clk                    (clk),
@@ -343,6 +428,7 @@ module ask_dba
       .dba_cut_add_terminal_s2(answer_row_s2.terminal),
       .dba_cut_add_bin_s2     (answer_row_s2.bin),
       .dba_cut_add_words_s2   (answer_row_s2.guaranteed),
+      .dba_cut_add_first_s2   (answer_row_s2.first),
       .dba_cut_overhead       (port_plan.overhead),
       .dba_cut_start          (enter_cut),
       .dba_cut_frame_words    (port_plan.frame_words),
@@ -350,7 +436,9 @@ module ask_dba
       .cut_dba_busy           (cut_busy),
       .cut_dba_fits           (cut_fits),
       .cut_dba_level          (cut_level),
-      .cut_dba_left           (cut_left)
+      .cut_dba_assured        (cut_assured),
+      .cut_dba_left           (cut_left),
+      .cut_dba_room           (cut_room)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -366,145 +454,166 @@ module ask_dba
     end
   end
 
-  // GRANT SWEEP
-  // Every port starts from the rotating index r = M mod ALLOCS_PER_PORT, so
-  // IDs at the cut level are served in the specified order.
-  logic [ALLOC_COUNT_W-1:0] grant_count_q;
-  logic grant_valid_g1;
-  logic grant_valid_g2;
+  // CLASS TALLIES
+  logic [TALLY_W-1:0] tally_reserve_na;
+  logic [TALLY_W-1:0] tally_reserve_be;
+  logic [TALLY_W-1:0] tally_sum_na;
+  logic [TALLY_W-1:0] tally_sum_be;
+  logic [TALLY_W-1:0] tally_weight_na;
+  logic [TALLY_W-1:0] tally_weight_be;
+
+  ask_dba_tally #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_tally (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .dba_tally_clear             (enter_request),
+      .dba_tally_add_valid_s2      (answer_valid_s2),
+      .dba_tally_add_terminal_s2   (answer_row_s2.terminal),
+      .dba_tally_add_guaranteed_s2 (answer_row_s2.guaranteed != '0),
+      .dba_tally_add_non_assured_s2(answer_class_s2.non_assured),
+      .dba_tally_add_best_effort_s2(answer_class_s2.best_effort),
+      .dba_tally_add_weight_s2     (answer_class_s2.weight),
+      .dba_tally_overhead          (port_plan.overhead),
+      .dba_tally_store             (enter_cut),
+      .dba_tally_store_port        (port_q),
+      .dba_tally_read_port         (port_q),
+      .tally_dba_reserve_na        (tally_reserve_na),
+      .tally_dba_reserve_be        (tally_reserve_be),
+      .tally_dba_sum_na            (tally_sum_na),
+      .tally_dba_sum_be            (tally_sum_be),
+      .tally_dba_weight_na         (tally_weight_na),
+      .tally_dba_weight_be         (tally_weight_be)
+  );
+
+  // GUARANTEED SWEEP
+  logic grant_done;
   logic grant_valid_g3;
-  logic [ALLOC_IDX_W-1:0] grant_alloc_g1;
-  logic [ALLOC_IDX_W-1:0] grant_alloc_g2;
   logic [ALLOC_IDX_W-1:0] grant_alloc_g3;
-  request_row_t grant_row_g2;
-  logic [SUM_W-1:0] grant_left_q;
-  logic [SUM_W-1:0] grant_share_g2;
-  logic [SUM_W-1:0] grant_words_g2;
-  logic grant_at_level_g2;
   logic [TERM_W-1:0] grant_terminal_g3;
   logic grant_report_req_g3;
-  logic [BUDGET_W-1:0] grant_budget_g3;
   logic [GRANT_WORDS_W-1:0] grant_size_g3;
-  logic [BUDGET_W-1:0] grant_fixed_g3;
 
-  assign grant_issue = pass_grant && !grant_count_q[ALLOC_IDX_W];
-  assign grant_alloc_g0 = map_frame_q[ALLOC_IDX_W-1:0] + grant_count_q[ALLOC_IDX_W-1:0];
+  ask_dba_grant #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_grant (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .dba_grant_start            (enter_grant),
+      .dba_grant_active           (pass_grant),
+      .dba_grant_rotate           (map_frame_q[ALLOC_IDX_W-1:0]),
+      .dba_grant_port             (port_q),
+      .dba_grant_fits             (cut_fits),
+      .dba_grant_level            (cut_level),
+      .dba_grant_assured          (cut_assured),
+      .dba_grant_left             (cut_left),
+      .grant_dba_read_valid       (grant_issue),
+      .grant_dba_read_alloc       (grant_alloc_g0),
+      .dba_grant_terminal_g1      (request_ram_rdata.terminal),
+      .dba_grant_report_req_g1    (request_ram_rdata.report_req),
+      .dba_grant_bin_g1           (request_ram_rdata.bin),
+      .dba_grant_guaranteed_g1    (request_ram_rdata.guaranteed),
+      .dba_grant_first_g1         (request_ram_rdata.first),
+      .dba_grant_poll_g1          (budget_ram_rdata.poll),
+      .dba_grant_budget_g1        (budget_ram_rdata.budget),
+      .dba_grant_assured_budget_g1(budget_ram_rdata.assured_budget),
+      .grant_dba_complete         (grant_done),
+      .grant_dba_valid_g3         (grant_valid_g3),
+      .grant_dba_alloc_g3         (grant_alloc_g3),
+      .grant_dba_terminal_g3      (grant_terminal_g3),
+      .grant_dba_report_req_g3    (grant_report_req_g3),
+      .grant_dba_size_g3          (grant_size_g3),
+      .dba_map_budget_valid       (dba_map_budget_valid),
+      .dba_map_budget             (dba_map_budget)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_count_q  <= '0;
-      grant_valid_g1 <= 1'b0;
-      grant_valid_g2 <= 1'b0;
-      grant_valid_g3 <= 1'b0;
-    end else begin
-      if (enter_grant) begin
-        grant_count_q <= '0;
-      end else if (grant_issue) begin
-        grant_count_q <= grant_count_q + 1'b1;
-      end
-      grant_valid_g1 <= grant_issue;
-      grant_valid_g2 <= grant_valid_g1;
-      grant_valid_g3 <= grant_valid_g2;
-    end
-  end
+  assign grant_complete = grant_done && !place_busy;
 
-  always_ff @(posedge clk) begin
-    if (grant_issue) begin
-      grant_alloc_g1 <= grant_alloc_g0;
-    end
-    if (grant_valid_g1) begin
-      grant_alloc_g2 <= grant_alloc_g1;
-      grant_row_g2   <= request_ram_rdata;
-    end
-  end
+  // CLASS AND FILL STEPS
+  logic share_grant_valid;
+  logic [ALLOC_IDX_W-1:0] share_grant_alloc;
+  logic [TERM_W-1:0] share_grant_terminal;
+  logic share_grant_report_req;
+  logic [GRANT_WORDS_W-1:0] share_grant_size;
+  logic share_grant_extend;
+  logic [GRANT_WORDS_W-1:0] share_grant_extra;
 
-  // IDs below the cut level get G, above it nothing, at it what is left
-  assign grant_at_level_g2 = !cut_fits && (grant_row_g2.bin == cut_level);
-  assign grant_share_g2 = (grant_row_g2.guaranteed < grant_left_q) ? grant_row_g2.guaranteed :
-      grant_left_q;
-
-  always_comb begin
-    if (cut_fits || (grant_row_g2.bin < cut_level)) begin
-      grant_words_g2 = grant_row_g2.guaranteed;
-    end else if (grant_at_level_g2) begin
-      grant_words_g2 = grant_share_g2;
-    end else begin
-      grant_words_g2 = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_left_q <= '0;
-    end else if (enter_grant) begin
-      grant_left_q <= cut_left;
-    end else if (grant_valid_g2 && grant_at_level_g2) begin
-      grant_left_q <= grant_left_q - grant_share_g2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant_valid_g2) begin
-      grant_alloc_g3 <= grant_alloc_g2;
-      grant_terminal_g3 <= grant_row_g2.terminal;
-      grant_report_req_g3 <= grant_row_g2.report_req;
-      grant_budget_g3 <= grant_row_g2.budget;
-      grant_size_g3 <= GRANT_WORDS_W'(grant_words_g2);
-    end
-  end
-
-  assign grant_complete = grant_count_q[ALLOC_IDX_W] && !grant_valid_g1 && !grant_valid_g2 &&
-      !grant_valid_g3 && !place_busy;
-
-  // BUDGET WRITE-BACK
-  // The report word is taken first, so only the rest of a grant is fixed.
-  assign grant_fixed_g3 = (grant_size_g3 > GRANT_WORDS_W'(grant_report_req_g3)) ?
-      BUDGET_W'(grant_size_g3 - GRANT_WORDS_W'(grant_report_req_g3)) : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dba_map_budget_valid <= 1'b0;
-    end else begin
-      dba_map_budget_valid <= grant_valid_g3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant_valid_g3) begin
-      dba_map_budget <= '{
-          alloc: ALLOC_W'(grant_alloc_g3),
-          port: port_q,
-          remaining: grant_budget_g3 - grant_fixed_g3,
-          assured_remaining: '0
-      };
-    end
-  end
+  ask_dba_share #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_share (
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .dba_share_port                  (port_q),
+      .dba_share_rotate                (map_frame_q[ALLOC_IDX_W-1:0]),
+      .dba_share_overhead              (port_plan.overhead),
+      .dba_share_frame_words           (port_plan.frame_words),
+      .dba_share_quiet_words           (port_plan.quiet_words),
+      .dba_share_clear                 (enter_request),
+      .dba_share_room                  (cut_room),
+      .dba_share_guaranteed_valid_g3   (grant_valid_g3),
+      .dba_share_guaranteed_alloc_g3   (grant_alloc_g3),
+      .dba_share_guaranteed_terminal_g3(grant_terminal_g3),
+      .dba_share_guaranteed_words_g3   (grant_size_g3),
+      .dba_share_guaranteed_done       (enter_scan && (kind_q == MAP_FALLBACK)),
+      .dba_share_reserve_na            (tally_reserve_na),
+      .dba_share_reserve_be            (tally_reserve_be),
+      .dba_share_sum_na                (tally_sum_na),
+      .dba_share_sum_be                (tally_sum_be),
+      .dba_share_weight_na             (tally_weight_na),
+      .dba_share_weight_be             (tally_weight_be),
+      .dba_share_start                 (enter_share),
+      .dba_share_place_idle            (!place_busy),
+      .share_dba_busy                  (share_busy),
+      .share_dba_read_valid            (share_read_valid),
+      .share_dba_read_alloc            (share_read_alloc),
+      .dba_share_terminal_p1           (request_ram_rdata.terminal),
+      .dba_share_report_req_p1         (request_ram_rdata.report_req),
+      .dba_share_guaranteed_p1         (request_ram_rdata.guaranteed),
+      .dba_share_non_assured_p1        (class_ram_rdata.non_assured),
+      .dba_share_best_effort_p1        (class_ram_rdata.best_effort),
+      .dba_share_weight_p1             (class_ram_rdata.weight),
+      .dba_share_maximum_p1            (class_ram_rdata.maximum),
+      .share_dba_grant_valid           (share_grant_valid),
+      .share_dba_grant_alloc           (share_grant_alloc),
+      .share_dba_grant_terminal        (share_grant_terminal),
+      .share_dba_grant_report_req      (share_grant_report_req),
+      .share_dba_grant_size            (share_grant_size),
+      .share_dba_grant_extend          (share_grant_extend),
+      .share_dba_grant_extra           (share_grant_extra)
+  );
 
   // PLACEMENT AND RECORDS
+  // The guaranteed sweep feeds the fallback map and the fill sweep the full map.
   logic [RECORDS_W-1:0] place_records;
+  logic place_grant_valid;
+
+  assign place_grant_valid = grant_valid_g3 || share_grant_valid;
 
   ask_dba_place #(
       .NUM_PORTS      (NUM_PORTS),
       .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
   ) u_place (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .dba_place_port               (port_q),
-      .dba_place_kind               (kind_q),
-      .dba_place_overhead           (port_plan.overhead),
-      .dba_place_quiet_words        (port_plan.quiet_words),
-      .dba_place_clear_start        (enter_request),
-      .dba_place_grant_valid_g3     (grant_valid_g3),
-      .dba_place_grant_alloc_g3     (grant_alloc_g3),
-      .dba_place_grant_terminal_g3  (grant_terminal_g3),
-      .dba_place_grant_report_req_g3(grant_report_req_g3),
-      .dba_place_grant_size_g3      (grant_size_g3),
-      .dba_place_scan_start         (enter_scan),
-      .dba_place_record_start       (enter_record),
-      .place_dba_busy               (place_busy),
-      .place_dba_records            (place_records),
-      .dba_tl_write_valid           (dba_tl_write_valid),
-      .dba_tl_write                 (dba_tl_write)
+      .clk(clk),
+      .rst_n(rst_n),
+      .dba_place_port(port_q),
+      .dba_place_kind(kind_q),
+      .dba_place_overhead(port_plan.overhead),
+      .dba_place_quiet_words(port_plan.quiet_words),
+      .dba_place_clear_start(enter_request || enter_share),
+      .dba_place_grant_valid_g3(place_grant_valid),
+      .dba_place_grant_alloc_g3(grant_valid_g3 ? grant_alloc_g3 : share_grant_alloc),
+      .dba_place_grant_terminal_g3(grant_valid_g3 ? grant_terminal_g3 : share_grant_terminal),
+      .dba_place_grant_report_req_g3(grant_valid_g3 ? grant_report_req_g3 : share_grant_report_req),
+      .dba_place_grant_size_g3(grant_valid_g3 ? grant_size_g3 : share_grant_size),
+      .dba_place_grant_extend_g3(!grant_valid_g3 && share_grant_extend),
+      .dba_place_grant_extra_g3(share_grant_extra),
+      .dba_place_scan_start(enter_scan),
+      .dba_place_record_start(enter_record),
+      .place_dba_busy(place_busy),
+      .place_dba_records(place_records),
+      .dba_tl_write_valid(dba_tl_write_valid),
+      .dba_tl_write(dba_tl_write)
   );
 
   // MAP DONE AND PASS TIME

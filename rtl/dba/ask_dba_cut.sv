@@ -1,4 +1,4 @@
-// Guaranteed sums by frames left, burst reservations and the cut level of one port.
+// Guaranteed sums by frames left and part, burst reservations and the cut of one port.
 module ask_dba_cut
   import ask_pkg::*;
 #(
@@ -7,45 +7,63 @@ module ask_dba_cut
     localparam int unsigned CAP_W = 19,
     localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  dba_cut_clear,
-    input  logic                  dba_cut_add_valid_s2,
-    input  logic [    TERM_W-1:0] dba_cut_add_terminal_s2,
-    input  logic [  FL_IDX_W-1:0] dba_cut_add_bin_s2,
-    input  logic [     SUM_W-1:0] dba_cut_add_words_s2,
-    input  logic [      OH_W-1:0] dba_cut_overhead,
-    input  logic                  dba_cut_start,
-    input  logic [WORD_POS_W-1:0] dba_cut_frame_words,
-    input  logic [WORD_POS_W-1:0] dba_cut_quiet_words,
-    output logic                  cut_dba_busy,
-    output logic                  cut_dba_fits,
-    output logic [  FL_IDX_W-1:0] cut_dba_level,
-    output logic [     SUM_W-1:0] cut_dba_left
+    input logic clk,
+    input logic rst_n,
+    input logic dba_cut_clear,
+    input logic dba_cut_add_valid_s2,
+    input logic [TERM_W-1:0] dba_cut_add_terminal_s2,
+    input logic [FL_IDX_W-1:0] dba_cut_add_bin_s2,
+    input logic [SUM_W-1:0] dba_cut_add_words_s2,
+    input logic [SUM_W-1:0] dba_cut_add_first_s2,  // poll and fixed part of the words
+    input logic [OH_W-1:0] dba_cut_overhead,
+    input logic dba_cut_start,
+    input logic [WORD_POS_W-1:0] dba_cut_frame_words,
+    input logic [WORD_POS_W-1:0] dba_cut_quiet_words,
+    output logic cut_dba_busy,
+    output logic cut_dba_fits,
+    output logic [FL_IDX_W-1:0] cut_dba_level,
+    output logic cut_dba_assured,  // cut falls in the assured parts
+    output logic [SUM_W-1:0] cut_dba_left,
+    output logic signed [CAP_W-1:0] cut_dba_room
 );
 
   localparam int unsigned NUM_BINS = 2 ** FL_IDX_W;
+  localparam int unsigned PART_W = FL_IDX_W + 1;
+  localparam int unsigned NUM_PARTS = 2 * NUM_BINS;
   localparam logic [SUM_W-1:0] SUM_MAX = '1;
 
-  // SUMS PER FRAMES LEFT
-  logic [SUM_W-1:0] bin_sum_q[NUM_BINS];
-  logic [  SUM_W:0] bin_add;
-  logic [SUM_W-1:0] bin_next;
+  // SUMS PER FRAMES LEFT AND PART
+  // Part 2b holds the first parts (poll and fixed) of bin b and part 2b + 1
+  // its assured parts, which is the order of service when the map is cut.
+  logic [SUM_W-1:0] part_sum_q[NUM_PARTS];
+  logic [PART_W-1:0] first_part;
+  logic [PART_W-1:0] assured_part;
+  logic [SUM_W-1:0] assured_words;
+  logic [SUM_W:0] first_add;
+  logic [SUM_W:0] assured_add;
+  logic [SUM_W-1:0] first_next;
+  logic [SUM_W-1:0] assured_next;
 
-  assign bin_add  = {1'b0, bin_sum_q[dba_cut_add_bin_s2]} + {1'b0, dba_cut_add_words_s2};
-  assign bin_next = bin_add[SUM_W] ? SUM_MAX : bin_add[SUM_W-1:0];
+  assign first_part = {dba_cut_add_bin_s2, 1'b0};
+  assign assured_part = {dba_cut_add_bin_s2, 1'b1};
+  assign assured_words = dba_cut_add_words_s2 - dba_cut_add_first_s2;
+  assign first_add = {1'b0, part_sum_q[first_part]} + {1'b0, dba_cut_add_first_s2};
+  assign assured_add = {1'b0, part_sum_q[assured_part]} + {1'b0, assured_words};
+  assign first_next = first_add[SUM_W] ? SUM_MAX : first_add[SUM_W-1:0];
+  assign assured_next = assured_add[SUM_W] ? SUM_MAX : assured_add[SUM_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int b = 0; b < NUM_BINS; b++) begin
-        bin_sum_q[b] <= '0;
+      for (int b = 0; b < NUM_PARTS; b++) begin
+        part_sum_q[b] <= '0;
       end
     end else if (dba_cut_clear) begin
-      for (int b = 0; b < NUM_BINS; b++) begin
-        bin_sum_q[b] <= '0;
+      for (int b = 0; b < NUM_PARTS; b++) begin
+        part_sum_q[b] <= '0;
       end
     end else if (dba_cut_add_valid_s2) begin
-      bin_sum_q[dba_cut_add_bin_s2] <= bin_next;
+      part_sum_q[first_part]   <= first_next;
+      part_sum_q[assured_part] <= assured_next;
     end
   end
 
@@ -84,53 +102,79 @@ module ask_dba_cut
     end
   end
 
-  // CUT LEVEL SCAN
-  logic scan_active_q;
-  logic [FL_IDX_W-1:0] scan_bin_q;
+  assign cut_dba_room = capacity_q;
+
+  // CUT SCAN
+  // The part sum is fetched a cycle ahead, so the 128-way select stays out
+  // of the add and room compare.
+  logic fetch_active_q;
+  logic [PART_W-1:0] fetch_part_q;
+  logic scan_valid_q;
+  logic [PART_W-1:0] scan_part_q;
+  logic [SUM_W-1:0] scan_sum_q;
   logic [SUM_W-1:0] running_q;
   logic [SUM_W:0] running_add;
   logic [SUM_W-1:0] running_next;
   logic [CAP_W-1:0] left_raw;
   logic over_room;
-  logic scan_last;
 
-  assign running_add = {1'b0, running_q} + {1'b0, bin_sum_q[scan_bin_q]};
+  assign running_add = {1'b0, running_q} + {1'b0, scan_sum_q};
   assign running_next = running_add[SUM_W] ? SUM_MAX : running_add[SUM_W-1:0];
   assign over_room = $signed({{(CAP_W - SUM_W) {1'b0}}, running_next}) > capacity_q;
   assign left_raw = capacity_q - $signed({{(CAP_W - SUM_W) {1'b0}}, running_q});
-  assign scan_last = scan_bin_q == FL_IDX_W'(NUM_BINS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_active_q <= 1'b0;
-      scan_bin_q <= '0;
+      fetch_active_q <= 1'b0;
+      fetch_part_q   <= '0;
+      scan_valid_q   <= 1'b0;
+    end else begin
+      if (dba_cut_start) begin
+        fetch_active_q <= 1'b1;
+        fetch_part_q   <= '0;
+      end else if (fetch_active_q) begin
+        fetch_part_q <= fetch_part_q + 1'b1;
+        if (fetch_part_q == PART_W'(NUM_PARTS - 1)) begin
+          fetch_active_q <= 1'b0;
+        end
+      end
+      scan_valid_q <= fetch_active_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_active_q) begin
+      scan_part_q <= fetch_part_q;
+      scan_sum_q  <= part_sum_q[fetch_part_q];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       running_q <= '0;
       cut_dba_fits <= 1'b1;
       cut_dba_level <= '0;
+      cut_dba_assured <= 1'b0;
       cut_dba_left <= '0;
     end else if (dba_cut_start) begin
-      scan_active_q <= 1'b1;
-      scan_bin_q <= '0;
       running_q <= '0;
       cut_dba_fits <= 1'b1;
       cut_dba_level <= '0;
+      cut_dba_assured <= 1'b0;
       cut_dba_left <= '0;
-    end else if (scan_active_q) begin
-      scan_bin_q <= scan_bin_q + 1'b1;
-      running_q  <= running_next;
-      if (scan_last) begin
-        scan_active_q <= 1'b0;
-      end
-      // The first bin whose running sum passes the room is the cut level.
-      // A negative room is cut at the first bin with nothing left to give.
+    end else if (scan_valid_q) begin
+      running_q <= running_next;
+      // The first part whose running sum passes the room is the cut.
+      // A negative room is cut at the first part with nothing left to give.
       if (cut_dba_fits && over_room) begin
-        cut_dba_fits  <= 1'b0;
-        cut_dba_level <= scan_bin_q;
-        cut_dba_left  <= left_raw[CAP_W-1] ? '0 : left_raw[SUM_W-1:0];
+        cut_dba_fits <= 1'b0;
+        cut_dba_level <= scan_part_q[PART_W-1:1];
+        cut_dba_assured <= scan_part_q[0];
+        cut_dba_left <= left_raw[CAP_W-1] ? '0 : left_raw[SUM_W-1:0];
       end
     end
   end
 
-  assign cut_dba_busy = scan_active_q;
+  assign cut_dba_busy = fetch_active_q || scan_valid_q;
 
 endmodule

@@ -20,6 +20,8 @@ module ask_dba_place
     input  logic       [       TERM_W-1:0] dba_place_grant_terminal_g3,
     input  logic                           dba_place_grant_report_req_g3,
     input  logic       [GRANT_WORDS_W-1:0] dba_place_grant_size_g3,
+    input  logic                           dba_place_grant_extend_g3,
+    input  logic       [GRANT_WORDS_W-1:0] dba_place_grant_extra_g3,
     input  logic                           dba_place_scan_start,
     input  logic                           dba_place_record_start,
     output logic                           place_dba_busy,
@@ -128,6 +130,7 @@ module ask_dba_place
   logic accumulate_valid_a1;
   logic [TOTAL_ADDR_W-1:0] accumulate_addr_a1;
   logic [GRANT_WORDS_W-1:0] accumulate_size_a1;
+  logic accumulate_record_a1;
   total_row_t accumulate_base_a1;
   total_row_t accumulate_sum_a1;
   logic total_written_q;
@@ -147,16 +150,20 @@ module ask_dba_place
   always_ff @(posedge clk) begin
     if (accumulate_valid_a0) begin
       accumulate_addr_a1 <= TOTAL_ADDR_W'({dba_place_port, dba_place_grant_terminal_g3});
-      accumulate_size_a1 <= dba_place_grant_size_g3;
+      accumulate_size_a1 <= dba_place_grant_extend_g3 ? dba_place_grant_extra_g3 :
+          dba_place_grant_size_g3;
+      accumulate_record_a1 <= !dba_place_grant_extend_g3;
     end
   end
 
-  // A row written in the previous cycle is still old in the RAM read data.
+  // An extension adds its extra words to a grant already counted, so it adds
+  // no record. A row written in the previous cycle is still old in the RAM
+  // read data.
   assign accumulate_base_a1 = (total_written_q && (total_written_addr_q == accumulate_addr_a1)) ?
       total_written_row_q : total_ram_rdata;
   assign accumulate_sum_a1 = '{
           words: accumulate_base_a1.words + accumulate_size_a1,
-          records: accumulate_base_a1.records + 1'b1
+          records: accumulate_base_a1.records + RECORDS_W'(accumulate_record_a1)
       };
 
   // Scan reads share the read port

@@ -1,5 +1,6 @@
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -28,6 +29,9 @@ constexpr int kWordsFull = 38880;
 constexpr int kWordsLow = 9720;
 constexpr int kPassTarget = 30000;
 constexpr int kAnswerLatency = 4;
+constexpr int kFull = 0;
+constexpr int kFallback = 1;
+constexpr int64_t kScaleOne = 65536;
 
 struct PortRegs {
   bool rate_low = false;
@@ -44,8 +48,14 @@ struct Request {
   int terminal = 0;
   bool report_req = false;
   int frames_left = 1;
+  uint32_t poll = 0;
   uint32_t budget = 0;
+  uint32_t assured = 0;
   uint32_t guaranteed = 0;
+  uint32_t non_assured = 0;
+  uint32_t best_effort = 0;
+  uint32_t weight = 0;
+  uint32_t maximum = 0;
 };
 
 struct Record {
@@ -57,14 +67,33 @@ struct Record {
   bool report_req = false;
 };
 
+// How a class step ran: 0 nothing, 1 one sweep, 2 two rounds and the last sweep
+struct ClassStats {
+  int mode = 0;
+  bool last_sweep_gave = false;
+};
+
 struct PortMap {
   int words = 0;
   int quiet = 0;
   int overhead = 0;
   bool clipped = false;
-  std::vector<int64_t> grant;
+  std::vector<int64_t> size[2];  // full and fallback words per ID
   std::vector<uint32_t> remaining;
-  std::vector<Record> records;  // in slot order
+  std::vector<uint32_t> assured_remaining;
+  std::vector<Record> records[2];  // in slot order
+  ClassStats non_assured;
+  ClassStats best_effort;
+  int64_t extension = 0;
+};
+
+// Sizes worked out by hand for the named cases
+struct HandCheck {
+  int port;
+  int kind;
+  int alloc;
+  int size;
+  bool seen;
 };
 
 struct Pass {
@@ -73,6 +102,7 @@ struct Pass {
   PortRegs regs[kPorts];
   std::vector<Request> requests[kPorts];
   PortMap expect[kPorts];
+  std::vector<HandCheck> hand;
   // observed
   std::vector<bool> swept[kPorts];
   std::vector<bool> budget_seen[kPorts];
@@ -83,10 +113,87 @@ struct Pass {
   int budgets = 0;
   int full_dones = 0;
   int fallback_dones = 0;
+  int last_fallback_cycle = -1;
   int last_done_cycle = -1;
 };
 
 // REFERENCE MODEL
+int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
+
+// One class step over the requests want, adding to got; returns the words left.
+int64_t class_step(int64_t share, const std::vector<int64_t>& want, const std::vector<Request>& req,
+                   int rotate, std::vector<int64_t>& got, ClassStats& stats) {
+  if (share <= 0) return share;
+  int64_t sum = 0;
+  for (int i = 0; i < kAllocs; i++) sum += want[i];
+  if (sum == 0) return share;
+  stats.mode = 1;
+  if (sum <= share) {
+    for (int i = 0; i < kAllocs; i++) got[i] = want[i];
+    return share - sum;
+  }
+  stats.mode = 2;
+  int64_t round_words = share;
+  for (int round = 0; round < 2; round++) {
+    int64_t weights = 0;
+    for (int i = 0; i < kAllocs; i++) {
+      if (got[i] < want[i]) weights += req[i].weight;
+    }
+    if (weights == 0) continue;
+    int64_t factor = (round_words * kScaleOne) / weights;
+    int64_t given = 0;
+    for (int i = 0; i < kAllocs; i++) {
+      if (got[i] >= want[i]) continue;
+      int64_t weighted = (static_cast<int64_t>(req[i].weight) * factor) / kScaleOne;
+      int64_t add = min64(want[i] - got[i], weighted);
+      got[i] += add;
+      given += add;
+    }
+    round_words -= given;
+  }
+  int64_t left = round_words;
+  for (int k = 0; k < kAllocs && left > 0; k++) {
+    int i = (rotate + k) % kAllocs;
+    if (got[i] >= want[i]) continue;
+    int64_t add = min64(want[i] - got[i], left);
+    got[i] += add;
+    left -= add;
+    if (add > 0) stats.last_sweep_gave = true;
+  }
+  return left;
+}
+
+// A grant carries report_req when its ID polls for a report and has guaranteed words.
+void place(const std::vector<Request>& req, const std::vector<int64_t>& size,
+           const std::vector<int64_t>& guaranteed, const PortMap& map,
+           std::vector<Record>& records) {
+  records.clear();
+  int64_t burst = map.quiet;
+  for (int t = 0; t < kTerminals; t++) {
+    int64_t words = 0;
+    for (int i = 0; i < kAllocs; i++) {
+      if (req[i].terminal == t) words += size[i];
+    }
+    if (words == 0) continue;
+    int64_t word = burst + map.overhead;
+    bool first = true;
+    for (int i = 0; i < kAllocs; i++) {
+      if (req[i].terminal != t || size[i] == 0) continue;
+      Record rec;
+      rec.first = first;
+      rec.terminal = t;
+      rec.alloc = i;
+      rec.start = static_cast<int>(word);
+      rec.size = static_cast<int>(size[i]);
+      rec.report_req = req[i].report_req && guaranteed[i] > 0;
+      records.push_back(rec);
+      word += size[i];
+      first = false;
+    }
+    burst += map.overhead + words;
+  }
+}
+
 void model_port(const Pass& pass, int port, PortMap& map) {
   const PortRegs& regs = pass.regs[port];
   const std::vector<Request>& req = pass.requests[port];
@@ -96,101 +203,233 @@ void model_port(const Pass& pass, int port, PortMap& map) {
   bool quiet_due = regs.length > 0 &&
                    ((static_cast<uint64_t>(pass.map_frame) - regs.phase) & (period - 1)) == 0;
   map.quiet = quiet_due ? regs.length : 0;
+  const int rotate = static_cast<int>(pass.map_frame % kAllocs);
+  const int64_t oh = map.overhead;
 
-  std::vector<int64_t> want(kAllocs, 0);
-  std::vector<bool> terminal_used(kTerminals, false);
+  // Requests of active IDs, the guaranteed one in its first (poll and fixed) and assured parts
+  std::vector<int64_t> want_g(kAllocs, 0), want_n(kAllocs, 0), want_b(kAllocs, 0);
+  std::vector<int64_t> first(kAllocs, 0), assured(kAllocs, 0);
+  for (int i = 0; i < kAllocs; i++) {
+    if (!req[i].active) continue;
+    want_g[i] = req[i].guaranteed;
+    want_n[i] = req[i].non_assured;
+    want_b[i] = req[i].best_effort;
+    first[i] = min64(static_cast<int64_t>(req[i].poll) + req[i].budget, want_g[i]);
+    assured[i] = want_g[i] - first[i];
+  }
+
+  // Guaranteed step
+  std::vector<bool> has_g(kTerminals, false), has_n(kTerminals, false), has_b(kTerminals, false);
   int64_t total = 0;
   for (int i = 0; i < kAllocs; i++) {
-    want[i] = req[i].active ? req[i].guaranteed : 0;
-    total += want[i];
-    if (want[i] > 0) terminal_used[req[i].terminal] = true;
+    total += want_g[i];
+    if (want_g[i] > 0) has_g[req[i].terminal] = true;
+    if (want_n[i] > 0) has_n[req[i].terminal] = true;
+    if (want_b[i] > 0) has_b[req[i].terminal] = true;
   }
-  int64_t used_terminals = 0;
-  for (bool used : terminal_used) used_terminals += used ? 1 : 0;
-  int64_t room = static_cast<int64_t>(map.words) - map.quiet - used_terminals * map.overhead;
+  int64_t n_g = 0, n_n = 0, n_b = 0;
+  for (int t = 0; t < kTerminals; t++) {
+    if (has_g[t]) n_g++;
+    if (!has_g[t] && has_n[t]) n_n++;
+    if (!has_g[t] && !has_n[t] && has_b[t]) n_b++;
+  }
+  int64_t room = static_cast<int64_t>(map.words) - map.quiet - n_g * oh;
 
-  map.grant.assign(kAllocs, 0);
+  std::vector<int64_t> g(kAllocs, 0);
   if (total <= room) {
     map.clipped = false;
-    map.grant = want;
+    g = want_g;
   } else {
     map.clipped = true;
     int64_t running = 0;
     int cut = -1;
+    bool cut_assured = false;
     for (int f = 1; f <= 127 && cut < 0; f++) {
-      int64_t level_sum = 0;
-      for (int i = 0; i < kAllocs; i++) {
-        if (req[i].frames_left == f) level_sum += want[i];
-      }
-      if (running + level_sum > room) {
-        cut = f;
-      } else {
-        running += level_sum;
+      for (int part = 0; part < 2 && cut < 0; part++) {
+        const std::vector<int64_t>& words = part == 0 ? first : assured;
+        int64_t level_sum = 0;
+        for (int i = 0; i < kAllocs; i++) {
+          if (req[i].frames_left == f) level_sum += words[i];
+        }
+        if (running + level_sum > room) {
+          cut = f;
+          cut_assured = part == 1;
+        } else {
+          running += level_sum;
+        }
       }
     }
     int64_t left = room - running;
     if (left < 0) left = 0;
     for (int i = 0; i < kAllocs; i++) {
-      if (req[i].frames_left < cut) map.grant[i] = want[i];
+      if (req[i].frames_left < cut) g[i] = want_g[i];
     }
-    int rotate = static_cast<int>(pass.map_frame % kAllocs);
     for (int k = 0; k < kAllocs; k++) {
       int i = (rotate + k) % kAllocs;
       if (req[i].frames_left != cut) continue;
-      int64_t share = want[i] < left ? want[i] : left;
-      map.grant[i] = share;
+      int64_t share = min64(cut_assured ? assured[i] : first[i], left);
+      g[i] = (cut_assured ? first[i] : 0) + share;
       left -= share;
     }
   }
 
+  // Budgets after the split in the order poll, fixed, assured
   map.remaining.assign(kAllocs, 0);
+  map.assured_remaining.assign(kAllocs, 0);
   for (int i = 0; i < kAllocs; i++) {
-    int64_t fixed = map.grant[i] - (req[i].report_req ? 1 : 0);
-    if (fixed < 0) fixed = 0;
-    map.remaining[i] = static_cast<uint32_t>(req[i].budget - fixed);
+    int64_t gq = min64(g[i], req[i].poll);
+    int64_t gf = min64(g[i] - gq, req[i].budget);
+    int64_t ga = g[i] - gq - gf;
+    map.remaining[i] = static_cast<uint32_t>(req[i].budget - gf);
+    map.assured_remaining[i] = static_cast<uint32_t>(req[i].assured - ga);
   }
 
-  map.records.clear();
-  int64_t burst = map.quiet;
-  for (int t = 0; t < kTerminals; t++) {
-    int64_t words = 0;
-    for (int i = 0; i < kAllocs; i++) {
-      if (req[i].terminal == t) words += map.grant[i];
-    }
-    if (words == 0) continue;
-    int64_t word = burst + map.overhead;
-    bool first = true;
-    for (int i = 0; i < kAllocs; i++) {
-      if (req[i].terminal != t || map.grant[i] == 0) continue;
-      Record rec;
-      rec.first = first;
-      rec.terminal = t;
-      rec.alloc = i;
-      rec.start = static_cast<int>(word);
-      rec.size = static_cast<int>(map.grant[i]);
-      rec.report_req = req[i].report_req;
-      map.records.push_back(rec);
-      word += map.grant[i];
-      first = false;
-    }
-    burst += map.overhead + words;
+  // Non-assured and best-effort steps
+  int64_t sum_g = 0;
+  for (int i = 0; i < kAllocs; i++) sum_g += g[i];
+  std::vector<int64_t> n(kAllocs, 0), b(kAllocs, 0);
+  int64_t left_n = class_step(room - sum_g - n_n * oh, want_n, req, rotate, n, map.non_assured);
+  class_step(left_n - n_b * oh, want_b, req, rotate, b, map.best_effort);
+
+  // Fill step with the release of unused reservations
+  std::vector<bool> open(kTerminals, false);
+  int64_t granted = 0;
+  for (int i = 0; i < kAllocs; i++) {
+    int64_t words = g[i] + n[i] + b[i];
+    granted += words;
+    if (words > 0) open[req[i].terminal] = true;
   }
+  int64_t n_open = 0;
+  for (bool o : open) n_open += o ? 1 : 0;
+  int64_t fill = static_cast<int64_t>(map.words) - map.quiet - granted - n_open * oh;
+  std::vector<int64_t> words(kAllocs, 0);
+  bool short_left = false;
+  int last = -1;
+  for (int k = 0; k < kAllocs; k++) {
+    int i = (rotate + k) % kAllocs;
+    int64_t unmet = (want_g[i] + want_n[i] + want_b[i]) - (g[i] + n[i] + b[i]);
+    int64_t f = 0;
+    if (unmet > 0) {
+      int t = req[i].terminal;
+      if (open[t]) {
+        f = min64(unmet, std::max<int64_t>(fill, 0));
+        fill -= f;
+      } else if (fill > oh) {
+        open[t] = true;
+        fill -= oh;
+        f = min64(unmet, fill);
+        fill -= f;
+      }
+    }
+    words[i] = g[i] + n[i] + b[i] + f;
+    if (words[i] > 0 && words[i] < req[i].maximum) last = i;
+    if (unmet - f > 0) short_left = true;
+  }
+  map.extension = 0;
+  if (short_left && fill > 0 && last >= 0) {
+    map.extension = min64(fill, req[last].maximum - words[last]);
+    words[last] += map.extension;
+  }
+
+  map.size[kFallback] = g;
+  map.size[kFull] = words;
+  place(req, map.size[kFallback], g, map, map.records[kFallback]);
+  place(req, map.size[kFull], g, map, map.records[kFull]);
 }
 
 // STIMULUS
-Request make_request(bool active, int terminal, int frames_left, uint32_t budget,
+struct Profile {
+  uint32_t poll = 0;
+  uint32_t fixed = 0;      // fixed budget left
+  uint32_t assured = 0;    // assured budget left
+  uint32_t demand = 0;
+  uint32_t non_assured = 0;
+  uint32_t maximum = 0;
+  uint32_t scale = kScaleOne;
+  uint32_t weight = 1;
+};
+
+// Forms the three requests from a profile as the mapper does
+Request make_request(bool active, int terminal, int frames_left, const Profile& prof,
                      bool report_req) {
   Request r;
   r.active = active;
   r.terminal = terminal;
   r.frames_left = frames_left;
-  r.budget = budget;
   r.report_req = active && report_req;
-  r.guaranteed = active ? budget + (r.report_req ? 1 : 0) : 0;
+  r.poll = r.report_req ? 1 : prof.poll;
+  r.budget = prof.fixed;
+  r.assured = prof.assured;
+  r.weight = prof.weight;
+  r.maximum = prof.maximum;
+  int64_t d1 = std::max<int64_t>(0, static_cast<int64_t>(prof.demand) - prof.fixed);
+  int64_t ga = min64(prof.assured, d1);
+  int64_t na = min64(prof.non_assured, d1 - ga);
+  int64_t g = r.poll + static_cast<int64_t>(prof.fixed) + ga;
+  int64_t n = (na * prof.scale) / kScaleOne;
+  int64_t room = std::max<int64_t>(0, static_cast<int64_t>(prof.maximum) - g - n);
+  int64_t b = (min64(room, d1 - ga - na) * prof.scale) / kScaleOne;
+  r.guaranteed = static_cast<uint32_t>(g);
+  r.non_assured = static_cast<uint32_t>(n);
+  r.best_effort = static_cast<uint32_t>(b);
+  // An inactive ID keeps its request fields here, and the engine must ignore them.
   return r;
 }
 
-void random_port(std::mt19937_64& rng, Pass& pass, int port, int mode) {
+// A request with its class words given directly, fixed words only
+Request direct(int terminal, uint32_t guaranteed, uint32_t non_assured, uint32_t best_effort,
+               uint32_t weight, uint32_t maximum) {
+  Request r;
+  r.active = true;
+  r.terminal = terminal;
+  r.frames_left = 1;
+  r.budget = guaranteed;
+  r.guaranteed = guaranteed;
+  r.non_assured = non_assured;
+  r.best_effort = best_effort;
+  r.weight = weight;
+  r.maximum = maximum;
+  return r;
+}
+
+// A guaranteed request of fixed and assured words
+Request fixed_assured(int terminal, int frames_left, uint32_t fixed, uint32_t assured) {
+  Request r = direct(terminal, fixed + assured, 0, 0, 1, 65535);
+  r.frames_left = frames_left;
+  r.budget = fixed;
+  r.assured = assured;
+  return r;
+}
+
+Request fixed_only(bool active, int terminal, int frames_left, uint32_t budget, bool report_req) {
+  Profile prof;
+  prof.fixed = budget;
+  prof.maximum = 65535;
+  return make_request(active, terminal, frames_left, prof, report_req);
+}
+
+// Loads: 0 light, 1 best effort over-subscribed, 2 non-assured over-subscribed,
+// 3 guaranteed clipped. Low-rate ports take a quarter of the words.
+Profile random_profile(std::mt19937_64& rng, int load, bool rate_low) {
+  static const uint32_t kFixed[] = {20, 30, 30, 400};
+  static const uint32_t kAssured[] = {10, 20, 20, 100};
+  static const uint32_t kDemand[] = {200, 700, 900, 900};
+  static const uint32_t kNonAssured[] = {60, 40, 400, 100};
+  static const uint32_t kMaximum[] = {300, 1200, 1200, 1200};
+  const uint32_t quarter = rate_low ? 4 : 1;
+  Profile prof;
+  prof.fixed = rng() % (kFixed[load] / quarter + 1);
+  if (load == 3 && rng() % 20 == 0) prof.fixed = rng() % 200000;
+  prof.assured = (rng() % 2) ? rng() % (kAssured[load] / quarter + 1) : 0;
+  prof.demand = rng() % (kDemand[load] / quarter + 1);
+  prof.non_assured = (rng() % 3) ? rng() % (kNonAssured[load] / quarter + 1) : 0;
+  prof.maximum = (rng() % 4 == 0) ? 65535 : rng() % (kMaximum[load] / quarter + 1);
+  prof.scale = (rng() % 3 == 0) ? rng() % (kScaleOne + 1) : kScaleOne;
+  prof.weight = (rng() % 8 == 0) ? 0 : rng() % 256;
+  return prof;
+}
+
+void random_port(std::mt19937_64& rng, Pass& pass, int port, int load) {
   PortRegs& regs = pass.regs[port];
   regs.rate_low = rng() % 3 == 0;
   regs.guard = rng() % 16;
@@ -206,16 +445,155 @@ void random_port(std::mt19937_64& rng, Pass& pass, int port, int mode) {
     int interval_log = rng() % 7;
     int interval = 1 << interval_log;
     int pos = rng() % interval;
-    uint32_t budget = 0;
-    switch (mode) {
-      case 0: budget = rng() % 40; break;
-      case 1: budget = rng() % 150; break;
-      case 2: budget = rng() % 400; break;
-      default: budget = (rng() % 20 == 0) ? rng() % 200000 : rng() % 100; break;
-    }
+    Profile prof = random_profile(rng, load, regs.rate_low);
     bool report_req = pos == 0 && rng() % 2 == 0;
+    if (pos == 0 && !report_req && rng() % 4 == 0) prof.poll = rng() % 64;
     pass.requests[port][i] =
-        make_request(active, rng() % spread, interval - pos, budget, report_req);
+        make_request(active, rng() % spread, interval - pos, prof, report_req);
+  }
+}
+
+void hand(Pass& pass, int port, int kind, int alloc, int size) {
+  pass.hand.push_back({port, kind, alloc, size, false});
+}
+
+// Shares at a round boundary: k is exact and every share a whole number
+void case_boundary(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  req[100] = direct(0, 38792, 0, 0, 1, 65535);
+  req[101] = direct(0, 0, 10, 0, 1, 65535);
+  req[102] = direct(0, 0, 25, 0, 2, 65535);
+  req[103] = direct(0, 0, 50, 0, 5, 65535);
+  req[104] = direct(0, 0, 0, 10, 1, 65535);
+  hand(pass, p, kFallback, 100, 38792);
+  hand(pass, p, kFull, 100, 38792);
+  hand(pass, p, kFull, 101, 10);
+  hand(pass, p, kFull, 102, 20);
+  hand(pass, p, kFull, 103, 50);
+  hand(pass, p, kFull, 104, 0);
+}
+
+// Both rounds with no weight at all, so the last sweep gives everything
+void case_zero_weight(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  req[100] = direct(0, 38842, 0, 0, 1, 65535);
+  req[101] = direct(0, 0, 20, 0, 0, 65535);
+  req[102] = direct(0, 0, 20, 0, 0, 65535);
+  hand(pass, p, kFull, 101, 20);
+  hand(pass, p, kFull, 102, 10);
+}
+
+// Requests equal to the share in both classes
+void case_exact(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  req[100] = direct(0, 38822, 0, 0, 1, 65535);
+  req[101] = direct(0, 0, 8, 0, 1, 65535);
+  req[102] = direct(0, 0, 12, 0, 1, 65535);
+  req[103] = direct(1, 0, 0, 10, 1, 65535);
+  req[104] = direct(1, 0, 0, 12, 1, 65535);
+  hand(pass, p, kFull, 101, 8);
+  hand(pass, p, kFull, 102, 12);
+  hand(pass, p, kFull, 103, 10);
+  hand(pass, p, kFull, 104, 12);
+}
+
+// Words left after two rounds go to unmet non-assured requests before best effort
+void case_s5(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  req[100] = direct(0, 38772, 0, 0, 1, 65535);
+  req[101] = direct(0, 0, 60, 0, 3, 65535);
+  req[102] = direct(0, 0, 60, 0, 3, 65535);
+  req[103] = direct(0, 0, 60, 0, 1, 65535);
+  req[104] = direct(0, 0, 0, 50, 1, 65535);
+  hand(pass, p, kFull, 100, 38772);
+  hand(pass, p, kFull, 101, 44);
+  hand(pass, p, kFull, 102, 42);
+  hand(pass, p, kFull, 103, 14);
+  hand(pass, p, kFull, 104, 0);
+}
+
+// 28 guaranteed terminals beside 100 best-effort-only terminals: no clip
+void case_r7(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  for (int t = 0; t < 28; t++) {
+    req[100 + t] = direct(t, 1375, 0, 0, 1, 65535);
+    hand(pass, p, kFallback, 100 + t, 1375);
+    hand(pass, p, kFull, 100 + t, 1375);
+  }
+  for (int t = 28; t < kTerminals; t++) {
+    req[100 + t] = direct(t, 0, 0, 50, 1, 65535);
+  }
+  hand(pass, p, kFull, 128, 50);
+  hand(pass, p, kFull, 129, 50);
+  hand(pass, p, kFull, 130, 32);
+  hand(pass, p, kFull, 131, 0);
+}
+
+// 12 words left under a 12-word overhead: the last open grant below its maximum grows
+void case_r10(Pass& pass, int p) {
+  pass.regs[p].guard = 6;
+  pass.regs[p].preamble = 4;
+  pass.regs[p].delimiter = 2;
+  std::vector<Request>& req = pass.requests[p];
+  req[100] = direct(0, 38000, 0, 0, 1, 65535);
+  req[101] = direct(3, 844, 0, 0, 1, 844);
+  req[102] = direct(1, 0, 0, 5, 1, 65535);
+  hand(pass, p, kFull, 100, 38012);
+  hand(pass, p, kFull, 101, 844);
+  hand(pass, p, kFull, 102, 0);
+}
+
+// Cut in the assured parts: every first part fits, assured words run out
+void case_cut_assured(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  for (int k = 0; k < 10; k++) req[100 + k] = fixed_assured(k, 1, 3000, 1000);
+  for (int k = 0; k < 8; k++) hand(pass, p, kFallback, 100 + k, 4000);
+  hand(pass, p, kFallback, 108, 3800);
+  hand(pass, p, kFallback, 109, 3000);
+}
+
+// Cut in the first parts of frames_left 2, after the assured words of frames_left 1
+void case_cut_first(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  for (int k = 0; k < 5; k++) {
+    req[100 + k] = fixed_assured(k, 1, 2000, 2000);
+    hand(pass, p, kFallback, 100 + k, 4000);
+  }
+  for (int k = 5; k < 15; k++) req[100 + k] = fixed_assured(k, 2, 2000, 500);
+  for (int k = 5; k < 14; k++) hand(pass, p, kFallback, 100 + k, 2000);
+  hand(pass, p, kFallback, 114, 760);
+}
+
+// Every ID active on four IDs a terminal; variant picks the load
+void worst_port(std::mt19937_64& rng, Pass& pass, int p, int variant) {
+  PortRegs& regs = pass.regs[p];
+  regs.rate_low = variant % 2 == 1;
+  regs.period_log = 0;
+  regs.length = regs.rate_low ? 300 : 1000;
+  const int scale = regs.rate_low ? 4 : 1;
+  for (int i = 0; i < kAllocs; i++) {
+    uint32_t g = 0, n = 0, b = 0;
+    switch (variant) {
+      case 0:
+      case 1:  // guaranteed and non-assured fit, best effort over-subscribed
+        g = rng() % (31 / scale + 1);
+        n = rng() % 5;
+        b = (20 + rng() % 181) / scale;
+        break;
+      case 2:  // non-assured over-subscribed
+        g = rng() % 31;
+        n = 50 + rng() % 251;
+        b = rng() % 100;
+        break;
+      default:  // guaranteed clipped
+        g = (rng() % 201) / scale;
+        n = rng() % 100;
+        b = rng() % 100;
+        break;
+    }
+    Request r = direct((i / 4) % kTerminals, g, n, b, 1 + rng() % 255, 65535);
+    r.frames_left = 1 + rng() % 64;
+    pass.requests[p][i] = r;
   }
 }
 
@@ -225,43 +603,70 @@ void scenario(const std::string& test, std::mt19937_64& rng, Pass& pass, int ind
     pass.requests[p].assign(kAllocs, Request());
   }
   if (test == "load") {
-    // Every ID active, four IDs on each of the 128 terminals of every port
     for (int p = 0; p < kPorts; p++) {
       pass.regs[p].rate_low = false;
       for (int i = 0; i < kAllocs; i++) {
         int interval_log = rng() % 7;
         int interval = 1 << interval_log;
         int pos = rng() % interval;
-        pass.requests[p][i] = make_request(true, (i / 4) % kTerminals, interval - pos,
-                                           rng() % 70, pos == 0);
+        Profile prof = random_profile(rng, 1, false);
+        pass.requests[p][i] =
+            make_request(true, (i / 4) % kTerminals, interval - pos, prof, pos == 0);
       }
     }
     return;
   }
+  if (test == "worst") {
+    for (int p = 0; p < kPorts; p++) worst_port(rng, pass, p, index % 4);
+    return;
+  }
   if (test == "clip" && index == 0) {
     // Port 0: A holds 100,000 fixed words per four frames, B 1,000 per frame
-    pass.requests[0][5] = make_request(true, 10, 4, 100000, true);
-    pass.requests[0][9] = make_request(true, 20, 1, 1000, false);
+    pass.requests[0][5] = fixed_only(true, 10, 4, 100000, true);
+    pass.requests[0][9] = fixed_only(true, 20, 1, 1000, false);
     // Port 1: low rate with a quiet window, every ID at one level, served from r
     if (kPorts > 1) {
       pass.regs[1].rate_low = true;
       pass.regs[1].length = 500;
       for (int i = 0; i < kAllocs; i++) {
-        pass.requests[1][i] = make_request(true, i % 64, 2, 50, false);
+        pass.requests[1][i] = fixed_only(true, i % 64, 2, 50, false);
       }
     }
     // Port 2: requests fill the room exactly
     if (kPorts > 2) {
       for (int i = 0; i < 10; i++) {
-        pass.requests[2][3 * i] = make_request(true, i, 1 + i % 3, 3880, false);
+        pass.requests[2][3 * i] = fixed_only(true, i, 1 + i % 3, 3880, false);
       }
     }
     // Port 3: one word over the room, cut at one frame left
     if (kPorts > 3) {
       for (int i = 0; i < 10; i++) {
-        pass.requests[3][3 * i] = make_request(true, i, 1, i == 0 ? 3881 : 3880, false);
+        pass.requests[3][3 * i] = fixed_only(true, i, 1, i == 0 ? 3881 : 3880, false);
       }
     }
+    return;
+  }
+  if (test == "clip" && index == 1) {
+    case_cut_assured(pass, 0);
+    if (kPorts > 1) case_cut_first(pass, 1);
+    for (int p = 2; p < kPorts; p++) random_port(rng, pass, p, 3);
+    return;
+  }
+  if (test == "share" && index < 2) {
+    if (index == 0) {
+      case_boundary(pass, 0);
+      if (kPorts > 1) case_zero_weight(pass, 1);
+      if (kPorts > 2) case_exact(pass, 2);
+      if (kPorts > 3) case_s5(pass, 3);
+    } else {
+      case_r7(pass, 0);
+      if (kPorts > 1) case_r10(pass, 1);
+      for (int p = 2; p < kPorts; p++) random_port(rng, pass, p, 3);
+    }
+    return;
+  }
+  if (test == "share") {
+    for (int p = 0; p < kPorts; p++) random_port(rng, pass, p, 1 + (rng() % 2));
     return;
   }
   if (test == "quiet") {
@@ -278,9 +683,9 @@ void scenario(const std::string& test, std::mt19937_64& rng, Pass& pass, int ind
       pass.regs[p].delimiter = 4;
       for (int i = 0; i < kAllocs; i++) {
         bool active = rng() % 4 != 0;
-        pass.requests[p][i] = make_request(active, rng() % 40, 1 + rng() % 64,
-                                           rng() % (pass.regs[p].rate_low ? 30 : 120),
-                                           rng() % 2 == 0);
+        Profile prof = random_profile(rng, (p + index) % 3, pass.regs[p].rate_low);
+        pass.requests[p][i] =
+            make_request(active, rng() % 40, 1 + rng() % 64, prof, rng() % 2 == 0);
       }
     }
     return;
@@ -301,7 +706,6 @@ class Bench {
   }
 
   int run(int passes, int reset_cycle);
-  int minor_grants_ = 0;
 
  private:
   void check(bool ok, const char* what, int64_t expected, int64_t seen) {
@@ -320,6 +724,8 @@ class Bench {
   void start_pass(uint64_t frame);
   void finish_pass();
   void observe();
+  void observe_write();
+  void observe_done();
   void drive_regs();
 
   VerilatedContext* context_;
@@ -332,6 +738,11 @@ class Bench {
   bool have_pass_ = false;
   int pass_index_ = 0;
   int max_pass_cycles_ = 0;
+  int max_pass_by_rate_[2] = {-1, -1};
+  int minor_grants_ = 0;
+  int rounds_seen_ = 0;
+  int last_sweeps_giving_ = 0;
+  int extensions_ = 0;
   Pass pass_;
   struct Answer {
     uint64_t cycle;
@@ -404,7 +815,7 @@ void Bench::start_pass(uint64_t frame) {
     pass_.swept[p].assign(kAllocs, false);
     pass_.budget_seen[p].assign(kAllocs, false);
     for (int k = 0; k < 2; k++) {
-      pass_.slot_seen[p][k].assign(pass_.expect[p].records.size(), false);
+      pass_.slot_seen[p][k].assign(pass_.expect[p].records[k].size(), false);
     }
   }
   drive_regs();
@@ -422,23 +833,116 @@ void Bench::finish_pass() {
     check(pass_.clipped_seen[p] == pass_.expect[p].clipped, "clipped", pass_.expect[p].clipped,
           pass_.clipped_seen[p]);
   }
+  for (const HandCheck& h : pass_.hand) {
+    check(h.seen == (h.size > 0), h.kind == kFull ? "worked full grant present"
+                                                   : "worked fallback grant present",
+          h.size > 0, h.seen);
+  }
   check(static_cast<int>(top_->pass_cycles) == pass_.last_done_cycle, "pass cycles",
         pass_.last_done_cycle, top_->pass_cycles);
   check(pass_.last_done_cycle >= 0 && pass_.last_done_cycle < kPassTarget,
         "pass inside target", kPassTarget, pass_.last_done_cycle);
   if (pass_.last_done_cycle > max_pass_cycles_) max_pass_cycles_ = pass_.last_done_cycle;
-  std::printf("pass for frame %llu: %d cycles, clipped ports", 
-              static_cast<unsigned long long>(pass_.frame), pass_.last_done_cycle);
-  for (int p = 0; p < kPorts; p++) {
-    if (pass_.expect[p].clipped) std::printf(" %d", p);
+  int rate = pass_.regs[0].rate_low ? 1 : 0;
+  if (pass_.last_done_cycle > max_pass_by_rate_[rate]) {
+    max_pass_by_rate_[rate] = pass_.last_done_cycle;
   }
-  std::printf(", records");
+  std::printf("pass for frame %llu: fallback maps at %d, full maps at %d cycles;",
+              static_cast<unsigned long long>(pass_.frame), pass_.last_fallback_cycle,
+              pass_.last_done_cycle);
+  static const char* kModes[] = {"-", "one", "rounds"};
   for (int p = 0; p < kPorts; p++) {
-    std::printf(" %zu", pass_.expect[p].records.size());
+    const PortMap& map = pass_.expect[p];
+    std::printf(" port %d %s%s/%s%s/ext %lld/%zu,%zu rec%s", p, kModes[map.non_assured.mode],
+                map.non_assured.last_sweep_gave ? "+last" : "", kModes[map.best_effort.mode],
+                map.best_effort.last_sweep_gave ? "+last" : "",
+                static_cast<long long>(map.extension), map.records[kFallback].size(),
+                map.records[kFull].size(), map.clipped ? " clipped" : "");
+    if (map.non_assured.mode == 2) rounds_seen_++;
+    if (map.best_effort.mode == 2) rounds_seen_++;
+    if (map.non_assured.last_sweep_gave || map.best_effort.last_sweep_gave) {
+      last_sweeps_giving_++;
+    }
+    if (map.extension > 0) extensions_++;
   }
   std::printf("\n");
   have_pass_ = false;
   pass_index_++;
+}
+
+void Bench::observe_write() {
+  int p = top_->write_port;
+  int kind = top_->write_fallback ? kFallback : kFull;
+  int slot = top_->write_slot;
+  check(p < kPorts, "write port in range", 1, 0);
+  if (p >= kPorts) return;
+  const PortMap& map = pass_.expect[p];
+  const std::vector<Record>& records = map.records[kind];
+  check(!pass_.done_seen[p][kind], "write before done", 0, 1);
+  check(kind == kFallback || pass_.fallback_dones == kPorts, "full after every fallback", 1, 0);
+  bool in_range = slot < static_cast<int>(records.size());
+  check(in_range, "slot in range", static_cast<int64_t>(records.size()), slot);
+  if (in_range) {
+    const Record& rec = records[slot];
+    check(!pass_.slot_seen[p][kind][slot], "slot once", 0, 1);
+    pass_.slot_seen[p][kind][slot] = true;
+    check(top_->write_alloc == rec.alloc, "record alloc", rec.alloc, top_->write_alloc);
+    check(top_->write_terminal == rec.terminal, "record terminal", rec.terminal,
+          top_->write_terminal);
+    check(top_->write_start == rec.start, "record start", rec.start, top_->write_start);
+    check(top_->write_size == rec.size, "record size", rec.size, top_->write_size);
+    check(top_->write_burst_first == rec.first, "record burst first", rec.first,
+          top_->write_burst_first);
+    check(top_->write_report_req == rec.report_req, "record report request", rec.report_req,
+          top_->write_report_req);
+  }
+  for (HandCheck& h : pass_.hand) {
+    if (h.port == p && h.kind == kind && h.alloc == static_cast<int>(top_->write_alloc)) {
+      check(top_->write_size == h.size, "worked grant size", h.size, top_->write_size);
+      h.seen = true;
+    }
+  }
+  if (test_ == "clip" && pass_index_ == 0 && p == 0 && top_->write_alloc == 9) {
+    check(top_->write_size == 1000, "one-frame ID keeps its words", 1000, top_->write_size);
+    minor_grants_++;
+  }
+}
+
+void Bench::observe_done() {
+  int p = top_->done_port;
+  int kind = top_->done_fallback ? kFallback : kFull;
+  int frame_cycle = top_->frame_cycle;
+  check(p < kPorts, "done port in range", 1, 0);
+  if (p >= kPorts) return;
+  const PortMap& map = pass_.expect[p];
+  const PortRegs& regs = pass_.regs[p];
+  const std::vector<Record>& records = map.records[kind];
+  check(!pass_.done_seen[p][kind], "done once", 0, 1);
+  pass_.done_seen[p][kind] = true;
+  int written = 0;
+  for (bool seen : pass_.slot_seen[p][kind]) written += seen ? 1 : 0;
+  check(written == static_cast<int>(records.size()), "records before done",
+        static_cast<int64_t>(records.size()), written);
+  check(top_->done_count == records.size(), "done count", static_cast<int64_t>(records.size()),
+        top_->done_count);
+  check(top_->done_rate_low == regs.rate_low, "done rate", regs.rate_low, top_->done_rate_low);
+  check(top_->done_quiet_length == map.quiet, "done quiet length", map.quiet,
+        top_->done_quiet_length);
+  check(top_->done_overhead == map.overhead, "done overhead", map.overhead, top_->done_overhead);
+  check(top_->done_delimiter_words == regs.delimiter, "done delimiter words", regs.delimiter,
+        top_->done_delimiter_words);
+  if (pass_index_ == 0) {
+    std::printf("%s map of port %d done at frame cycle %d\n", kind ? "fallback" : "full", p,
+                frame_cycle);
+  }
+  if (kind == kFallback) {
+    check(pass_.full_dones == 0, "fallback maps first", 0, pass_.full_dones);
+    pass_.fallback_dones++;
+    if (pass_.fallback_dones == kPorts) pass_.last_fallback_cycle = frame_cycle;
+  } else {
+    pass_.full_dones++;
+    if (pass_.full_dones == kPorts) pass_.last_done_cycle = frame_cycle;
+  }
 }
 
 void Bench::observe() {
@@ -471,83 +975,17 @@ void Bench::observe() {
       check(pass_.swept[p][i], "budget after sweep", 1, 0);
       check(!pass_.budget_seen[p][i], "budget once", 0, 1);
       pass_.budget_seen[p][i] = true;
-      check(top_->budget_remaining == pass_.expect[p].remaining[i], "budget remaining",
+      check(top_->budget_remaining == pass_.expect[p].remaining[i], "fixed budget left",
             pass_.expect[p].remaining[i], top_->budget_remaining);
-    }
-    if (pass_.budgets == 0 && pass_index_ == 0) {
-      std::printf("first budget write at frame cycle %d\n", frame_cycle);
+      check(top_->budget_assured_remaining == pass_.expect[p].assured_remaining[i],
+            "assured budget left", pass_.expect[p].assured_remaining[i],
+            top_->budget_assured_remaining);
     }
     pass_.budgets++;
   }
 
-  if (top_->write_valid) {
-    int p = top_->write_port;
-    int kind = top_->write_fallback ? 1 : 0;
-    int slot = top_->write_slot;
-    check(p < kPorts, "write port in range", 1, 0);
-    if (p < kPorts) {
-      const PortMap& map = pass_.expect[p];
-      check(!pass_.done_seen[p][kind], "write before done", 0, 1);
-      check(kind == 1 || pass_.fallback_dones == kPorts, "full after every fallback", 1, 0);
-      bool in_range = slot < static_cast<int>(map.records.size());
-      check(in_range, "slot in range", static_cast<int64_t>(map.records.size()), slot);
-      if (in_range) {
-        const Record& rec = map.records[slot];
-        check(!pass_.slot_seen[p][kind][slot], "slot once", 0, 1);
-        pass_.slot_seen[p][kind][slot] = true;
-        check(top_->write_alloc == rec.alloc, "record alloc", rec.alloc, top_->write_alloc);
-        check(top_->write_terminal == rec.terminal, "record terminal", rec.terminal,
-              top_->write_terminal);
-        check(top_->write_start == rec.start, "record start", rec.start, top_->write_start);
-        check(top_->write_size == rec.size, "record size", rec.size, top_->write_size);
-        check(top_->write_burst_first == rec.first, "record burst first", rec.first,
-              top_->write_burst_first);
-        check(top_->write_report_req == rec.report_req, "record report request",
-              rec.report_req, top_->write_report_req);
-      }
-      if (test_ == "clip" && pass_index_ == 0 && p == 0 && top_->write_alloc == 9) {
-        check(top_->write_size == 1000, "one-frame ID keeps its words", 1000, top_->write_size);
-        minor_grants_++;
-      }
-    }
-  }
-
-  if (top_->done_valid) {
-    int p = top_->done_port;
-    int kind = top_->done_fallback ? 1 : 0;
-    check(p < kPorts, "done port in range", 1, 0);
-    if (p < kPorts) {
-      const PortMap& map = pass_.expect[p];
-      const PortRegs& regs = pass_.regs[p];
-      check(!pass_.done_seen[p][kind], "done once", 0, 1);
-      pass_.done_seen[p][kind] = true;
-      int written = 0;
-      for (bool seen : pass_.slot_seen[p][kind]) written += seen ? 1 : 0;
-      check(written == static_cast<int>(map.records.size()), "records before done",
-            static_cast<int64_t>(map.records.size()), written);
-      check(top_->done_count == map.records.size(), "done count",
-            static_cast<int64_t>(map.records.size()), top_->done_count);
-      check(top_->done_rate_low == regs.rate_low, "done rate", regs.rate_low,
-            top_->done_rate_low);
-      check(top_->done_quiet_length == map.quiet, "done quiet length", map.quiet,
-            top_->done_quiet_length);
-      check(top_->done_overhead == map.overhead, "done overhead", map.overhead,
-            top_->done_overhead);
-      check(top_->done_delimiter_words == regs.delimiter, "done delimiter words",
-            regs.delimiter, top_->done_delimiter_words);
-      if (pass_index_ == 0) {
-        std::printf("%s map of port %d done at frame cycle %d\n", kind ? "fallback" : "full", p,
-                    frame_cycle);
-      }
-      if (kind == 1) {
-        check(pass_.full_dones == 0, "fallback maps first", 0, pass_.full_dones);
-        pass_.fallback_dones++;
-      } else {
-        pass_.full_dones++;
-        if (pass_.full_dones == kPorts) pass_.last_done_cycle = frame_cycle;
-      }
-    }
-  }
+  if (top_->write_valid) observe_write();
+  if (top_->done_valid) observe_done();
 
   for (int p = 0; p < kPorts; p++) {
     if ((top_->clipped >> p) & 1) {
@@ -575,8 +1013,14 @@ void Bench::tick() {
     top_->answer_terminal = r.terminal;
     top_->answer_report_req = r.report_req;
     top_->answer_frames_left = r.frames_left;
+    top_->answer_poll = r.poll;
     top_->answer_budget = r.budget;
+    top_->answer_assured_budget = r.assured;
     top_->answer_guaranteed = r.guaranteed;
+    top_->answer_non_assured = r.non_assured;
+    top_->answer_best_effort = r.best_effort;
+    top_->answer_weight = r.weight;
+    top_->answer_maximum = r.maximum;
     answers_.pop_front();
   }
   top_->eval();
@@ -600,6 +1044,16 @@ int Bench::run(int passes, int reset_cycle) {
 
   if (test_ == "clip") {
     check(minor_grants_ == 2, "one-frame ID in both maps", 2, minor_grants_);
+  }
+  if (test_ == "share") {
+    check(rounds_seen_ > 0, "weighted rounds ran", 1, rounds_seen_);
+    check(last_sweeps_giving_ > 0, "last sweep gave words", 1, last_sweeps_giving_);
+    check(extensions_ > 0, "last open grant extended", 1, extensions_);
+  }
+  if (test_ == "worst") {
+    check(max_pass_by_rate_[0] >= 0 && max_pass_by_rate_[1] >= 0, "both rates measured", 1, 0);
+    std::printf("worst pass end: %d cycles at 9.95328 Gb/s, %d at 2.48832 Gb/s (target %d)\n",
+                max_pass_by_rate_[0], max_pass_by_rate_[1], kPassTarget);
   }
   std::printf("longest pass: %d cycles (target %d)\n", max_pass_cycles_, kPassTarget);
   std::printf("dba %s: %d checks, %d failures\n", test_.c_str(), checks_, failures_);

@@ -19,8 +19,14 @@ module tb_dba
     input  logic [       TERM_W-1:0]                 answer_terminal,
     input  logic                                     answer_report_req,
     input  logic [              6:0]                 answer_frames_left,
+    input  logic [GRANT_WORDS_W-1:0]                 answer_poll,
     input  logic [     BUDGET_W-1:0]                 answer_budget,
-    input  logic [       BUDGET_W:0]                 answer_guaranteed,
+    input  logic [     BUDGET_W-1:0]                 answer_assured_budget,
+    input  logic [     BUDGET_W+1:0]                 answer_guaranteed,
+    input  logic [GRANT_WORDS_W-1:0]                 answer_non_assured,
+    input  logic [GRANT_WORDS_W-1:0]                 answer_best_effort,
+    input  logic [     WEIGHT_W-1:0]                 answer_weight,
+    input  logic [GRANT_WORDS_W-1:0]                 answer_maximum,
     output logic [FRAME_CYCLE_W-1:0]                 frame_cycle,
     output logic [   FRAME_NO_W-1:0]                 frame_number,
     output logic                                     sweep_valid,
@@ -31,6 +37,7 @@ module tb_dba
     output logic [      ALLOC_W-1:0]                 budget_alloc,
     output logic [       PORT_W-1:0]                 budget_port,
     output logic [     BUDGET_W-1:0]                 budget_remaining,
+    output logic [     BUDGET_W-1:0]                 budget_assured_remaining,
     output logic                                     write_valid,
     output logic [       PORT_W-1:0]                 write_port,
     output logic                                     write_fallback,
@@ -101,10 +108,14 @@ module tb_dba
     answer.terminal = answer_terminal;
     answer.report_req = answer_report_req;
     answer.frames_left = answer_frames_left;
+    answer.poll = answer_poll;
     answer.budget = answer_budget;
+    answer.assured_budget = answer_assured_budget;
     answer.guaranteed = answer_guaranteed;
-    answer.weight = 8'd1;
-    answer.maximum = '1;
+    answer.non_assured = answer_non_assured;
+    answer.best_effort = answer_best_effort;
+    answer.weight = answer_weight;
+    answer.maximum = answer_maximum;
   end
 
   // UNIT
@@ -143,6 +154,7 @@ module tb_dba
   assign budget_alloc = budget.alloc;
   assign budget_port = budget.port;
   assign budget_remaining = budget.remaining;
+  assign budget_assured_remaining = budget.assured_remaining;
   assign write_port = write.port;
   assign write_fallback = write.kind == MAP_FALLBACK;
   assign write_slot = write.slot;
