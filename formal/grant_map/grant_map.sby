@@ -13,7 +13,7 @@ bmc: abc bmc3
 prove: abc pdr
 
 [script]
-read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_dba_cut.sv ask_dba_place.sv ask_dba.sv ask_grant_map_proof.sv --top ask_grant_map_proof -G ALLOCS_PER_PORT=4
+read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_dba_cut.sv ask_dba_place.sv ask_dba_tally.sv ask_dba_grant.sv ask_dba_divide.sv ask_dba_share.sv ask_dba_fill.sv ask_dba.sv ask_grant_map_proof.sv --top ask_grant_map_proof -G ALLOCS_PER_PORT=4
 prep -top ask_grant_map_proof
 
 [files]
@@ -26,5 +26,10 @@ rtl/ram/macros/fakeram7_256x256.sv
 rtl/ram/macros/fakeregfile_128x64.sv
 rtl/dba/ask_dba_cut.sv
 rtl/dba/ask_dba_place.sv
+rtl/dba/ask_dba_tally.sv
+rtl/dba/ask_dba_grant.sv
+rtl/dba/ask_dba_divide.sv
+rtl/dba/ask_dba_share.sv
+rtl/dba/ask_dba_fill.sv
 rtl/dba/ask_dba.sv
 formal/grant_map/ask_grant_map_proof.sv
