@@ -19,6 +19,7 @@ void UplinkMac::reset() {
   expected_ = nullptr;
   bytes_.clear();
   held_ = false;
+  gap_in_frame_ = false;
   pacer_credit_ = 0;
   line_credit_ = 0;
   last_admit_by_queue_.clear();
@@ -64,6 +65,17 @@ void UplinkMac::sample(Vask_top* top, uint64_t cycle) {
     held_last_ = last;
   }
 
+  // GAP MONITOR
+  if (in_frame_ && !tvalid) {
+    gap_cycles_++;
+    if (!gap_in_frame_) {
+      frames_with_gaps_++;
+      harness_.fail(cycle, "tvalid low %llu cycles after the first beat, before the tlast beat",
+                    (unsigned long long)(cycle - first_cycle_));
+    }
+    gap_in_frame_ = true;
+  }
+
   // PACER
   // The truncation test cannot name a frame at its first beat, so it skips this check.
   bool exact = !harness_.model().truncation_possible();
@@ -84,6 +96,7 @@ void UplinkMac::sample(Vask_top* top, uint64_t cycle) {
   // FIRST BEAT
   if (!in_frame_) {
     in_frame_ = true;
+    gap_in_frame_ = false;
     first_cycle_ = cycle;
     if (starts_++ == 0) first_start_ = cycle;
     last_start_ = cycle;

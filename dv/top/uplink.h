@@ -37,6 +37,10 @@ class UplinkMac {
     return starts_ < 2 ? 0.0 : double(last_start_ - first_start_) / double(starts_ - 1);
   }
   bool in_frame() const { return in_frame_; }
+  uint64_t first_beat_cycle() const { return first_cycle_; }
+  const Frame* current_frame() const { return expected_; }  // null when the model cannot name it
+  uint64_t gap_cycles() const { return gap_cycles_; }
+  uint64_t frames_with_gaps() const { return frames_with_gaps_; }
 
  private:
   void finish_frame(uint64_t cycle);
@@ -67,6 +71,11 @@ class UplinkMac {
   uint64_t last_start_ = 0;
   uint64_t starts_ = 0;
   std::map<int, uint64_t> last_admit_by_queue_;
+
+  // GAP MONITOR
+  bool gap_in_frame_ = false;
+  uint64_t gap_cycles_ = 0;
+  uint64_t frames_with_gaps_ = 0;
 };
 
 }  // namespace ask
