@@ -52,6 +52,7 @@ ask_dem  1         demand per allocation ID from queue reports
 ask_map  1         service profiles, interval budgets, requests per class
 ask_dba  1         the time-shared allocation pass for all ports
 ask_tl   one/port  map banks, handover, strobes, windows, delimiter checks
+ask_stat 1         64-bit per-VLAN and per-ID counters, snapshot and clear commands
 ask_csr  1         AXI4-Lite registers, table commands, counters, interrupts
 ======== ========= ==================================================================
 

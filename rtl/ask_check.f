@@ -10,3 +10,5 @@ rtl/check/ask_dem_check.sv
 rtl/check/ask_qm_check.sv
 rtl/check/ask_sch_check.sv
 rtl/check/ask_tl_check.sv
+rtl/check/ask_stat_check.sv
+rtl/check/ask_stat_grant_check.sv

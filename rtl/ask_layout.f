@@ -21,11 +21,18 @@ rtl/qm/ask_qm.sv
 rtl/sch/ask_sch_drr.sv
 rtl/sch/ask_sch_tx.sv
 rtl/sch/ask_sch.sv
+rtl/dem/ask_dem_estimate.sv
 rtl/dem/ask_dem_bank.sv
 rtl/dem/ask_dem.sv
+rtl/map/ask_map_scale.sv
 rtl/map/ask_map.sv
 rtl/dba/ask_dba_cut.sv
 rtl/dba/ask_dba_place.sv
+rtl/dba/ask_dba_tally.sv
+rtl/dba/ask_dba_grant.sv
+rtl/dba/ask_dba_divide.sv
+rtl/dba/ask_dba_fill.sv
+rtl/dba/ask_dba_share.sv
 rtl/dba/ask_dba.sv
 rtl/tl/ask_tl_next.sv
 rtl/tl/ask_tl_step.sv
@@ -33,6 +40,9 @@ rtl/tl/ask_tl_timeline.sv
 rtl/tl/ask_tl_delim.sv
 rtl/tl/ask_tl_terminal.sv
 rtl/tl/ask_tl.sv
+rtl/stat/ask_stat_vlan.sv
+rtl/stat/ask_stat_grant.sv
+rtl/stat/ask_stat.sv
 rtl/csr/ask_csr.sv
 rtl/top/ask_top.sv
 -GNUM_PORTS=1

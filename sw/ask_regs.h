@@ -21,6 +21,9 @@
 #define ASK_VLAN_INVALID_DROPS 0x0080u
 #define ASK_ADMIT_DROPS        0x0084u
 #define ASK_RED_DROPS          0x0088u
+#define ASK_STAT_INDEX         0x0100u
+#define ASK_STAT_CMD           0x0104u
+#define ASK_STAT_DATA(n)       (0x0110u + 4u * (n))
 
 #define ASK_ID_VALUE           0x41534B31u
 
@@ -28,6 +31,7 @@
 #define ASK_STATUS_INIT_DONE   (1u << 0)
 #define ASK_STATUS_TABLE_BUSY  (1u << 1)
 #define ASK_STATUS_TABLE_ERROR (1u << 2)
+#define ASK_STATUS_STAT_BUSY   (1u << 3)
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define ASK_IRQ_PASS_LATE(p)      (1u << (0 + (p)))
@@ -38,6 +42,8 @@
 #define ASK_IRQ_ADMIT_DROP        (1u << 17)
 #define ASK_IRQ_RED_DROP          (1u << 18)
 #define ASK_IRQ_REPORT_IGNORED    (1u << 19)
+#define ASK_IRQ_DRIFT(p)          (1u << (20 + (p)))
+#define ASK_IRQ_HANDOVER_CUT(p)   (1u << (24 + (p)))
 
 /* Port registers */
 #define ASK_PORT_BASE(p)          (0x1000u + 0x100u * (p))
@@ -50,6 +56,7 @@
 #define ASK_PORT_DEADLINE(p)      (ASK_PORT_BASE(p) + 0x18u)
 #define ASK_PORT_FAULT_LIMIT(p)   (ASK_PORT_BASE(p) + 0x1Cu)
 #define ASK_PORT_REPORT_LAG(p)    (ASK_PORT_BASE(p) + 0x20u)
+#define ASK_PORT_DRIFT_LIMIT(p)   (ASK_PORT_BASE(p) + 0x24u)
 #define ASK_PORT_IDLE_WORDS(p)    (ASK_PORT_BASE(p) + 0x28u)
 #define ASK_PORT_RUNT_DROPS(p)    (ASK_PORT_BASE(p) + 0x40u)
 #define ASK_PORT_FCS_DROPS(p)     (ASK_PORT_BASE(p) + 0x44u)
@@ -58,12 +65,34 @@
 #define ASK_PORT_MALFORMED_DROPS(p) (ASK_PORT_BASE(p) + 0x50u)
 #define ASK_PORT_TRUNCATED_DROPS(p) (ASK_PORT_BASE(p) + 0x54u)
 #define ASK_PORT_REPORTS_IGNORED(p) (ASK_PORT_BASE(p) + 0x58u)
+#define ASK_PORT_DRIFT_EVENT(p)   (ASK_PORT_BASE(p) + 0x60u)
+#define ASK_PORT_DRIFT_STATUS(p)  (ASK_PORT_BASE(p) + 0x64u)
+#define ASK_PORT_RANGING_EVENT(p) (ASK_PORT_BASE(p) + 0x68u)
+#define ASK_PORT_RANGING_STATUS(p) (ASK_PORT_BASE(p) + 0x6Cu)
 
 #define ASK_PORT_CTRL_ENABLE      (1u << 0)
 #define ASK_PORT_CTRL_RATE_LOW    (1u << 1)
 
+/* DRIFT_EVENT and RANGING_EVENT, a read removes the event */
+#define ASK_EVENT_VALID           (1u << 31)
+#define ASK_DRIFT_TERMINAL(v)     (((v) >> 24) & 0x7Fu)
+#define ASK_DRIFT_FRAME(v)        (((v) >> 16) & 0xFFu)
+#define ASK_DRIFT_OFFSET(v)       ((int16_t)((v) & 0xFFFFu))
+#define ASK_RANGING_FRAME(v)      (((v) >> 16) & 0x7FFFu)
+#define ASK_RANGING_WORD(v)       ((v) & 0xFFFFu)
+
+/* DRIFT_STATUS and RANGING_STATUS */
+#define ASK_QUEUE_ENTRIES(v)      ((v) & 0xFFu)
+#define ASK_QUEUE_DROPPED(v)      (((v) >> 16) & 0xFFFFu)
+
 /* TBL_CMD */
 #define ASK_TBL_CMD_WRITE         (1u << 8)
+
+/* STAT_CMD */
+#define ASK_STAT_CMD_VLAN         0u
+#define ASK_STAT_CMD_GRANT        1u
+#define ASK_STAT_CMD_CLEAR        (1u << 8)
+#define ASK_STAT_GRANT_ROW(p, i)  (512u * (p) + (i))
 
 enum ask_table {
   ASK_TBL_MEMBER = 0,
@@ -138,5 +167,7 @@ enum ask_table {
 #define ASK_TERM_FAULT_COUNT_LSB  0
 #define ASK_TERM_OUTCOME_LSB      8
 #define ASK_TERM_SUPPRESSED_BIT   10
+#define ASK_TERM_OFFSET_LSB       11
+#define ASK_TERM_DRIFT_BIT        27
 
 #endif

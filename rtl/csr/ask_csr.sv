@@ -32,12 +32,20 @@ module ask_csr
     output cfg_req_t                           csr_all_cfg_req,
     input  cfg_rsp_t       [   NUM_OWNERS-1:0] unit_csr_cfg_rsp,
     output cfg_regs_t                          csr_all_regs,
+    output drift_limit_t   [    NUM_PORTS-1:0] csr_tl_drift_limit,
+    output tl_pops_t       [    NUM_PORTS-1:0] csr_tl_pops,
+    input  tl_queues_t     [    NUM_PORTS-1:0] tl_csr_queues,
     input  logic           [   FRAME_NO_W-1:0] timer_csr_frame_number,
     input  status_events_t                     unit_csr_status,
     input  ing_event_t     [    NUM_PORTS-1:0] ing_csr_event,
     input  logic           [    NUM_PORTS-1:0] dem_csr_report_ignored,
     input  logic           [         CELL_W:0] buf_csr_free_cells,
-    input  logic           [FRAME_CYCLE_W-1:0] dba_csr_pass_cycles
+    input  logic           [FRAME_CYCLE_W-1:0] dba_csr_pass_cycles,
+    output logic                               csr_stat_cmd_valid,
+    output stat_cmd_t                          csr_stat_cmd,
+    input  logic                               stat_csr_done,
+    input  logic [STAT_DATA_WORDS-1:0][31:0]   stat_csr_data,
+    input  logic                               stat_csr_init_done
 );
 
   // ADDRESS MAP
@@ -58,6 +66,10 @@ module ask_csr
   localparam logic [15:0] ADDR_VLAN_INVALID_DROPS = 16'h0080;
   localparam logic [15:0] ADDR_ADMIT_DROPS = 16'h0084;
   localparam logic [15:0] ADDR_RED_DROPS = 16'h0088;
+  localparam logic [15:0] ADDR_STAT_INDEX = 16'h0100;
+  localparam logic [15:0] ADDR_STAT_CMD = 16'h0104;
+  localparam logic [15:0] ADDR_STAT_DATA0 = 16'h0110;
+  localparam logic [15:0] ADDR_STAT_DATA11 = 16'h013C;
   localparam logic [15:0] PORT_BASE = 16'h1000;
 
   localparam logic [7:0] PORT_CTRL = 8'h00;
@@ -70,13 +82,18 @@ module ask_csr
   localparam logic [7:0] PORT_FAULT_LIMIT = 8'h1C;
   localparam logic [7:0] PORT_REPORT_LAG = 8'h20;
   localparam logic [7:0] PORT_IDLE_WORDS = 8'h28;
+  localparam logic [7:0] PORT_DRIFT_LIMIT = 8'h24;
+  localparam logic [7:0] PORT_DRIFT_EVENT = 8'h60;
+  localparam logic [7:0] PORT_DRIFT_STATUS = 8'h64;
+  localparam logic [7:0] PORT_RANGING_EVENT = 8'h68;
+  localparam logic [7:0] PORT_RANGING_STATUS = 8'h6C;
   localparam logic [7:0] PORT_COUNTER_BASE = 8'h40;
 
   localparam int unsigned NUM_COUNTERS = 7;
   localparam int unsigned COUNTER_W = 32;
 
   localparam logic [31:0] BLOCK_ID = 32'h4153_4B31;
-  localparam logic [31:0] IRQ_MASK = 32'h000F_FFFF;
+  localparam logic [31:0] IRQ_MASK = 32'h0FFF_FFFF;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -179,6 +196,11 @@ module ask_csr
   logic [COUNTER_W-1:0] vlan_invalid_drops;
   logic [COUNTER_W-1:0] admit_drops;
   logic [COUNTER_W-1:0] red_drops;
+  logic [STAT_ROW_W-1:0] stat_index;
+  logic [8:0] stat_command;
+  logic stat_busy;
+  logic [MAX_PORTS-1:0][7:0] drift_limit;
+  tl_queues_t [MAX_PORTS-1:0] queues;
 
   // TABLE OWNER
   cfg_rsp_t owner_response;
@@ -186,6 +208,7 @@ module ask_csr
 
   // WRITE DECODE
   logic write_global;
+  logic write_stat;
   logic write_port;
   logic [PORT_W-1:0] write_port_index;
   logic [7:0] write_offset;
@@ -201,6 +224,7 @@ module ask_csr
   assign write_port_index = write_addr[9:8];
   assign write_offset = write_addr[7:0];
   assign write_global = (write_addr[15:8] == 8'h00);
+  assign write_stat = (write_addr[15:6] == ADDR_STAT_INDEX[15:6]);
 
   function automatic logic [31:0] merge_bytes(
       input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobes);
@@ -236,6 +260,11 @@ module ask_csr
                           PORT_IDLE_WORDS};
   endfunction
 
+  function automatic logic port_queue_offset(input logic [7:0] offset);
+    return offset inside {PORT_DRIFT_EVENT, PORT_DRIFT_STATUS, PORT_RANGING_EVENT,
+                          PORT_RANGING_STATUS};
+  endfunction
+
   function automatic logic port_counter_offset(input logic [7:0] offset);
     return (offset >= PORT_COUNTER_BASE) && (offset < PORT_COUNTER_BASE + 8'(4 * NUM_COUNTERS)) &&
         (offset[1:0] == 2'b00);
@@ -256,8 +285,13 @@ module ask_csr
           end
         end
       endcase
+    end else if (write_stat && (write_addr == ADDR_STAT_INDEX)) begin
+      write_old = 32'(stat_index);
     end else if (write_port) begin
       write_old = port_register(port_regs[write_port_index], write_offset);
+      if (write_offset == PORT_DRIFT_LIMIT) begin
+        write_old = 32'(drift_limit[write_port_index]);
+      end
     end
   end
 
@@ -281,10 +315,22 @@ module ask_csr
           write_mapped = (write_addr >= ADDR_TBL_DATA0) && (write_addr <= ADDR_TBL_DATA3);
         end
       endcase
+    end else if (write_stat && (write_addr[1:0] == 2'b00)) begin
+      if ((write_addr == ADDR_STAT_INDEX) || (write_addr == ADDR_STAT_CMD)) begin
+        write_mapped = 1'b1;
+      end else if ((write_addr >= ADDR_STAT_DATA0) && (write_addr <= ADDR_STAT_DATA11)) begin
+        write_mapped = 1'b1;
+        write_read_only = 1'b1;
+      end
     end else if (write_port && (write_offset[1:0] == 2'b00)) begin
       if (port_rw_offset(write_offset)) begin
         write_mapped = 1'b1;
       end else if (port_counter_offset(write_offset)) begin
+        write_mapped = 1'b1;
+        write_read_only = 1'b1;
+      end else if (write_offset == PORT_DRIFT_LIMIT) begin
+        write_mapped = 1'b1;
+      end else if (port_queue_offset(write_offset)) begin
         write_mapped = 1'b1;
         write_read_only = 1'b1;
       end
@@ -362,16 +408,37 @@ module ask_csr
   assign command_in_range = index_in_range(command_table, table_index);
   assign command_owner = table_owner(command_table);
 
+  // A VLAN row naming a policer the build does not have is refused, not wrapped.
+  logic command_policer_missing;
+  assign command_policer_missing = command_write && (cfg_table_e'(command_table) == TBL_VLAN) &&
+      (32'(table_data[0][POL_W-1:0]) >= NUM_POLICERS);
+
   assign table_request_ok = command_known && command_in_range &&
-      !(command_write && command_read_only);
+      !(command_write && command_read_only) && !command_policer_missing;
 
   // Data and index are frozen while a command is busy, so a read result cannot race a write.
   assign write_busy_error = table_busy && write_global && ((write_addr == ADDR_TBL_CMD) ||
       (write_addr == ADDR_TBL_INDEX) || ((write_addr >= ADDR_TBL_DATA0) &&
       (write_addr <= ADDR_TBL_DATA3)));
 
+  // COUNTER COMMAND CHECKS
+  logic stat_command_grant;
+  logic stat_command_in_range;
+  logic stat_busy_error;
+
+  assign stat_command_grant = write_data[0];
+  assign stat_command_in_range = stat_command_grant ?
+      ((32'(stat_index >> ALLOC_W) < NUM_PORTS) &&
+      (32'(stat_index[ALLOC_W-1:0]) < ALLOCS_PER_PORT)) : (32'(stat_index) < NUM_VLANS);
+  assign stat_busy_error = stat_busy && write_stat &&
+      ((write_addr == ADDR_STAT_INDEX) || (write_addr == ADDR_STAT_CMD));
+
   always_comb begin
-    write_error = !write_mapped || write_read_only || write_range_error || write_busy_error;
+    write_error = !write_mapped || write_read_only || write_range_error || write_busy_error ||
+        stat_busy_error;
+    if (write_mapped && write_stat && (write_addr == ADDR_STAT_CMD) && !stat_command_in_range) begin
+      write_error = 1'b1;
+    end
     if (write_mapped && write_global && (write_addr == ADDR_TBL_CMD) && !table_request_ok) begin
       write_error = 1'b1;
     end
@@ -393,6 +460,8 @@ module ask_csr
     irq_events[17] = unit_csr_status.admit_drop;
     irq_events[18] = unit_csr_status.red_drop;
     irq_events[19] = |dem_csr_report_ignored;
+    irq_events[23:20] = unit_csr_status.drift;
+    irq_events[27:24] = unit_csr_status.handover_cut;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,6 +566,33 @@ module ask_csr
     end
   end
 
+  // TIMELINE EVENT QUEUES
+  for (genvar p = 0; p < MAX_PORTS; p++) begin : g_queues
+    if (p < NUM_PORTS) begin : g_present
+      logic drift_limit_write;
+      assign drift_limit_write = write_accept && write_port && (32'(write_port_index) == p) &&
+          (write_offset == PORT_DRIFT_LIMIT);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drift_limit[p] <= '0;
+        end else if (drift_limit_write) begin
+          drift_limit[p] <= write_merged[7:0];
+        end
+      end
+
+      assign queues[p] = tl_csr_queues[p];
+      assign csr_tl_drift_limit[p] = drift_limit[p];
+    end else begin : g_absent
+      assign drift_limit[p] = '0;
+      assign queues[p] = '0;
+    end
+  end
+
+  function automatic logic [31:0] queue_status(input tl_queue_status_t status);
+    return {status.dropped, 8'd0, 8'(status.entries)};
+  endfunction
+
   always_comb begin
     csr_all_regs = '0;
     csr_all_regs.port = port_regs;
@@ -510,7 +606,7 @@ module ask_csr
   logic command_pending;
 
   always_comb begin
-    tables_ready = 1'b1;
+    tables_ready = stat_csr_init_done;
     for (int o = 0; o < NUM_OWNERS; o++) begin
       tables_ready &= unit_csr_cfg_rsp[o].init_done;
     end
@@ -552,6 +648,36 @@ module ask_csr
         csr_all_cfg_req.valid <= 1'b0;
         table_busy <= 1'b0;
         table_error <= owner_response.error;
+      end
+    end
+  end
+
+  // COUNTER SNAPSHOT COMMANDS
+  logic stat_command_write;
+  assign stat_command_write = write_accept && write_stat && (write_addr == ADDR_STAT_CMD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_index <= '0;
+      stat_command <= '0;
+      stat_busy <= 1'b0;
+      csr_stat_cmd_valid <= 1'b0;
+      csr_stat_cmd <= '0;
+    end else begin
+      if (write_accept && write_stat && (write_addr == ADDR_STAT_INDEX)) begin
+        stat_index <= write_merged[STAT_ROW_W-1:0];
+      end
+      csr_stat_cmd_valid <= stat_command_write;
+      if (stat_command_write) begin
+        stat_command <= {write_data[8], 7'd0, write_data[0]};
+        stat_busy <= 1'b1;
+        csr_stat_cmd <= '{
+            table_id: stat_table_e'(write_data[0]),
+            clear: write_data[8],
+            row: stat_index
+        };
+      end else if (stat_csr_done) begin
+        stat_busy <= 1'b0;
       end
     end
   end
@@ -628,6 +754,16 @@ module ask_csr
   assign read_port_index = read_addr[9:8];
   assign read_offset = read_addr[7:0];
 
+  // A read pops in its AR handshake cycle and returns the head of that cycle.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pops
+    logic pop_read;
+    assign pop_read = s_axil_arvalid && s_axil_arready && read_port && (32'(read_port_index) == p);
+    assign csr_tl_pops[p].drift = pop_read && (read_offset == PORT_DRIFT_EVENT) &&
+        queues[p].drift.valid;
+    assign csr_tl_pops[p].ranging = pop_read && (read_offset == PORT_RANGING_EVENT) &&
+        queues[p].ranging.valid;
+  end
+
   always_comb begin
     read_value  = '0;
     read_mapped = 1'b0;
@@ -635,7 +771,7 @@ module ask_csr
       read_mapped = 1'b1;
       case (read_addr)
         ADDR_ID: read_value = BLOCK_ID;
-        ADDR_STATUS: read_value = {29'd0, table_error, table_busy, tables_ready};
+        ADDR_STATUS: read_value = {28'd0, stat_busy, table_error, table_busy, tables_ready};
         ADDR_FRAME_NUMBER: read_value = timer_csr_frame_number;
         ADDR_PASS_CYCLES: read_value = 32'(dba_csr_pass_cycles);
         ADDR_FREE_CELLS: read_value = 32'(buf_csr_free_cells);
@@ -657,6 +793,20 @@ module ask_csr
           end
         end
       endcase
+    end else if ((read_addr[15:6] == ADDR_STAT_INDEX[15:6]) && (read_addr[1:0] == 2'b00)) begin
+      read_mapped = 1'b1;
+      if (read_addr == ADDR_STAT_INDEX) begin
+        read_value = 32'(stat_index);
+      end else if (read_addr == ADDR_STAT_CMD) begin
+        read_value = 32'(stat_command);
+      end else if (read_addr < ADDR_STAT_DATA0) begin
+        read_mapped = 1'b0;
+      end
+      for (int k = 0; k < STAT_DATA_WORDS; k++) begin
+        if (read_addr == ADDR_STAT_DATA0 + 16'(4 * k)) begin
+          read_value = stat_csr_data[k];
+        end
+      end
     end else if (read_port && (read_offset[1:0] == 2'b00)) begin
       if (port_rw_offset(read_offset)) begin
         read_mapped = 1'b1;
@@ -664,6 +814,17 @@ module ask_csr
       end else if (port_counter_offset(read_offset)) begin
         read_mapped = 1'b1;
         read_value  = port_counters[read_port_index][read_offset[4:2]];
+      end else if (read_offset == PORT_DRIFT_LIMIT) begin
+        read_mapped = 1'b1;
+        read_value  = 32'(drift_limit[read_port_index]);
+      end else if (port_queue_offset(read_offset)) begin
+        read_mapped = 1'b1;
+        case (read_offset)
+          PORT_DRIFT_EVENT: read_value = queues[read_port_index].drift;
+          PORT_DRIFT_STATUS: read_value = queue_status(queues[read_port_index].drift_status);
+          PORT_RANGING_EVENT: read_value = queues[read_port_index].ranging;
+          default: read_value = queue_status(queues[read_port_index].ranging_status);
+        endcase
       end
     end
   end

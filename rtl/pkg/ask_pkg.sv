@@ -526,6 +526,93 @@ package ask_pkg;
     logic vlan_invalid;
     logic admit_drop;
     logic red_drop;
+    logic [MAX_PORTS-1:0] drift;
+    logic [MAX_PORTS-1:0] handover_cut;
   } status_events_t;
+
+  // TIMELINE EVENT QUEUES
+  localparam int unsigned TL_QUEUE_DEPTH = 16;
+  localparam int unsigned TL_QUEUE_COUNT_W = 5;
+  localparam int unsigned TL_DROPPED_W = 16;
+  localparam int unsigned DRIFT_OFFSET_W = 9;  // on-time offsets lie within +-255 words
+  localparam int unsigned DRIFT_FRAME_W = 8;
+  localparam int unsigned RANGING_FRAME_W = 15;
+
+  typedef logic [7:0] drift_limit_t;  // words, 0 turns drift events off
+
+  // Both events have the layout of their pop registers.
+  typedef struct packed {
+    logic valid;
+    logic [TERM_W-1:0] terminal;
+    logic [DRIFT_FRAME_W-1:0] frame;
+    logic [WORD_POS_W-1:0] offset;  // found word minus expected word, two's complement
+  } drift_event_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [RANGING_FRAME_W-1:0] frame;
+    logic [WORD_POS_W-1:0] word;
+  } ranging_event_t;
+
+  typedef struct packed {
+    logic [TL_DROPPED_W-1:0] dropped;  // wraps
+    logic [TL_QUEUE_COUNT_W-1:0] entries;
+  } tl_queue_status_t;
+
+  typedef struct packed {
+    drift_event_t drift;
+    tl_queue_status_t drift_status;
+    ranging_event_t ranging;
+    tl_queue_status_t ranging_status;
+  } tl_queues_t;
+
+  typedef struct packed {
+    logic drift;
+    logic ranging;
+  } tl_pops_t;
+
+  // STATISTICS
+  localparam int unsigned STAT_COUNT_W = 64;
+  localparam int unsigned STAT_INC_W = 32;
+  localparam int unsigned STAT_COLORS = 3;
+  localparam int unsigned STAT_DATA_WORDS = 12;
+  localparam int unsigned STAT_ROW_W = 16;
+
+  typedef enum logic {
+    STAT_VLAN  = 1'b0,
+    STAT_GRANT = 1'b1
+  } stat_table_e;
+
+  typedef struct packed {
+    stat_table_e table_id;
+    logic clear;
+    logic [STAT_ROW_W-1:0] row;  // VID, or 512 * port + index
+  } stat_cmd_t;
+
+  // Bytes or granted words in the low half, frames in the high half.
+  typedef struct packed {
+    logic [STAT_COUNT_W-1:0] frames;
+    logic [STAT_COUNT_W-1:0] amount;
+  } stat_pair_t;
+
+  typedef struct packed {
+    logic [VID_W-1:0] vid;
+    color_e color;
+    logic [LEN_W-1:0] length;
+  } stat_update_t;
+
+  // The upper half is chosen by the carry of the lower one, so a counter add
+  // costs one 32-bit carry chain and a mux.
+  function automatic logic [STAT_COUNT_W-1:0] stat_add(input logic [STAT_COUNT_W-1:0] count,
+                                                       input logic [STAT_INC_W-1:0] amount);
+    logic [STAT_INC_W:0] low;
+    logic [STAT_COUNT_W-STAT_INC_W-1:0] high;
+    low  = {1'b0, count[STAT_INC_W-1:0]} + {1'b0, amount};
+    high = count[STAT_COUNT_W-1:STAT_INC_W];
+    if (low[STAT_INC_W]) begin
+      high = high + 1'b1;
+    end
+    return {high, low[STAT_INC_W-1:0]};
+  endfunction
 
 endpackage

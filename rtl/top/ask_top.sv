@@ -160,10 +160,22 @@ module ask_top
   logic [NUM_PORTS-1:0] tl_csr_pass_late;
   logic [NUM_PORTS-1:0] tl_csr_delim_fault;
   logic [NUM_PORTS-1:0] tl_csr_ranging;
+  logic [NUM_PORTS-1:0] tl_csr_drift;
+  logic [NUM_PORTS-1:0] tl_csr_handover_cut;
+  drift_limit_t [NUM_PORTS-1:0] csr_tl_drift_limit;
+  tl_pops_t [NUM_PORTS-1:0] csr_tl_pops;
+  tl_queues_t [NUM_PORTS-1:0] tl_csr_queues;
   logic [NUM_PORTS-1:0] dem_csr_report_ignored;
   logic cls_csr_vlan_invalid;
   logic qm_csr_admit_drop;
   logic qm_csr_red_drop;
+
+  // STATISTICS
+  logic csr_stat_cmd_valid;
+  stat_cmd_t csr_stat_cmd;
+  logic stat_csr_done;
+  logic [STAT_DATA_WORDS-1:0][31:0] stat_csr_data;
+  logic stat_csr_init_done;
 
   assign frame_start = timer_all_frame_start;
 
@@ -258,6 +270,11 @@ module ask_top
         .tl_csr_pass_late          (tl_csr_pass_late[p]),
         .tl_csr_delim_fault        (tl_csr_delim_fault[p]),
         .tl_csr_ranging            (tl_csr_ranging[p]),
+        .tl_csr_drift              (tl_csr_drift[p]),
+        .tl_csr_handover_cut       (tl_csr_handover_cut[p]),
+        .csr_tl_drift_limit        (csr_tl_drift_limit[p]),
+        .csr_tl_pops               (csr_tl_pops[p]),
+        .tl_csr_queues             (tl_csr_queues[p]),
         .csr_tl_cfg_req            (csr_all_cfg_req),
         .tl_csr_cfg_rsp            (tl_csr_cfg_rsp[p])
     );
@@ -265,7 +282,8 @@ module ask_top
 
   // CLASSIFIER
   ask_cls #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_POLICERS(NUM_POLICERS)
   ) u_cls (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -380,6 +398,12 @@ module ask_top
   );
 
   // DEMAND TRACKER
+  logic [NUM_PORTS-1:0][GRANT_WORDS_W-1:0] csr_dem_idle_words;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle_words
+    assign csr_dem_idle_words[p] = csr_all_regs.port[p].idle_words;
+  end
+
   ask_dem #(
       .NUM_PORTS      (NUM_PORTS),
       .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
@@ -392,6 +416,7 @@ module ask_top
       .ing_dem_report        (ing_dem_report),
       .ing_dem_used_valid    (ing_dem_used_valid),
       .ing_dem_used          (ing_dem_used),
+      .csr_dem_idle_words    (csr_dem_idle_words),
       .tl_dem_charge_valid   (tl_dem_charge_valid),
       .tl_dem_charge         (tl_dem_charge),
       .map_dem_read_valid    (map_dem_read_valid),
@@ -454,6 +479,26 @@ module ask_top
       .dba_csr_pass_cycles   (dba_csr_pass_cycles)
   );
 
+  // STATISTICS
+  ask_stat #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_stat (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cls_stat_desc_valid  (cls_qm_desc_valid),
+      .cls_stat_desc        (cls_qm_desc),
+      .pol_stat_result_valid(pol_qm_result_valid),
+      .pol_stat_result      (pol_qm_result),
+      .tl_stat_charge_valid (tl_dem_charge_valid),
+      .tl_stat_charge       (tl_dem_charge),
+      .csr_stat_cmd_valid   (csr_stat_cmd_valid),
+      .csr_stat_cmd         (csr_stat_cmd),
+      .stat_csr_done        (stat_csr_done),
+      .stat_csr_data        (stat_csr_data),
+      .stat_csr_init_done   (stat_csr_init_done)
+  );
+
   // CONFIGURATION RESPONSES
   // Membership rows live in each port's parser and terminal rows in each port's
   // timeline; only the instance that owns the index acknowledges.
@@ -481,6 +526,8 @@ module ask_top
     unit_csr_status.clipped[NUM_PORTS-1:0] = dba_csr_clipped;
     unit_csr_status.delim_fault[NUM_PORTS-1:0] = tl_csr_delim_fault;
     unit_csr_status.ranging[NUM_PORTS-1:0] = tl_csr_ranging;
+    unit_csr_status.drift[NUM_PORTS-1:0] = tl_csr_drift;
+    unit_csr_status.handover_cut[NUM_PORTS-1:0] = tl_csr_handover_cut;
     unit_csr_status.vlan_invalid = cls_csr_vlan_invalid;
     unit_csr_status.admit_drop = qm_csr_admit_drop;
     unit_csr_status.red_drop = qm_csr_red_drop;
@@ -518,12 +565,20 @@ module ask_top
       .csr_all_cfg_req       (csr_all_cfg_req),
       .unit_csr_cfg_rsp      (unit_csr_cfg_rsp),
       .csr_all_regs          (csr_all_regs),
+      .csr_tl_drift_limit    (csr_tl_drift_limit),
+      .csr_tl_pops           (csr_tl_pops),
+      .tl_csr_queues         (tl_csr_queues),
       .timer_csr_frame_number(timer_all_frame_number),
       .unit_csr_status       (unit_csr_status),
       .ing_csr_event         (ing_csr_event),
       .dem_csr_report_ignored(dem_csr_report_ignored),
       .buf_csr_free_cells    (buf_csr_free_cells),
-      .dba_csr_pass_cycles   (dba_csr_pass_cycles)
+      .dba_csr_pass_cycles   (dba_csr_pass_cycles),
+      .csr_stat_cmd_valid    (csr_stat_cmd_valid),
+      .csr_stat_cmd          (csr_stat_cmd),
+      .stat_csr_done         (stat_csr_done),
+      .stat_csr_data         (stat_csr_data),
+      .stat_csr_init_done    (stat_csr_init_done)
   );
 
 endmodule
