@@ -6,20 +6,21 @@ notice them. The faults are deliberate test bugs. They live only in
 ``dv/mutants/mutants.tsv`` and in copies under ``build/mutants/``, and the
 design itself never carries a switch for them.
 
-The table holds 30 live rows across the eleven units, 15 in control logic and
-15 in data paths. Every row gives the line, the old and new text and the test
+The table holds 38 live rows across the twelve units. Every row gives the line, the old and new text and the test
 that should catch it. The table is committed before any mutant is run. A row
 leaves it only if its fault does not build or its line is gone, and later
 draws only add rows. The first draw gave M01 to M30. The timing and uplink-rate
 changes removed the lines of four rows, and a second draw added M31 to M34 in
-their place.
+their place. When the allocation classes, statistics, drift handling and the
+gap-free uplink were built, two more lines were gone (M21, M25), and a third
+draw added M35 to M44 from the lines that work had added or changed.
 
 Drawing the lines
 -----------------
 
 The draw reads every ``.sv`` file under ``rtl/<unit>/`` for ``ing``, ``cls``,
-``pol``, ``buf``, ``qm``, ``sch``, ``dem``, ``map``, ``dba``, ``tl`` and
-``csr``. Checkers, the package, the RAM wrappers and the top level are not
+``pol``, ``buf``, ``qm``, ``sch``, ``dem``, ``map``, ``dba``, ``tl``, ``csr``
+and ``stat``. Checkers, the package, the RAM wrappers and the top level are not
 drawn from. A line is a candidate when it holds one whole statement with at
 least one operator in it. That statement is an ``if`` or ``else if``
 condition, a continuous or procedural assignment, a port connection or a
@@ -65,6 +66,17 @@ left:
 The turns start at ``ing`` and ``csr`` again, so the new rows are in ``ing``,
 ``cls``, ``pol`` and ``csr`` rather than in the units that lost rows. ``qm``
 is left with one row (M13), and ``ing``, ``cls`` and ``csr`` have four each.
+
+The third draw took five control and five data rows from the lines added or
+changed since the commit before that work (``5f85a52``), which
+``--changed-since`` reads from ``git diff``. Files not yet tracked count as
+changed throughout:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --seed 3 --changed-since 5f85a52 --control 5 --data 5
+
+Its rows keep the default test of their file.
 
 Fault operators
 ---------------
@@ -237,8 +249,7 @@ its own tests first pass.
 Rows that left the table
 ------------------------
 
-Four lines were gone after the timing and uplink-rate changes, so their rows
-left the table. Their ids are not reused.
+Six lines were gone after later changes, so their rows left the table. Their ids are not reused.
 
 ===== ====== ======= ============================ ================= ==================================================
 row   unit   kind    line                         operator          reason
@@ -255,6 +266,12 @@ M14   qm     control ``ask_qm_list.sv:91``        and-to-or         line gone af
 M26   tl     data    ``ask_tl_timeline.sv:100``   swap-mux          line gone after the burst timeline timing change
                                                                     (d7871e0), which takes the window terminal from
                                                                     registered entries
+M21   map    data    ``ask_map.sv:256``           constant-plus-one line gone when the mapper was rebuilt for every
+                                                                    class (32dd8a5), whose interval mask is formed
+                                                                    in another statement
+M25   tl     control ``ask_tl_terminal.sv:102``   drop-not          line gone when drift flags joined the terminal
+                                                                    rows (cbefba3), which split the statement over
+                                                                    two lines
 ===== ====== ======= ============================ ================= ==================================================
 
 The same changes moved the text of seven rows without changing it. Their line

@@ -6,7 +6,7 @@ import re
 import subprocess
 import sys
 
-UNITS = ["ing", "cls", "pol", "buf", "qm", "sch", "dem", "map", "dba", "tl", "csr"]
+UNITS = ["ing", "cls", "pol", "buf", "qm", "sch", "dem", "map", "dba", "tl", "csr", "stat"]
 
 COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
 
@@ -33,10 +33,17 @@ TESTS = {
     "rtl/sch/ask_sch_tx.sv": "unit-qmsch-line-rate",
     "rtl/dem/ask_dem.sv": "unit-mapdem-dem",
     "rtl/dem/ask_dem_bank.sv": "unit-mapdem-dem",
+    "rtl/dem/ask_dem_estimate.sv": "unit-mapdem-dem",
     "rtl/map/ask_map.sv": "unit-mapdem-map",
+    "rtl/map/ask_map_scale.sv": "unit-mapdem-map",
     "rtl/dba/ask_dba.sv": "unit-dba-random",
     "rtl/dba/ask_dba_cut.sv": "unit-dba-clip",
+    "rtl/dba/ask_dba_divide.sv": "unit-dba-share",
+    "rtl/dba/ask_dba_fill.sv": "unit-dba-share",
+    "rtl/dba/ask_dba_grant.sv": "unit-dba-random",
     "rtl/dba/ask_dba_place.sv": "unit-dba-random",
+    "rtl/dba/ask_dba_share.sv": "unit-dba-share",
+    "rtl/dba/ask_dba_tally.sv": "unit-dba-share",
     "rtl/tl/ask_tl.sv": "unit-tl-grant-path",
     "rtl/tl/ask_tl_delim.sv": "unit-tl-grant-path",
     "rtl/tl/ask_tl_next.sv": "unit-tl-grant-path",
@@ -44,6 +51,9 @@ TESTS = {
     "rtl/tl/ask_tl_timeline.sv": "unit-tl-grant-path",
     "rtl/tl/ask_tl_timer.sv": "unit-tl-grant-path",
     "rtl/csr/ask_csr.sv": "unit-csr",
+    "rtl/stat/ask_stat.sv": "unit-stat-random",
+    "rtl/stat/ask_stat_grant.sv": "unit-stat-grant",
+    "rtl/stat/ask_stat_vlan.sv": "unit-stat-line-rate",
 }
 
 CONTROL_WORDS = {
@@ -286,6 +296,29 @@ def shuffle(items, source):
     return result.stdout.splitlines()
 
 
+def changed_lines(revision):
+    """Line numbers of the working tree that differ from the revision, per file."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], capture_output=True, text=True,
+                            check=True)
+    changed = {}
+    path = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            added = line.split(" ")[2]
+            start, _, count = added[1:].partition(",")
+            count = int(count) if count else 1
+            changed.setdefault(path, set()).update(range(int(start), int(start) + count))
+    # New files that are not yet tracked count as changed everywhere.
+    untracked = subprocess.run(["git", "ls-files", "--others", "--exclude-standard", "rtl"],
+                               capture_output=True, text=True, check=True).stdout.split()
+    for path in untracked:
+        with open(path) as handle:
+            changed[path] = set(range(1, handle.read().count("\n") + 2))
+    return changed
+
+
 def read_table(path):
     if not os.path.exists(path):
         return []
@@ -302,6 +335,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--work", default="build/mutants/draw")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--changed-since", help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     pool = {}
@@ -311,6 +345,9 @@ def main():
             if name.endswith(".sv"):
                 for row in candidates(os.path.join(folder, name)):
                     pool[(row[0], row[1])] = (unit,) + row
+    if args.changed_since:
+        changed = changed_lines(args.changed_since)
+        pool = {key: row for key, row in pool.items() if key[1] in changed.get(key[0], set())}
     if args.list:
         for unit, path, number, kind, old, faults in pool.values():
             print("%s\t%s\t%s:%d\t%s\t%s" % (unit, kind, path, number, ",".join(f[0] for f in faults), old))
