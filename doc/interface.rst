@@ -122,8 +122,10 @@ frame carries frame bytes ``16b`` to ``16b + 15``, byte ``16b + i`` in bits
 ``8i + 7`` to ``8i``. ``tkeep`` is all ones except on the last beat, where it
 has ones in its low bits for the bytes present. ``tlast`` marks the last beat.
 The FCS is not forwarded, so a frame of length ``L`` leaves as ``L - 4``
-bytes. ``tvalid`` may fall between beats of a frame, and the block obeys
-``tready`` at every beat.
+bytes. Once the first beat of a frame is presented, ``tvalid`` stays high
+until the handshake of its ``tlast`` beat, so a MAC never sees an underrun.
+``tvalid`` may be low between frames, and the block obeys ``tready`` at every
+beat.
 
 Control
 ~~~~~~~
@@ -325,7 +327,9 @@ credit is ``min(rate, credit + rate - debit)``. A frame's
 first beat is presented only while the credit is not negative, and its
 handshake subtracts ``(L + 20) * 2^16`` (preamble and inter-frame gap
 included). The credit is zero after reset. The cap keeps the fraction left
-when a frame starts, so minimum frames leave 8.36 cycles apart at 25 Gb/s.
+when a frame starts. While frames wait and ``tready`` is high, frames of
+every length therefore leave at the line rate, and minimum frames leave 8.36
+cycles apart at 25 Gb/s.
 
 Egress re-marking
 ~~~~~~~~~~~~~~~~~
@@ -366,8 +370,9 @@ Budgets and polls:
   carry over.
 - The poll ``q`` is one report word in status-reporting mode and
   ``monitor_step`` words in traffic-monitoring mode, in the first frame of the
-  interval (``pos = 0``), and zero in the other frames. A status-reporting
-  poll sets the grant's ``report_req`` flag.
+  interval (``pos = 0``), and zero in the other frames. A grant carries the
+  ``report_req`` flag, in both maps, when its ID's poll is a report word and
+  its guaranteed grant ``g`` is at least one word.
 - ``frames_left = I - pos``.
 
 Requests, in words, with ``d1 = max(0, d - bf)`` the demand left after the
@@ -384,9 +389,9 @@ ID has ``G = N = B = 0``.
 
 A guaranteed grant of ``g`` words is split in the order poll, fixed, assured:
 ``gq = min(g, q)``, ``gf = min(g - gq, bf)`` and ``ga' = g - gq - gf``. The
-budgets after the pass are ``bf - gf`` and ``ba - ga'``. Words that the ID
-receives in the non-assured, best-effort and fill steps never change its
-budgets.
+budgets after the pass are ``bf - gf`` and ``ba - ga'``, whether or not the
+map is selected at the deadline. Words that the ID receives in the
+non-assured, best-effort and fill steps never change its budgets.
 
 A profile write takes effect from the next pass. It leaves the budgets as they
 are, so a changed ``fixed`` or ``assured`` opens at the start of the ID's next
@@ -407,8 +412,12 @@ counts every yellow or re-marked red frame of the group admitted at
 - otherwise ``s = floor((Up - Y) * K / 65,536)`` with
   ``K = floor(2^32 / (Up - Lo))``.
 
-``K`` is computed when the row is written. A group scaling row written by a
-table command is acknowledged when its ``K`` is ready. A row acknowledged
+``K`` is 33 bits wide and is computed when the row is written. A row with
+``Up > 0`` and ``Up <= Lo`` is not written. Its ``TBL_CMD`` write gets OKAY,
+and the mapper answers the command with an error, which sets
+``STATUS.table_error``.
+A group scaling row written by a table command is acknowledged when its ``K``
+is ready. A row acknowledged
 before the first cycle of frame ``N`` is used by the pass of frame ``N``, and a
 row acknowledged later is used from the pass of ``N + 1``.
 
@@ -422,12 +431,18 @@ terminals with an ID whose ``G > 0``.
 
 - If the guaranteed requests fit in ``C`` every ID receives ``g = G``.
 - Otherwise the map is clipped and ``IRQ_STATUS.clipped`` is set for the port.
-  Requests are served in order of increasing ``frames_left``: let ``f*`` be
-  the smallest ``frames_left`` at which the running sum exceeds ``C``. IDs
-  with ``frames_left < f*`` receive ``G``, IDs with ``frames_left > f*``
-  receive 0, and IDs with ``frames_left = f*`` are served in index order
-  from the rotating index ``r = M mod ALLOCS_PER_PORT``, wrapping, each
-  receiving the smaller of ``G`` and what is left.
+  Each request is split into its first part ``h = q + bf`` (poll and fixed
+  words) and its assured part ``ga``. Parts are served in order of increasing
+  ``frames_left``, and within one ``frames_left`` value every first part
+  before any assured part. Let the cut be the first part in this order
+  (level ``f*``, first or assured) at which the running sum exceeds ``C``.
+  IDs with ``frames_left < f*`` receive ``G`` and IDs with
+  ``frames_left > f*`` receive 0. At level ``f*``, when the cut is in the
+  first parts, IDs receive the smaller of ``h`` and what is left, served in
+  index order from the rotating index ``r = M mod ALLOCS_PER_PORT``,
+  wrapping, and no assured words. When the cut is in the assured parts, IDs
+  receive ``h`` plus the smaller of ``ga`` and what is left, served the same
+  way.
 
 These guaranteed grants form the fallback map.
 
@@ -467,7 +482,8 @@ for the fill are ``F = W - Qw - sum(g + n + b) - n_open * OH``, where
 index ``r``, wrapping over the port's IDs, gives words to every ID whose
 requests are not met, ``u = (G + N + B) - (g + n + b + f) > 0``:
 
-- when its terminal has granted words, ``f = min(u, F)`` and ``F`` falls by it;
+- when its terminal has granted words, ``f = min(u, max(0, F))`` and ``F``
+  falls by it;
 - otherwise, only when ``F > OH``, the terminal is opened, ``F`` falls by
   ``OH``, then by ``f = min(u, F)``.
 
@@ -503,6 +519,15 @@ Every record of a fallback map has ``fallback`` set. The framer should accept
 the whole map before frame ``N + 2`` starts. After reset, frames 0 and 1 have
 empty maps, and the map for frame 1 is handed over in frame 0 as one quiet
 record of size 0.
+
+A handover that is still running when the next one starts is cut. The port
+reads records at most four ahead of the last one the framer accepted, and a
+cut stops the reading. Records already read are still offered, none of them
+with ``last``, and the next map follows from its quiet record, so records of
+two maps never interleave. When ``ready`` was low in the eight cycles before
+the cut, the framer receives exactly the next four records of the cut map. A
+map whose last record has already been read is not cut and ends with
+``last`` as usual. A cut sets ``IRQ_STATUS.handover_cut`` for the port.
 
 Deadline and fallback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -541,25 +566,30 @@ Demand
 In status-reporting mode the demand that the pass for frame ``N`` uses for an
 ID is ``max(0, R - S)``. ``R`` is the last report for the ID presented at the
 port before frame ``N`` started, ``t`` the frame in which it was sent, and
-``S`` the words of the ID in the selected maps of frames ``t + 1`` to
-``N + 1``. A report presented during frame ``N``, including in the cycle in
+``S`` the data words of the ID in the selected maps of frames ``t + 1`` to
+``N + 1``, that is its granted words less one report word for every grant
+that carries ``report_req``. A report presented during frame ``N``, including in the cycle in
 which the pass reads the ID, is used from the pass of ``N + 1``. A report for a
 disabled ID is ignored and counted.
 
 In traffic-monitoring mode the demand is the ID's estimate ``E``, which is
 zero after reset. The pass of frame ``N`` first updates ``E`` from frame
-``N - 2``, using ``g``, the ID's words in the selected map of frame ``N - 2``,
-and ``u``, its used words in that frame:
+``N - 2``, using ``g``, the ID's data words in the selected map of frame
+``N - 2`` (counted as for ``S``), and ``u``, its used words in that frame:
 
 - when ``g = 0``, ``E`` is unchanged;
-- when ``u + IDLE_WORDS >= g`` (the grant was filled to within the port's
-  idle count), ``E`` grows by ``monitor_step``, saturating at 2^32 - 1;
+- when ``u > 0`` and ``u + IDLE_WORDS >= g`` (the grant was used and filled
+  to within the port's idle count), ``E`` grows by ``monitor_step``,
+  saturating at 2^32 - 1;
 - otherwise ``E = u``.
 
 The used words of an ID in frame ``f`` are the sum, over the Ethernet frames
 that the port receives for its allocation index with a frame tag naming
 ``f`` on their first word, of each frame's words plus ``ENCAP_WORDS``, saturating at 65,535. A
-frame counts whether or not it is later dropped. The update is made by every
+frame counts, whether or not it is later dropped, when its end word is
+presented no later than cycle ``38,880 (f + 2) - 4``. A one-word frame whose
+start word also closes a malformed frame must end a cycle earlier. A frame
+that ends later is not counted in any frame. The update is made by every
 pass for every enabled ID in traffic-monitoring mode, suppressed or not, so
 an estimate falls to what an ID used, and grows only while its grants are
 filled.
@@ -571,8 +601,8 @@ Delimiter reports are attributed by word. The bursts of a map, with expected
 delimiter words ``D_0 < D_1 < ...``, divide the words after the quiet window
 at the midpoints: burst ``k`` owns the words from ``floor((D_(k-1) + D_k) / 2) + 1``
 (from ``Qw`` for the first burst) to ``floor((D_k + D_(k+1)) / 2)`` (to the
-end of the frame for the last). A report inside the quiet window goes to the
-ranging status bit. Each burst records exactly one outcome:
+end of the frame for the last). A report inside the quiet window is a ranging
+report, described below. Each burst records exactly one outcome:
 
 - on time, when a report in its span lies within ``D +- TOLERANCE``;
 - out of window, when its span holds reports but none on time;
@@ -587,6 +617,145 @@ count and a fault adds one. When the count reaches ``FAULT_LIMIT`` (zero
 disables this) the terminal is suppressed from the next pass until firmware
 clears its terminal row, and ``IRQ_STATUS.delim_fault`` is set for the port.
 
+Drift
+~~~~~
+
+An on-time outcome also has an offset, the word of the burst's latest on-time
+report minus ``D``. It lies between ``-TOLERANCE`` and ``+TOLERANCE``. The
+terminal row keeps the offset of the terminal's last on-time outcome.
+
+When ``DRIFT_LIMIT`` is not zero, an on-time outcome with
+``|offset| >= DRIFT_LIMIT`` is a drift event. It sets the drift flag of the
+terminal row until firmware clears the row, sets ``IRQ_STATUS.drift`` for the
+port, and is queued in the port's drift queue with the terminal, bits 7:0 of
+the burst's frame number and the offset. The outcome reaches the terminal row
+in cycle ``T + 5``, ``DRIFT_LIMIT`` is read in that cycle, and a read from
+cycle ``T + 6`` on finds the event in the queue. When two events arrive in one
+cycle, the one of the earlier frame is queued first.
+
+Ranging reports
+~~~~~~~~~~~~~~~
+
+A delimiter report whose word lies in its frame's quiet window is queued in
+the port's ranging queue with bits 14:0 of that frame's number and the word,
+and sets ``IRQ_STATUS.ranging`` for the port. A report presented in cycle
+``c`` is in the queue for reads from cycle ``c + 3`` on. Such a report
+counts for no burst.
+
+Event queues
+~~~~~~~~~~~~
+
+The drift queue and the ranging queue of a port hold 16 entries each.
+Firmware reads the head through ``DRIFT_EVENT`` or ``RANGING_EVENT``. A read
+returns the head as it stood in the AR handshake cycle, with bit 31 set, and
+removes it. A read of an empty queue returns zero and removes nothing.
+
+The queues never hold up the timeline. An event that finds its queue full is
+dropped and counted in the dropped field of ``DRIFT_STATUS`` or
+``RANGING_STATUS``, which wraps at 2^16. A dropped event still sets its
+interrupt bit, and a dropped drift event still sets the row's drift flag.
+
+Statistics
+----------
+
+The block keeps 64-bit counters per VLAN and per allocation ID. They are read
+and cleared a row at a time through a snapshot window, described under
+Reading and clearing below. Every counter wraps at 2^64 and is zero when
+``STATUS.init_done`` rises after reset.
+
+Per-VLAN counters
+~~~~~~~~~~~~~~~~~
+
+Each VID has six counters: green bytes, green frames, yellow bytes, yellow
+frames, red bytes and red frames. A frame is counted when its VLAN lookup at
+``S`` finds a valid row. It adds its length ``L`` (FCS included) to the bytes
+counter and one to the frames counter of its VID, in the color with which it
+leaves the policer:
+
+- green;
+- yellow, which includes a red frame that is re-marked, because it leaves with
+  DEI set;
+- red, for a red frame dropped by its policer's ``red_drop``.
+
+Admission does not change the color or the count. A frame refused by admission
+is counted in its color here and also in ``ADMIT_DROPS``. Frames dropped by
+the port checks (malformed, runt, oversize, FCS error, truncated, not a
+member) and frames whose VLAN row is invalid are not counted per VLAN. They
+appear only in the port counters and in ``VLAN_INVALID_DROPS``.
+
+The update of a frame belongs to its admission cycle ``A``.
+
+Per-ID grant counters
+~~~~~~~~~~~~~~~~~~~~~
+
+Each allocation ID has two counters, granted words and frames with a grant, in
+row ``512 * port + index``. They count the map that the port selects at its
+deadline. A fallback map therefore counts what it granted, and a map that is
+not selected counts nothing. Each grant record of the selected map with
+``size > 0`` adds ``size`` to the words counter of its ID and one to its
+frames counter. The quiet record is not counted.
+
+The map for frame ``N + 2`` is selected in cycle ``S`` of frame ``N``, the
+first cycle whose frame cycle is at least ``min(DEADLINE, 38,280)``. Its
+grant records are charged one per cycle in handover order. The record at
+position ``k``, with 0 for the first record after the quiet record, is charged
+in cycle ``S + 3 + k``, so a map of ``n`` grant records is complete in the
+counters for a command written in cycle ``W >= S + 2 + n``. A map has at most
+512 records, so this holds from frame cycle 38,794 of frame ``N`` at the
+latest.
+
+Reading and clearing
+~~~~~~~~~~~~~~~~~~~~
+
+Software writes the row number to ``STAT_INDEX`` and then writes ``STAT_CMD``
+with the table in bit 0 (0 per-VLAN, 1 per-ID) and ``clear`` in bit 8. The
+command written in cycle ``W`` copies the whole row into ``STAT_DATA0`` to
+``STAT_DATA11``. With ``clear`` set it also sets the row to zero, in the same
+operation, so no update falls between the copy and the clear. Counters appear
+as 32-bit halves, low half first:
+
+================ ====================== ======================
+register         per-VLAN row           per-ID row
+================ ====================== ======================
+``STAT_DATA0``   green bytes 31:0       granted words 31:0
+``STAT_DATA1``   green bytes 63:32      granted words 63:32
+``STAT_DATA2``   green frames 31:0      frames 31:0
+``STAT_DATA3``   green frames 63:32     frames 63:32
+``STAT_DATA4``   yellow bytes 31:0      0
+``STAT_DATA5``   yellow bytes 63:32     0
+``STAT_DATA6``   yellow frames 31:0     0
+``STAT_DATA7``   yellow frames 63:32    0
+``STAT_DATA8``   red bytes 31:0         0
+``STAT_DATA9``   red bytes 63:32        0
+``STAT_DATA10``  red frames 31:0        0
+``STAT_DATA11``  red frames 63:32       0
+================ ====================== ======================
+
+A command meets the updates of its own row by these rules, and a clear never
+loses an update:
+
+- per-VLAN row: a frame with ``A <= W + 4`` is in the snapshot, and a clear
+  removes it from the row. A frame with ``A >= W + 5`` is counted after the
+  command, so after a clear the row holds exactly those frames.
+- per-ID row: a charge in cycle ``c <= W`` is in the snapshot and removed by a
+  clear. A charge in cycle ``c >= W + 1`` is counted after the command.
+
+``STATUS.stat_busy`` is set from cycle ``W + 1`` until the snapshot is
+complete. The data registers hold the new snapshot from the first cycle in
+which ``stat_busy`` reads as zero, and their value while it is set is
+undefined. A per-VLAN command ends by cycle ``W + 5``, so ``stat_busy`` reads
+as zero from ``W + 6`` at the latest. A per-ID command waits while its port
+charges other IDs, and ``stat_busy`` reads as zero from ``W + 517`` at the
+latest. A command written before ``STATUS.init_done`` waits until the
+counters are cleared.
+
+A write of ``STAT_CMD`` gets SLVERR and does nothing when its row is out of
+range: a per-VLAN row at or above 4,096, or a per-ID row whose port
+(``row / 512``) is at or above ``NUM_PORTS`` or whose index (``row mod 512``)
+is at or above ``ALLOCS_PER_PORT``. While ``stat_busy`` is set, writes to
+``STAT_INDEX`` and ``STAT_CMD`` get SLVERR and change nothing. Counter
+commands and table commands are independent, and neither waits for the other.
+
 Registers
 ---------
 
@@ -599,7 +768,7 @@ Global registers
 address    name                   access  reset      fields
 ========== ====================== ======= ========== ===============================================================
 ``0x0000`` ``ID``                 RO      0x41534B31 block identifier
-``0x0004`` ``STATUS``             RO      0          0 init_done, 1 table_busy, 2 table_error
+``0x0004`` ``STATUS``             RO      0          0 init_done, 1 table_busy, 2 table_error, 3 stat_busy
 ``0x0008`` ``FRAME_NUMBER``       RO      0          current frame number
 ``0x000C`` ``PASS_CYCLES``        RO      0          cycles from frame start to the last full map of the latest pass
 ``0x0010`` ``FREE_CELLS``         RO      NUM_CELLS  cells on the free lists
@@ -617,11 +786,26 @@ address    name                   access  reset      fields
 ``0x0080`` ``VLAN_INVALID_DROPS`` RO      0          frames dropped for an invalid VLAN row
 ``0x0084`` ``ADMIT_DROPS``        RO      0          frames refused by admission
 ``0x0088`` ``RED_DROPS``          RO      0          red frames dropped
+``0x0100`` ``STAT_INDEX``         RW      0          15:0 counter row
+``0x0104`` ``STAT_CMD``           command 0          0 table, 8 clear; a read returns the last command
+``0x0110`` ``STAT_DATA0``         RO      0          snapshot bits 31:0
+``0x0114`` ``STAT_DATA1``         RO      0          snapshot bits 63:32
+``0x0118`` ``STAT_DATA2``         RO      0          snapshot bits 95:64
+``0x011C`` ``STAT_DATA3``         RO      0          snapshot bits 127:96
+``0x0120`` ``STAT_DATA4``         RO      0          snapshot bits 159:128
+``0x0124`` ``STAT_DATA5``         RO      0          snapshot bits 191:160
+``0x0128`` ``STAT_DATA6``         RO      0          snapshot bits 223:192
+``0x012C`` ``STAT_DATA7``         RO      0          snapshot bits 255:224
+``0x0130`` ``STAT_DATA8``         RO      0          snapshot bits 287:256
+``0x0134`` ``STAT_DATA9``         RO      0          snapshot bits 319:288
+``0x0138`` ``STAT_DATA10``        RO      0          snapshot bits 351:320
+``0x013C`` ``STAT_DATA11``        RO      0          snapshot bits 383:352
 ========== ====================== ======= ========== ===============================================================
 
 ``IRQ_STATUS`` bits 3:0 are pass_late per port, 7:4 clipped, 11:8 delim_fault,
-15:12 ranging, 16 vlan_invalid, 17 admit_drop, 18 red_drop and 19
-report_ignored. A bit is set by its event and cleared by writing one. Bits of
+15:12 ranging, 16 vlan_invalid, 17 admit_drop, 18 red_drop, 19
+report_ignored, 23:20 drift and 27:24 handover_cut. A bit is set by its event
+and cleared by writing one. Bits of
 ports at or above ``NUM_PORTS`` stay zero. ``STATUS.table_error`` is set when
 the owner of a table answers a command with an error and cleared by the next
 command. Counters wrap at 2^32.
@@ -648,6 +832,7 @@ offset   name                access reset    fields
 ``0x18`` ``DEADLINE``        RW     34000    15:0 cycle of the pass frame, below 38,880
 ``0x1C`` ``FAULT_LIMIT``     RW     3        7:0 consecutive faults, 0 never suppresses
 ``0x20`` ``REPORT_LAG``      RW     64       15:0 words, at most 1,024
+``0x24`` ``DRIFT_LIMIT``     RW     0        7:0 words, 0 turns drift events off
 ``0x28`` ``IDLE_WORDS``      RW     0        15:0 unused words of a filled grant
 ``0x40`` ``RUNT_DROPS``      RO     0        runts dropped
 ``0x44`` ``FCS_DROPS``       RO     0        FCS errors dropped
@@ -656,6 +841,13 @@ offset   name                access reset    fields
 ``0x50`` ``MALFORMED_DROPS`` RO     0        malformed frames and stray words
 ``0x54`` ``TRUNCATED_DROPS`` RO     0        frames truncated for lack of cells
 ``0x58`` ``REPORTS_IGNORED`` RO     0        reports for disabled IDs
+``0x60`` ``DRIFT_EVENT``     RO     0        31 valid, 30:24 terminal, 23:16 frame number
+                                             bits 7:0, 15:0 offset (two's complement),
+                                             a read removes the event
+``0x64`` ``DRIFT_STATUS``    RO     0        7:0 entries, 31:16 events dropped
+``0x68`` ``RANGING_EVENT``   RO     0        31 valid, 30:16 frame number bits 14:0,
+                                             15:0 word, a read removes the event
+``0x6C`` ``RANGING_STATUS``  RO     0        7:0 entries, 31:16 reports dropped
 ======== =================== ====== ======== =================================================
 
 Tables
@@ -702,7 +894,10 @@ membership
 
 VLAN
     11:0 policer, 19:12 queue, 24:20 group, 27:25 traffic class, 28
-    ``remark_dei``, 29 ``remark_pcp``, 30 valid.
+    ``remark_dei``, 29 ``remark_pcp``, 30 valid. A write whose policer is at
+    or above ``NUM_POLICERS`` gets SLVERR on ``TBL_CMD`` and leaves the row
+    unchanged, whether or not the row is valid. Like the other SLVERR cases
+    of ``TBL_CMD``, it leaves ``STATUS.table_error`` as it was.
 
 policer config
     34:0 CIR, 69:35 PIR (bytes per cycle, 32 fractional bits), 93:70 CBS,
@@ -733,14 +928,16 @@ group scaling
 
 demand
     31:0 last usable report ``R``, 63:32 words charged since its frame ``S``,
-    65:64 the report's frame tag.
+    65:64 the report's frame tag, 97:66 the estimate ``E`` as the latest pass
+    left it (a table read does not update it).
 
 queue depth and group depth
     20:0 green bytes, 41:21 yellow bytes, 55:42 cells (queue depth only).
 
 terminal
     7:0 fault count, 9:8 last outcome (0 none, 1 on time, 2 out of window, 3
-    missing), 10 suppressed. Any write clears the row.
+    missing), 10 suppressed, 26:11 offset of the last on-time outcome (two's
+    complement), 27 drift. Any write clears the row.
 
 policer state
     55:0 ``Tc``, 111:56 ``Tp``, 127:112 bits 15:0 of ``last``.
@@ -761,10 +958,16 @@ frame admitted as its queue's head leaves    release at ``U`` seen from ``A >= U
 admission and scheduler rows                 old or new within eight cycles, order free
 register read and write in one cycle         the read returns the old value
 table command while one is busy              SLVERR, nothing happens
+event queue read and an event in one cycle   the read gets the head before the event, and the
+                                             event takes the room the read frees
+handover start while the last one runs       the running map is cut, see Handover
+per-VLAN counter command and a frame         frame at ``A <= W + 4`` in the snapshot
+per-ID counter command and a charge          charge at ``c <= W`` in the snapshot
+counter command or index write while busy    SLVERR, nothing happens
 counter read and counter update              counters are plain registers, see below
 ============================================ =================================================
 
 The per-port and drop counters are read directly and a read returns the value
 in the AR handshake cycle, including every event counted before it. The
-64-bit per-VLAN and per-ID counters with their snapshot window are not built
-yet.
+64-bit per-VLAN and per-ID counters are read through their snapshot window,
+with the rules given under Statistics.

@@ -6,12 +6,12 @@ namespace {
 
 const RegisterInfo kGlobal[] = {
     {kRegId, "ID", Access::ReadOnly, kIdValue, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
-    {kRegStatus, "STATUS", Access::ReadOnly, 0, 0x7, 0, 0xFFFFFFFF, true},
+    {kRegStatus, "STATUS", Access::ReadOnly, 0, 0xF, 0, 0xFFFFFFFF, true},
     {kRegFrameNumber, "FRAME_NUMBER", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kRegPassCycles, "PASS_CYCLES", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kRegFreeCells, "FREE_CELLS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
-    {kRegIrqStatus, "IRQ_STATUS", Access::WriteOneClear, 0, 0xFFFFF, 0, 0xFFFFFFFF, true},
-    {kRegIrqEnable, "IRQ_ENABLE", Access::ReadWrite, 0, 0xFFFFF, 0, 0xFFFFFFFF, false},
+    {kRegIrqStatus, "IRQ_STATUS", Access::WriteOneClear, 0, kIrqMask, 0, 0xFFFFFFFF, true},
+    {kRegIrqEnable, "IRQ_ENABLE", Access::ReadWrite, 0, kIrqMask, 0, 0xFFFFFFFF, false},
     {kRegUplink, "UPLINK", Access::ReadWrite, 1, 0x1, 0, 0xFFFFFFFF, false},
     {kRegHandoverCycle, "HANDOVER_CYCLE", Access::ReadWrite, 36000, 0xFFFF, 0, 38000, false},
     {kRegReserveCells, "RESERVE_CELLS", Access::ReadWrite, 768, 0x1FFF, 0, 0xFFFFFFFF, false},
@@ -24,6 +24,20 @@ const RegisterInfo kGlobal[] = {
     {kRegVlanInvalidDrops, "VLAN_INVALID_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kRegAdmitDrops, "ADMIT_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kRegRedDrops, "RED_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatIndex, "STAT_INDEX", Access::ReadWrite, 0, 0xFFFF, 0, 0xFFFFFFFF, false},
+    {kRegStatCommand, "STAT_CMD", Access::Command, 0, 0x101, 0, 0xFFFFFFFF, false},
+    {kRegStatData0, "STAT_DATA0", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 4, "STAT_DATA1", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 8, "STAT_DATA2", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 12, "STAT_DATA3", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 16, "STAT_DATA4", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 20, "STAT_DATA5", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 24, "STAT_DATA6", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 28, "STAT_DATA7", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 32, "STAT_DATA8", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 36, "STAT_DATA9", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 40, "STAT_DATA10", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kRegStatData0 + 44, "STAT_DATA11", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
 };
 
 const RegisterInfo kPort[] = {
@@ -36,6 +50,7 @@ const RegisterInfo kPort[] = {
     {kPortDeadline, "DEADLINE", Access::ReadWrite, 34000, 0xFFFF, 0, 38879, false},
     {kPortFaultLimit, "FAULT_LIMIT", Access::ReadWrite, 3, 0xFF, 0, 0xFFFFFFFF, false},
     {kPortReportLag, "REPORT_LAG", Access::ReadWrite, 64, 0xFFFF, 0, 1024, false},
+    {kPortDriftLimit, "DRIFT_LIMIT", Access::ReadWrite, 0, 0xFF, 0, 0xFFFFFFFF, false},
     {kPortIdleWords, "IDLE_WORDS", Access::ReadWrite, 0, 0xFFFF, 0, 0xFFFFFFFF, false},
     {kPortRuntDrops, "RUNT_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kPortFcsDrops, "FCS_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
@@ -44,6 +59,10 @@ const RegisterInfo kPort[] = {
     {kPortMalformedDrops, "MALFORMED_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kPortTruncatedDrops, "TRUNCATED_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kPortReportsIgnored, "REPORTS_IGNORED", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortDriftEvent, "DRIFT_EVENT", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortDriftStatus, "DRIFT_STATUS", Access::ReadOnly, 0, 0xFFFF00FF, 0, 0xFFFFFFFF, true},
+    {kPortRangingEvent, "RANGING_EVENT", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
+    {kPortRangingStatus, "RANGING_STATUS", Access::ReadOnly, 0, 0xFFFF00FF, 0, 0xFFFFFFFF, true},
 };
 
 const TableInfo kTables[kTableCount] = {
@@ -55,10 +74,10 @@ const TableInfo kTables[kTableCount] = {
     {"queue scheduling", true, 17},
     {"profile", true, 123},
     {"group scaling", true, 42},
-    {"demand", false, 66},
+    {"demand", false, 98},
     {"queue depth", false, 56},
     {"group depth", false, 42},
-    {"terminal", true, 11},
+    {"terminal", true, 28},
     {"policer state", false, 128},
 };
 
@@ -128,6 +147,30 @@ bool table_index_valid(int table, uint32_t index, const Sizes& sizes) {
     return int(index % 512) < sizes.allocs_per_port;
   }
   return true;
+}
+
+bool stat_row_valid(bool per_id, uint32_t row, const Sizes& sizes) {
+  if (!per_id) return row < kStatVlanRows;
+  return row / 512 < uint32_t(sizes.num_ports) && row % 512 < uint32_t(sizes.allocs_per_port);
+}
+
+// The register block refuses a VLAN row naming a policer the build does not
+// have. A group scaling row with Up <= Lo only fails in its owner, which
+// cannot divide by the span, so it is answered OKAY and leaves table_error.
+RowVerdict table_row_verdict(int table, const Row& row, const Sizes& sizes) {
+  if (table == kTableVlan && row.get(0, 12) >= uint64_t(sizes.num_policers)) {
+    return RowVerdict::Refused;
+  }
+  if (table == kTableGroupScaling) {
+    uint64_t lower = row.get(0, 21);
+    uint64_t upper = row.get(21, 21);
+    if (upper > 0 && upper <= lower) return RowVerdict::TableError;
+  }
+  return RowVerdict::Written;
+}
+
+bool table_row_accepted(int table, const Row& row, const Sizes& sizes) {
+  return table_row_verdict(table, row, sizes) == RowVerdict::Written;
 }
 
 Row table_read_mask(int table) {

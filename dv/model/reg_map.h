@@ -7,6 +7,7 @@
 namespace ask {
 
 constexpr uint64_t kFrameCycles = 38880;
+constexpr uint64_t kInitCycles = 8192;  // longest table clear after reset
 
 struct Sizes {
   int num_ports = 4;
@@ -32,17 +33,30 @@ constexpr uint32_t kRegTableCommand = 0x0054;
 constexpr uint32_t kRegVlanInvalidDrops = 0x0080;
 constexpr uint32_t kRegAdmitDrops = 0x0084;
 constexpr uint32_t kRegRedDrops = 0x0088;
+constexpr uint32_t kRegStatIndex = 0x0100;
+constexpr uint32_t kRegStatCommand = 0x0104;
+constexpr uint32_t kRegStatData0 = 0x0110;
+constexpr int kStatDataRegisters = 12;
 
 constexpr uint32_t kIdValue = 0x41534B31;
 constexpr uint32_t kStatusInitDone = 1u << 0;
 constexpr uint32_t kStatusTableBusy = 1u << 1;
 constexpr uint32_t kStatusTableError = 1u << 2;
+constexpr uint32_t kStatusStatBusy = 1u << 3;
 constexpr uint32_t kTableWrite = 1u << 8;
+constexpr uint32_t kStatTableId = 1u << 0;
+constexpr uint32_t kStatClear = 1u << 8;
+constexpr uint32_t kStatVlanRows = 4096;
+constexpr uint64_t kStatVlanBusyCycles = 5;  // stat_busy reads zero from W + 6
+constexpr uint64_t kStatIdBusyCycles = 515;  // and from W + 516 per ID
 
 constexpr uint32_t kIrqVlanInvalid = 1u << 16;
 constexpr uint32_t kIrqAdmitDrop = 1u << 17;
 constexpr uint32_t kIrqRedDrop = 1u << 18;
 constexpr uint32_t kIrqReportIgnored = 1u << 19;
+constexpr uint32_t irq_drift(int port) { return 1u << (20 + port); }
+constexpr uint32_t irq_handover_cut(int port) { return 1u << (24 + port); }
+constexpr uint32_t kIrqMask = 0x0FFFFFFF;
 
 // PORT REGISTERS
 constexpr uint32_t port_base(int port) { return 0x1000 + 0x100 * uint32_t(port); }
@@ -55,6 +69,7 @@ constexpr uint32_t kPortEncapWords = 0x14;
 constexpr uint32_t kPortDeadline = 0x18;
 constexpr uint32_t kPortFaultLimit = 0x1C;
 constexpr uint32_t kPortReportLag = 0x20;
+constexpr uint32_t kPortDriftLimit = 0x24;
 constexpr uint32_t kPortIdleWords = 0x28;
 constexpr uint32_t kPortRuntDrops = 0x40;
 constexpr uint32_t kPortFcsDrops = 0x44;
@@ -63,6 +78,10 @@ constexpr uint32_t kPortMemberDrops = 0x4C;
 constexpr uint32_t kPortMalformedDrops = 0x50;
 constexpr uint32_t kPortTruncatedDrops = 0x54;
 constexpr uint32_t kPortReportsIgnored = 0x58;
+constexpr uint32_t kPortDriftEvent = 0x60;
+constexpr uint32_t kPortDriftStatus = 0x64;
+constexpr uint32_t kPortRangingEvent = 0x68;
+constexpr uint32_t kPortRangingStatus = 0x6C;
 
 enum class Access { ReadOnly, ReadWrite, WriteOneClear, Command };
 
@@ -111,7 +130,18 @@ const RegisterInfo* port_registers(int* count);
 const RegisterInfo* find_register(uint32_t address, const Sizes& sizes, int* port);
 const TableInfo& table_info(int table);
 bool table_index_valid(int table, uint32_t index, const Sizes& sizes);
+
+// How the block answers a table write of a given row.
+enum class RowVerdict {
+  Written,
+  Refused,     // SLVERR on TBL_CMD, no request to the owner
+  TableError,  // OKAY on TBL_CMD, the owner answers with STATUS.table_error
+};
+
+RowVerdict table_row_verdict(int table, const Row& row, const Sizes& sizes);
+bool table_row_accepted(int table, const Row& row, const Sizes& sizes);
 uint32_t table_rows(int table, const Sizes& sizes);
+bool stat_row_valid(bool per_id, uint32_t row, const Sizes& sizes);
 Row table_read_mask(int table);
 
 }  // namespace ask

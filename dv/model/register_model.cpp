@@ -1,5 +1,7 @@
 #include "register_model.h"
 
+#include <algorithm>
+
 namespace ask {
 
 namespace {
@@ -33,12 +35,19 @@ void RegisterModel::reset() {
   }
   irq_cleared_ = 0;
   table_busy_ = false;
+  table_error_ = false;
+  stat_busy_from_ = 0;
+  stat_busy_until_ = 0;
   rows_.clear();
   data_ = Row();
 }
 
 bool RegisterModel::data_register(uint32_t address) const {
   return (address >= kRegTableData0 && address <= kRegTableIndex) || address == kRegTableCommand;
+}
+
+bool RegisterModel::stat_busy_possible(uint64_t cycle) const {
+  return cycle >= stat_busy_from_ && cycle < stat_busy_until_;
 }
 
 uint32_t RegisterModel::value(uint32_t address) const {
@@ -62,14 +71,23 @@ Response RegisterModel::write(uint32_t address, uint32_t data, uint32_t strobes,
     table_busy_ = false;
   }
 
-  if (info->access == Access::Command) return table_command(data & info->mask, write_cycle, observed_okay);
+  // Only the write's response tells whether a snapshot that may still run has ended.
+  if (address == kRegStatIndex || address == kRegStatCommand) {
+    if (stat_busy_possible(write_cycle)) {
+      if (!observed_okay) return Response::Either;
+      stat_busy_until_ = 0;
+    }
+  }
 
+  if (address == kRegTableCommand) return table_command(data & info->mask, write_cycle, observed_okay);
+  if (address == kRegStatCommand) return stat_command(data & info->mask, write_cycle);
+
+  uint32_t enabled = strobe_mask(strobes);
   if (info->access == Access::WriteOneClear) {
-    irq_cleared_ |= data & info->mask;
+    irq_cleared_ |= data & enabled & info->mask;
     return Response::Okay;
   }
 
-  uint32_t enabled = strobe_mask(strobes);
   uint32_t merged = ((value(address) & ~enabled) | (data & enabled)) & info->mask;
   if (merged < info->minimum || merged > info->maximum) return Response::SlvErr;
   if (address == kRegReserveCells && merged >= uint32_t(sizes_.num_cells)) return Response::SlvErr;
@@ -90,11 +108,15 @@ Response RegisterModel::table_command(uint32_t command, uint64_t write_cycle, bo
   uint32_t index = value(kRegTableIndex);
   if (table >= kTableCount || !table_index_valid(table, index, sizes_)) return Response::SlvErr;
   if (is_write && !table_info(table).writable) return Response::SlvErr;
+  RowVerdict verdict = is_write ? table_row_verdict(table, data_, sizes_) : RowVerdict::Written;
+  if (verdict == RowVerdict::Refused) return Response::SlvErr;
   (void)observed_okay;
 
   values_[kRegTableCommand] = command;
   table_busy_ = true;
+  table_error_ = verdict == RowVerdict::TableError;
   if (is_write) {
+    if (verdict != RowVerdict::Written) return Response::Okay;
     Row row = data_.masked(low_bits(table_info(table).row_bits));
     if (table == kTableTerminal) row = Row();
     rows_[row_key(table, index)] = row;
@@ -104,6 +126,18 @@ Response RegisterModel::table_command(uint32_t command, uint64_t write_cycle, bo
     data_ = table_row(table, index);
     for (int i = 0; i < 4; i++) values_[kRegTableData0 + 4 * i] = data_.word[i];
   }
+  return Response::Okay;
+}
+
+Response RegisterModel::stat_command(uint32_t command, uint64_t write_cycle) {
+  bool per_id = command & kStatTableId;
+  if (!stat_row_valid(per_id, value(kRegStatIndex), sizes_)) return Response::SlvErr;
+  values_[kRegStatCommand] = command;
+
+  // A command written before init_done waits for the counters to clear.
+  uint64_t start = std::max<uint64_t>(write_cycle, kInitCycles + 1);
+  stat_busy_from_ = write_cycle + 1;
+  stat_busy_until_ = start + 1 + (per_id ? kStatIdBusyCycles : kStatVlanBusyCycles);
   return Response::Okay;
 }
 
@@ -126,6 +160,11 @@ ExpectedRead RegisterModel::read(uint32_t address, uint64_t read_cycle) const {
   if (data && !(value(kRegTableCommand) & kTableWrite) && last_table < kTableCount &&
       (!table_info(last_table).writable || last_table == kTableTerminal)) {
     expected.check_mask = 0;
+  }
+  if (address == kRegStatus) {
+    expected.value = table_error_ ? kStatusTableError : 0;
+    if (!table_busy_) expected.check_mask |= kStatusTableBusy | kStatusTableError;
+    if (!stat_busy_possible(read_cycle)) expected.check_mask |= kStatusStatBusy;
   }
   if (address == kRegFrameNumber) {
     expected.value = uint32_t(read_cycle / kFrameCycles);

@@ -40,13 +40,18 @@ class RegisterModel {
 
  private:
   Response table_command(uint32_t command, uint64_t write_cycle, bool observed_okay);
+  Response stat_command(uint32_t command, uint64_t write_cycle);
   bool data_register(uint32_t address) const;
+  bool stat_busy_possible(uint64_t cycle) const;
 
   Sizes sizes_;
   FrameModel* frames_;
   std::map<uint32_t, uint32_t> values_;
   uint32_t irq_cleared_ = 0;
   bool table_busy_ = false;
+  bool table_error_ = false;
+  uint64_t stat_busy_from_ = 0;   // first cycle with stat_busy set
+  uint64_t stat_busy_until_ = 0;  // first cycle it must read as zero
   std::map<uint64_t, Row> rows_;
   Row data_;
 };

@@ -37,6 +37,17 @@ std::vector<uint32_t> indices_of(int table, const Sizes& sizes) {
   return indices;
 }
 
+Row scaling_row(uint32_t lower, uint32_t upper) {
+  Row row;
+  row.set(0, 21, lower);
+  row.set(21, 21, upper);
+  return row;
+}
+
+void print_row(char* text, const Row& row) {
+  std::snprintf(text, 40, "0x%08x%08x%08x%08x", row.word[3], row.word[2], row.word[1], row.word[0]);
+}
+
 // A write that starts in the cycle the read starts, on an idle bus.
 void same_cycle(Harness& harness, uint32_t write_address, uint32_t data, uint32_t read_address,
                 uint32_t expected_read) {
@@ -85,6 +96,28 @@ int test_regs(Harness& harness) {
   harness.check(harness.write(kRegTableIndex, 3) == kSlvErr,
                 "TBL_INDEX write while a command is busy was accepted");
 
+  // A snapshot written before init_done waits for the counters, so it is
+  // still busy when STATUS is read beside the next index write.
+  harness.write(kRegStatIndex, 21);
+  harness.check(harness.write(kRegStatCommand, kStatClear) == kOkay,
+                "counter command before init_done refused");
+  auto busy_write = harness.axil().post_write(kRegStatIndex, 22);
+  auto busy_status = harness.axil().post_read(kRegStatus);
+  harness.wait_until([&] { return busy_write->done && busy_status->done; }, 200, "STAT_INDEX");
+  harness.check(busy_write->write_cycle == busy_status->read_cycle,
+                "STAT_INDEX write and STATUS read not in one cycle");
+  harness.check(busy_status->data & kStatusStatBusy,
+                "stat_busy low in cycle %llu after a counter command before init_done",
+                (unsigned long long)busy_status->read_cycle);
+  harness.check(!(busy_status->data & kStatusStatBusy) || busy_write->response == kSlvErr,
+                "STAT_INDEX write accepted while stat_busy was set");
+  harness.check(harness.write(kRegStatCommand, kStatTableId) == kSlvErr,
+                "counter command accepted while one waits for init_done");
+  harness.check(harness.read(kRegStatIndex) == 21, "STAT_INDEX changed while stat_busy was set");
+  uint32_t stat_command = harness.read(kRegStatCommand);
+  harness.check(stat_command == kStatClear, "STAT_CMD reads 0x%x after a refused command",
+                stat_command);
+
   bool init_seen = false;
   while (!init_seen && harness.cycle() < 12000) {
     auto read = harness.axil().post_read(kRegStatus);
@@ -126,8 +159,9 @@ int test_regs(Harness& harness) {
   }
 
   // UNMAPPED ADDRESSES
-  std::vector<uint32_t> unmapped = {0x0028, 0x003C, 0x0058, 0x007C, 0x008C, 0x0800, 0x0FFC,
-                                    0x1024, 0x103C, 0x105C, 0x10FC, 0x2000, 0x8000, 0xFFFC};
+  std::vector<uint32_t> unmapped = {0x0028, 0x003C, 0x0058, 0x007C, 0x008C, 0x00FC, 0x0108,
+                                    0x010C, 0x0140, 0x0800, 0x0FFC, 0x102C, 0x103C, 0x105C,
+                                    0x1070, 0x10FC, 0x2000, 0x8000, 0xFFFC};
   if (sizes.num_ports < 16) {
     unmapped.push_back(port_base(sizes.num_ports));
     unmapped.push_back(port_base(sizes.num_ports) + kPortMaxLength);
@@ -145,8 +179,12 @@ int test_regs(Harness& harness) {
   std::vector<uint32_t> read_only = {kRegId,         kRegStatus,           kRegFrameNumber,
                                      kRegPassCycles, kRegFreeCells,        kRegVlanInvalidDrops,
                                      kRegAdmitDrops, kRegRedDrops};
+  for (int i = 0; i < kStatDataRegisters; i++) read_only.push_back(kRegStatData0 + 4 * uint32_t(i));
   for (int p = 0; p < sizes.num_ports; p++) {
     for (uint32_t offset = kPortRuntDrops; offset <= kPortReportsIgnored; offset += 4) {
+      read_only.push_back(port_base(p) + offset);
+    }
+    for (uint32_t offset = kPortDriftEvent; offset <= kPortRangingStatus; offset += 4) {
       read_only.push_back(port_base(p) + offset);
     }
   }
@@ -237,6 +275,8 @@ int test_regs(Harness& harness) {
   harness.write(kRegIrqEnable, 0x000F0001);
   harness.write(kRegIrqEnable, 0x000FFFFF, 0x2);
   harness.check(harness.read(kRegIrqEnable) == 0x000FFF01, "IRQ_ENABLE strobes 0x2 misapplied");
+  harness.write(kRegIrqEnable, 0xFFFFFFFF, 0x8);
+  harness.check(harness.read(kRegIrqEnable) == 0x0F0FFF01, "IRQ_ENABLE strobes 0x8 misapplied");
   harness.write(kRegIrqEnable, 0);
   harness.check(harness.write(kRegTableIndex, 0x1234, 0x0) == kOkay, "write with no strobes refused");
   harness.read(kRegTableIndex);
@@ -291,6 +331,55 @@ int test_regs(Harness& harness) {
   same_cycle(harness, port_base(0) + kPortQuiet, 0x00100105, port_base(0) + kPortQuiet, 0);
   harness.write(port_base(0) + kPortQuiet, 0);
 
+  // EVENT QUEUES
+  // Nothing has produced a drift or ranging event, so every pop finds its queue empty.
+  for (int p = 0; p < sizes.num_ports; p++) {
+    for (uint32_t offset : {kPortDriftEvent, kPortRangingEvent, kPortDriftEvent, kPortRangingEvent,
+                            kPortDriftStatus, kPortRangingStatus}) {
+      uint32_t response = 0;
+      uint32_t value = harness.read(port_base(p) + offset, &response);
+      harness.check(response == kOkay && value == 0, "empty queue register 0x%04x: resp %u data 0x%x",
+                    port_base(p) + offset, response, value);
+    }
+  }
+
+  // COUNTER SNAPSHOTS
+  // No frame has been counted, so every snapshot is zero.
+  std::vector<std::pair<uint32_t, uint32_t>> snapshots = {
+      {0, 0}, {kStatVlanRows - 1, kStatClear}, {0, kStatTableId},
+      {512u * uint32_t(sizes.num_ports - 1) + uint32_t(sizes.allocs_per_port - 1),
+       kStatTableId | kStatClear}};
+  for (const auto& snapshot : snapshots) {
+    harness.write(kRegStatIndex, snapshot.first);
+    harness.check(harness.write(kRegStatCommand, snapshot.second) == kOkay,
+                  "counter command 0x%x on row %u refused", snapshot.second, snapshot.first);
+    uint64_t written = harness.cycle();
+    bool busy = true;
+    while (busy && harness.cycle() < written + 600) busy = harness.read(kRegStatus) & kStatusStatBusy;
+    harness.check(!busy, "counter command 0x%x on row %u still busy", snapshot.second, snapshot.first);
+    for (int i = 0; i < kStatDataRegisters; i++) {
+      uint32_t value = harness.read(kRegStatData0 + 4 * uint32_t(i));
+      harness.check(value == 0, "STAT_DATA%d reads 0x%x for unused row %u", i, value,
+                    snapshot.first);
+    }
+    harness.check(harness.read(kRegStatCommand) == snapshot.second, "STAT_CMD lost 0x%x",
+                  snapshot.second);
+  }
+  std::vector<std::pair<uint32_t, uint32_t>> bad_rows = {
+      {kStatVlanRows, 0}, {0xFFFF, 0}, {0xFFFF, kStatTableId},
+      {512u * uint32_t(sizes.num_ports), kStatTableId}};
+  if (sizes.allocs_per_port < 512) bad_rows.push_back({uint32_t(sizes.allocs_per_port), kStatTableId});
+  for (const auto& bad_row : bad_rows) {
+    uint32_t before = harness.read(kRegStatCommand);
+    harness.write(kRegStatIndex, bad_row.first);
+    harness.check(harness.write(kRegStatCommand, bad_row.second) == kSlvErr,
+                  "counter command 0x%x on row %u accepted", bad_row.second, bad_row.first);
+    harness.check(!(harness.read(kRegStatus) & kStatusStatBusy),
+                  "refused counter command on row %u set stat_busy", bad_row.first);
+    harness.check(harness.read(kRegStatCommand) == before, "refused counter command changed STAT_CMD");
+  }
+  harness.write(kRegStatIndex, 0);
+
   // TABLES
   for (int table = 0; table < kTableCount; table++) {
     const TableInfo& info = table_info(table);
@@ -309,12 +398,16 @@ int test_regs(Harness& harness) {
                       index, row.word[3], row.word[2], row.word[1], row.word[0]);
         continue;
       }
+      // VLAN patterns keep their policer inside the build, and refusals are tested below.
       Row patterns[] = {all_ones(), random_row(random)};
-      for (const Row& pattern : patterns) {
+      Row expected;
+      for (Row& pattern : patterns) {
+        if (table == kTableVlan) pattern.set(0, 12, pattern.get(0, 12) % uint64_t(sizes.num_policers));
+        bool written = table_row_accepted(table, pattern, sizes);
         harness.check(harness.table_write(table, index, pattern) == kOkay,
                       "%s row %u write refused", info.name, index);
         Row row = harness.table_read(table, index);
-        Row expected = pattern.masked(table_read_mask(table));
+        if (written) expected = pattern.masked(table_read_mask(table));
         if (table == kTablePolicerConfig) expected.set(120, 8, 0);
         harness.check(row == expected,
                       "%s row %u reads 0x%08x%08x%08x%08x, expected 0x%08x%08x%08x%08x", info.name,
@@ -355,6 +448,67 @@ int test_regs(Harness& harness) {
                 "table command with no strobes did not write its row");
   harness.table_write(kTableGroupAdmission, 9, Row());
 
+  // REFUSED ROWS
+  // A VLAN row naming a policer beyond the build is refused by the register
+  // block. With 4,096 policers every row is legal, so only the highest is written.
+  char seen_text[40];
+  char expected_text[40];
+  Row kept = vlan_row(sizes.num_policers - 1, 17, 4, 2, true, false);
+  harness.check(harness.table_write(kTableVlan, 300, kept) == kOkay,
+                "VLAN row naming policer %d refused", sizes.num_policers - 1);
+  std::vector<uint32_t> beyond;
+  if (sizes.num_policers < 4096) beyond = {uint32_t(sizes.num_policers), 4095u};
+  for (bool valid : {true, false}) {
+    for (uint32_t policer : beyond) {
+      Row refused = vlan_row(int(policer), 18, 5, 1, false, true);
+      refused.set(30, 1, valid);
+      for (int i = 0; i < 4; i++) harness.write(kRegTableData0 + 4 * i, refused.word[i]);
+      harness.write(kRegTableIndex, 300);
+      uint32_t last_command = harness.read(kRegTableCommand);
+      harness.check(harness.write(kRegTableCommand, kTableVlan | kTableWrite) == kSlvErr,
+                    "VLAN row naming policer %u (valid %d) accepted", policer, int(valid));
+      harness.check(!(harness.read(kRegStatus) & kStatusTableBusy),
+                    "refused VLAN row left table_busy set");
+      harness.check(harness.read(kRegTableCommand) == last_command,
+                    "refused VLAN row changed TBL_CMD");
+      Row row = harness.table_read(kTableVlan, 300);
+      print_row(seen_text, row);
+      print_row(expected_text, kept.masked(table_read_mask(kTableVlan)));
+      harness.check(row == kept.masked(table_read_mask(kTableVlan)),
+                    "VLAN row 300 reads %s after a refused write, expected %s", seen_text,
+                    expected_text);
+    }
+  }
+  harness.table_write(kTableVlan, 300, Row());
+
+  // The scaling owner refuses Up <= Lo with a table error and keeps the old row.
+  struct Scaling {
+    uint32_t lower;
+    uint32_t upper;
+  };
+  const Scaling scalings[] = {{100, 200}, {100, 100}, {5000, 4999}, {0x1FFFFF, 1},
+                              {700, 0},   {0x1FFFFE, 0x1FFFFF}, {0, 1}, {0x1FFFFF, 0x1FFFFF}};
+  Row scaling_kept;
+  for (const Scaling& scaling : scalings) {
+    Row written = scaling_row(scaling.lower, scaling.upper);
+    bool refused = scaling.upper > 0 && scaling.upper <= scaling.lower;
+    harness.check(harness.table_write(kTableGroupScaling, 6, written) == kOkay,
+                  "group scaling row Lo %u Up %u answered SLVERR", scaling.lower, scaling.upper);
+    uint32_t status = harness.read(kRegStatus);
+    harness.check(bool(status & kStatusTableError) == refused,
+                  "STATUS 0x%x after group scaling row Lo %u Up %u", status, scaling.lower,
+                  scaling.upper);
+    if (!refused) scaling_kept = written;
+    Row row = harness.table_read(kTableGroupScaling, 6);
+    print_row(seen_text, row);
+    print_row(expected_text, scaling_kept);
+    harness.check(row == scaling_kept, "group scaling row 6 reads %s after Lo %u Up %u, expected %s",
+                  seen_text, scaling.lower, scaling.upper, expected_text);
+    harness.check(!(harness.read(kRegStatus) & kStatusTableError),
+                  "table_error not cleared by the next command");
+  }
+  harness.table_write(kTableGroupScaling, 6, Row());
+
   // INTERRUPTS
   // An untagged frame takes default VID 0, which the cleared membership row
   // admits, and the cleared VLAN row 0 then drops it as invalid.
@@ -372,6 +526,9 @@ int test_regs(Harness& harness) {
   harness.check(harness.read(kRegVlanInvalidDrops) == 1, "VLAN_INVALID_DROPS is not 1");
   harness.write(kRegIrqStatus, 0);
   harness.check(harness.read(kRegIrqStatus) & kIrqVlanInvalid, "writing zero cleared vlan_invalid");
+  harness.write(kRegIrqStatus, 0xFFFFFFFF, 0xB);
+  harness.check(harness.read(kRegIrqStatus) & kIrqVlanInvalid,
+                "W1C without the strobe of byte 2 cleared vlan_invalid");
   harness.check(harness.top()->irq, "irq fell after writing zero to IRQ_STATUS");
   harness.write(kRegIrqEnable, 0);
   harness.step();

@@ -200,7 +200,7 @@ package ask_pkg;
   } cls_desc_t;
 
   typedef struct packed {
-    color_e color;  // red only with the drop action
+    color_e color;  // a re-marked red frame is red with drop clear
     logic   drop;
   } pol_result_t;
 
