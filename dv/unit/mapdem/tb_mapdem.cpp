@@ -1101,7 +1101,9 @@ int Bench::run_dem() {
       uint32_t pick = random(10);
       uint64_t named = pick < 6 ? frame : (pick < 9 ? frame - 1 : frame - 2 - random(2));
       used_tag[port] = static_cast<int>(named % 4);
-      used_words[port] = chance(3) ? 0xffff - random(10) : random(2500);
+      used_words[port] = chance(3)    ? 0xffff - random(10)
+                         : chance(10) ? 30000 + random(10000)
+                                      : random(2500);
     }
 
     // REPORTS
@@ -1170,7 +1172,8 @@ int Bench::run_dem() {
             }
             if (!charge_queue[port].empty()) {
               int alloc = charge_queue[port].front();
-              uint64_t words = random(3000) + 1;
+              // A tenth of the grants and used words are above 2^15, to reach the top bits.
+              uint64_t words = chance(10) ? 30000 + random(10000) : random(3000) + 1;
               top_->charge_valid |= 1u << port;
               set_bits(top_->charge_alloc, port * 9, 9, static_cast<uint64_t>(alloc));
               top_->charge_tag = static_cast<CData>((top_->charge_tag & ~(3u << (2 * port))) |
