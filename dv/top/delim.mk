@@ -1,0 +1,21 @@
+DELIM_TESTS := top-grant-drift top-grant-event-overflow top-grant-ranging-queue
+DELIM_TESTS += top-grant-handover-cut top-layout-policer-index
+TOP_TESTS += $(DELIM_TESTS)
+
+.PHONY: delim-test
+
+delim-test:
+	rm -f $(foreach test,$(DELIM_TESTS),$(RESULTS)/$(test).result)
+	-$(MAKE) -k -j$(JOBS) $(DELIM_TESTS)
+	dv/summary.sh $(RESULTS) dv/known_failures.txt $(DELIM_TESTS)
+
+top-grant-drift: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_drift +seed=1
+top-grant-event-overflow: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_event_overflow +seed=1
+top-grant-ranging-queue: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_ranging_queue +seed=1
+top-grant-handover-cut: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_handover_cut +seed=1
+top-layout-policer-index: $(TOP_LAYOUT_BUILD)/Vtop
+	$(TOP_RUN) +test=layout_policer_index +seed=1
