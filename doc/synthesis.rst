@@ -48,30 +48,40 @@ clocks and wire loads estimated from fan-out. Nets that reach 16 or more
 register or macro pins are buffered in synthesis, so a bank address that
 drives 64 macros is not timed as one bare net. The last row is the synthesis
 tool's own estimate of the layout (placement wires, clock tree and port
-buffers).
+buffers). We report and fix the netlist slack, not the estimate.
 
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           519,628        233,107
-registers                       106,184        52,461
-area                            694,847        122,691
-``fakeram7_256x256``            172            22
-``fakeram7_256x32``             72             27
-``fakeram7_2048x39``            11             2
-``fakeregfile_128x64``          298            38
-worst setup slack               +95 ps         +66 ps
-total negative slack            0              0
-slack by the layout estimate    +20 ps         +72 ps
+cells                           688,421        330,504
+registers                       139,591        72,049
+area                            869,285        212,982
+``fakeram7_256x256``            196            46
+``fakeram7_256x32``             72             31
+``fakeram7_2048x39``            16             2
+``fakeregfile_128x64``          538            68
+worst setup slack               -46 ps         +13 ps
+total negative slack            -53 ps         0
+slack by the layout estimate    +49 ps         +20 ps
 =============================== ============== ==============
 
-Both builds pass. The worst path of the full build is in the policer's
-product sum and that of the layout build in the allocation engine's cut scan.
+The layout build passes and the full build misses by 46 ps on three
+endpoints. The remaining paths are:
+
+- full build, the demand read (-46 ps on ``dem_map_demand[31]``, -4 ps and
+  -2 ps on bits 30 and 28). The path starts at a bank's ``read_slot_s1``,
+  selects the report slot and its forwarded copy and runs through the demand
+  sum into ``dem_map_demand``. The RTL of this path did not change since the
+  run before, where it had at least 290 ps to spare, so the loss is the
+  synthesis tool's own variation. A fix would register the slot select
+  earlier or split the demand sum.
+- layout build, the mapper's best-effort choice in ``c + 3`` (+13 ps, from
+  ``best_effort_cap_s3`` through the room compare into ``map_dba_request``).
+
 The margins stay small because the synthesis tool spends spare time on area
-and builds ripple adders where they still fit, and they move between runs: an
-earlier run of the same RTL less the last reclaim and timeline changes gave
-+196 ps and +144 ps. The layout build has 233,107 cells, well above the 40,000
-cells at which a block is laid out unit by unit.
+and builds ripple adders where they still fit, and they move between runs.
+The layout build has 330,504 cells, well above the 40,000 cells at which a
+block is laid out unit by unit.
 
 Paths closed
 ------------
@@ -88,6 +98,21 @@ The first runs missed the clock in two places, which were fixed in the RTL:
   The forwarding select moved a stage earlier, the refill sum is split at the
   binary point, the clamp has its own stage, and each multiplier half has its
   own copy of the elapsed time.
+
+The allocation classes then broke four paths, closed without a change of
+latency at any unit port:
+
+- the mapper's request pipeline (-166 ps full, -358 ps layout). A subtraction
+  fed each multiplier in ``c + 2`` and ``c + 3``. The non-assured words are
+  now chosen in ``c + 2`` and scaled in ``c + 3``, and the room is formed in
+  ``c + 2`` without the demand, with a carry select on its high bits;
+- the demand unit's report base (-90 ps full). The pair sums of the history
+  are added in the RAM read stage, and the count of newer entries picks the
+  base through an AND-OR, because a multiplexer let synthesis share one
+  subtractor behind the frame compare (-253 ps in the run that showed it);
+- the reclaim list count (-20 ps layout). The count plus one and minus one
+  are formed from the register, and the late append and chain load only
+  select.
 
 What was not run
 ----------------

@@ -105,9 +105,11 @@ Pipelines
 cycle        report on port ``p``, pulse in cycle ``c``
 ============ ==================================================================
 c            enable checked, slot picked, flags updated, history read
-c + 1        history out, ``dem_csr_report_ignored`` for a dropped report
-c + 2        history registered, ``C`` less each of the five prefix sums of the
-             history formed, the count of entries after ``t`` selects ``B``
+c + 1        history out, the sums of entries 0 and 1 and of entries 2 and 3,
+             ``dem_csr_report_ignored`` for a dropped report
+c + 2        history and pair sums registered, ``C`` less each of the five
+             prefix sums of the history formed, the count of entries after
+             ``t`` selects ``B``
 c + 3        slot written, entry kept one more cycle for forwarding
 ============ ==================================================================
 

@@ -67,21 +67,23 @@ c            profile and budget RAMs read, demand read issued
 c + 1        interval position, budgets opened, poll chosen and the group's
              scale looked up, all from the RAM outputs
 c + 2        ``d`` arrives; the three differences ``d - bf``, ``d - bf - ba`` and
-             ``d - bf - ba - non_assured``, the three candidates for ``G`` and for
-             ``maximum - G``, and the products ``S(non_assured)`` and
-             ``S(d - bf - ba)``, all side by side; the signs then select
-             ``G``, ``N``, ``maximum - G`` and the best-effort cap
-c + 3        ``room = maximum - G - N``, ``S(room)`` and ``S(cap)`` side by side,
-             the compare picks ``B``
+             ``d - bf - ba - non_assured`` and the three candidates for ``G``,
+             side by side; the signs then select ``G``, the words to be scaled
+             into ``N`` and the best-effort cap. Beside them,
+             ``room = maximum - poll - bf - ba - S(non_assured)``
+c + 3        ``N``, ``S(room)`` and ``S(cap)`` side by side, the compare picks
+             ``B``
 c + 4        ``map_dba_request_valid`` and the request, from flops
 ============ ==================================================================
 
-We never chain the subtraction, the compare and the multiply. In cycle
-``c + 2`` the only operation ahead of a multiplier is the low 16 bits of a
-three-input sum, and in cycle ``c + 3`` it is one 26-bit subtraction. Because
-``S`` is monotonic, ``S(min(a, b))`` is ``S(a)`` or ``S(b)`` as ``a < b``
-decides, so the compare runs beside the multipliers. The four multipliers are
-16 by 17 bits.
+We never chain the demand subtraction and a multiply. The demand reaches no
+multiplier in cycle ``c + 2``, where the only product, ``S(non_assured)``, is
+taken from flops and followed by one 26-bit subtraction. Cycle ``c + 3``
+multiplies flop outputs only. The room assumes that ``d`` covers
+``bf + ba + non_assured``. When it does not, the cap is zero and ``B`` is zero
+for any room, so the room never waits for ``d``. Because ``S`` is monotonic,
+``S(min(a, b))`` is ``S(a)`` or ``S(b)`` as ``a < b`` decides, so the compare
+runs beside the multipliers. The four multipliers are 16 by 17 bits.
 
 The budget RAM has one read and one write port. A sweep read and an engine
 write can meet in one cycle on different IDs. The engine writes an ID only

@@ -117,11 +117,21 @@ module ask_buf_reclaim
       .wdata(source_chain)
   );
 
+  // Both counts are formed from the register and the late append and load only select, to
+  // keep the queue manager's descriptor read out of the carry chain.
+  logic [CELL_IDX_W:0] list_count_up;
+  logic [CELL_IDX_W:0] list_count_down;
+
+  assign list_count_up   = list_count + 1'b1;
+  assign list_count_down = list_count - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_count <= '0;
-    end else if (append != chain_load) begin
-      list_count <= append ? list_count + 1'b1 : list_count - 1'b1;
+    end else if (append && !chain_load) begin
+      list_count <= list_count_up;
+    end else if (chain_load && !append) begin
+      list_count <= list_count_down;
     end
   end
 

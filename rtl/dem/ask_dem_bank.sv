@@ -332,6 +332,7 @@ module ask_dem_bank
   logic [FRAME_TAG_W-1:0] report_tag_s2;
   logic [FRAME_NO_W-1:0] report_send_frame_s2;
   history_row_t report_history_s2;
+  logic [1:0][SUM_W-1:0] report_pair_s2;  // words 0 and 1, words 2 and 3
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,43 +350,60 @@ module ask_dem_bank
       report_tag_s2 <= report_tag_s1;
       report_send_frame_s2 <= report_send_frame_s1;
       report_history_s2 <= report_history_s1;
+      report_pair_s2[0] <= SUM_W'(report_history_s1.words[0]) + SUM_W'(report_history_s1.words[1]);
+      report_pair_s2[1] <= SUM_W'(report_history_s1.words[2]) + SUM_W'(report_history_s1.words[3]);
     end
   end
 
   // REPORT STAGE 2, CHARGES AFTER THE SEND FRAME
   // The base is formed for every count of newer entries while the count itself is found, and
-  // the count only selects, so the frame compare is not in series with the subtraction.
+  // the count only selects, so the frame compare is not in series with the subtraction. The
+  // pair sums come from stage 1 to keep one adder ahead of the subtraction.
   localparam int unsigned AFTER_CHOICES = 5;
 
   logic [FRAME_NO_W-1:0] report_newer_s2;  // history entries newer than the send frame
+  logic [AFTER_CHOICES-1:0][SUM_W-1:0] report_after_s2;  // charges in the newest k entries
   logic [AFTER_CHOICES-1:0][DEMAND_W-1:0] report_base_choice_s2;
   logic [DEMAND_W-1:0] report_base_s2;
 
   assign report_newer_s2 = report_history_s2.last_frame - report_send_frame_s2;
 
+  assign report_after_s2[0] = '0;
+  assign report_after_s2[1] = SUM_W'(report_history_s2.words[0]);
+  assign report_after_s2[2] = report_pair_s2[0];
+  assign report_after_s2[3] = report_pair_s2[0] + SUM_W'(report_history_s2.words[2]);
+  assign report_after_s2[4] = report_pair_s2[0] + report_pair_s2[1];
+
   always_comb begin
-    logic [SUM_W-1:0] after;
-    after = '0;
     for (int k = 0; k < AFTER_CHOICES; k++) begin
-      report_base_choice_s2[k] = report_history_s2.total - DEMAND_W'(after);
-      if (k < AFTER_CHOICES - 1) begin
-        after = after + SUM_W'(report_history_s2.words[k]);
-      end
+      report_base_choice_s2[k] = report_history_s2.total - DEMAND_W'(report_after_s2[k]);
     end
   end
 
   // A newest charge at or before the send frame, including a stale one, excludes nothing.
+  // The choice is an AND-OR of one-hot terms rather than a multiplexer, so synthesis cannot
+  // share one subtractor behind the frame compare.
+  logic [AFTER_CHOICES-1:0] report_pick_s2;
+
   always_comb begin
+    report_pick_s2 = '0;
     if (report_newer_s2 == '0 || report_newer_s2[FRAME_NO_W-1]) begin
-      report_base_s2 = report_base_choice_s2[0];
+      report_pick_s2[0] = 1'b1;
     end else if (report_newer_s2 == FRAME_NO_W'(1)) begin
-      report_base_s2 = report_base_choice_s2[1];
+      report_pick_s2[1] = 1'b1;
     end else if (report_newer_s2 == FRAME_NO_W'(2)) begin
-      report_base_s2 = report_base_choice_s2[2];
+      report_pick_s2[2] = 1'b1;
     end else if (report_newer_s2 == FRAME_NO_W'(3)) begin
-      report_base_s2 = report_base_choice_s2[3];
+      report_pick_s2[3] = 1'b1;
     end else begin
-      report_base_s2 = report_base_choice_s2[4];
+      report_pick_s2[4] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    report_base_s2 = '0;
+    for (int k = 0; k < AFTER_CHOICES; k++) begin
+      report_base_s2 |= report_base_choice_s2[k] & {DEMAND_W{report_pick_s2[k]}};
     end
   end
 

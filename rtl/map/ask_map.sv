@@ -320,7 +320,7 @@ module ask_map
 
   // SWEEP STAGE 2, DEMAND LEFT AFTER EACH BUDGET
   // The three differences and every candidate sum are formed side by side from registered
-  // operands, and the signs only select, to keep a single adder ahead of the multiplier.
+  // operands, and the signs only select.
   logic [LEFT_W-1:0] demand_s2;
   logic [LEFT_W-1:0] after_fixed_s2;
   logic [LEFT_W-1:0] after_assured_s2;
@@ -339,50 +339,36 @@ module ask_map
   assign short_of_non_assured_s2 = after_non_assured_s2[LEFT_W-1];
 
   // SWEEP STAGE 2, GUARANTEED AND NON-ASSURED
+  // The non-assured words are only chosen here and are scaled in stage 3, so the demand
+  // subtraction and the multiplier sit in different stages.
   logic [GUARANTEED_W-1:0] guaranteed_s2;
-  logic [ROOM_W-1:0] room_before_s2;  // maximum less G, before the non-assured words
-  logic [GRANT_WORDS_W-1:0] non_assured_request_s2;
+  logic [GRANT_WORDS_W-1:0] non_assured_words_s2;  // words before scaling
   logic [SCALE_W-1:0] best_effort_cap_s2;  // d1 - ga - na, held at 65,536
   logic [GUARANTEED_W-1:0] guaranteed_fixed_s2;
   logic [GUARANTEED_W-1:0] guaranteed_demand_s2;
   logic [GUARANTEED_W-1:0] guaranteed_full_s2;
-  logic [ROOM_W-1:0] room_fixed_s2;
-  logic [ROOM_W-1:0] room_demand_s2;
-  logic [ROOM_W-1:0] room_full_s2;
-  logic [GRANT_WORDS_W-1:0] scaled_left_s2;
-  logic [GRANT_WORDS_W-1:0] scaled_non_assured_s2;
 
   assign guaranteed_fixed_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(fixed_s2);
   assign guaranteed_demand_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(demand_s2);
   assign guaranteed_full_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(fixed_s2) +
       GUARANTEED_W'(assured_s2);
-  assign room_fixed_s2 = ROOM_W'(maximum_s2) - ROOM_W'(poll_s2) - ROOM_W'(fixed_s2);
-  assign room_demand_s2 = ROOM_W'(maximum_s2) - ROOM_W'(poll_s2) - ROOM_W'(demand_s2);
-  assign room_full_s2 = ROOM_W'(maximum_s2) - ROOM_W'(poll_s2) - ROOM_W'(fixed_s2) -
-      ROOM_W'(assured_s2);
-
-  // Below the assured budget the demand left is under the non-assured cap, so it fits 16 bits.
-  assign scaled_left_s2 = scaled(after_assured_s2[GRANT_WORDS_W-1:0], scale_s2);
-  assign scaled_non_assured_s2 = scaled(non_assured_s2, scale_s2);
 
   always_comb begin
     if (short_of_fixed_s2) begin
-      guaranteed_s2  = guaranteed_fixed_s2;
-      room_before_s2 = room_fixed_s2;
+      guaranteed_s2 = guaranteed_fixed_s2;
     end else if (short_of_assured_s2) begin
-      guaranteed_s2  = guaranteed_demand_s2;
-      room_before_s2 = room_demand_s2;
+      guaranteed_s2 = guaranteed_demand_s2;
     end else begin
-      guaranteed_s2  = guaranteed_full_s2;
-      room_before_s2 = room_full_s2;
+      guaranteed_s2 = guaranteed_full_s2;
     end
 
+    // Below the assured budget the demand left is under the non-assured cap, so it fits 16 bits.
     if (short_of_assured_s2) begin
-      non_assured_request_s2 = '0;
+      non_assured_words_s2 = '0;
     end else if (short_of_non_assured_s2) begin
-      non_assured_request_s2 = scaled_left_s2;
+      non_assured_words_s2 = after_assured_s2[GRANT_WORDS_W-1:0];
     end else begin
-      non_assured_request_s2 = scaled_non_assured_s2;
+      non_assured_words_s2 = non_assured_s2;
     end
 
     if (short_of_non_assured_s2) begin
@@ -393,6 +379,27 @@ module ask_map
       best_effort_cap_s2 = SCALE_W'(after_non_assured_s2[GRANT_WORDS_W-1:0]);
     end
   end
+
+  // SWEEP STAGE 2, ROOM
+  // The room is formed as if the demand covered every budget and the full non-assured words.
+  // Any shorter demand sets the cap to zero, and then the best-effort request is zero whatever
+  // the room, so the room needs no demand and is complete before stage 3.
+  // The high part is a carry select on the borrow of the low 16 bits, which keeps the
+  // subtraction from rippling behind the multiplier.
+  logic [ROOM_W-1:0] room_full_s2;
+  logic [ROOM_W-GRANT_WORDS_W-1:0] room_full_high_less_s2;  // room_full_s2 high bits less one
+  logic [GRANT_WORDS_W-1:0] scaled_non_assured_s2;
+  logic [GRANT_WORDS_W:0] room_low_s2;  // borrow on top
+  logic [ROOM_W-1:0] room_s2;
+
+  assign room_full_s2 = ROOM_W'(maximum_s2) - ROOM_W'(poll_s2) - ROOM_W'(fixed_s2) -
+      ROOM_W'(assured_s2);
+  assign room_full_high_less_s2 = room_full_s2[ROOM_W-1:GRANT_WORDS_W] - 1'b1;
+  assign scaled_non_assured_s2 = scaled(non_assured_s2, scale_s2);
+  assign room_low_s2 = {1'b0, room_full_s2[GRANT_WORDS_W-1:0]} - {1'b0, scaled_non_assured_s2};
+  assign room_s2[GRANT_WORDS_W-1:0] = room_low_s2[GRANT_WORDS_W-1:0];
+  assign room_s2[ROOM_W-1:GRANT_WORDS_W] = room_low_s2[GRANT_WORDS_W] ?
+      room_full_high_less_s2 : room_full_s2[ROOM_W-1:GRANT_WORDS_W];
 
   // SWEEP STAGE 3
   logic sweep_valid_s3;
@@ -408,8 +415,8 @@ module ask_map
   logic [GRANT_WORDS_W-1:0] maximum_s3;
   logic [SCALE_W-1:0] scale_s3;
   logic [GUARANTEED_W-1:0] guaranteed_s3;
-  logic [ROOM_W-1:0] room_before_s3;
-  logic [GRANT_WORDS_W-1:0] non_assured_s3;
+  logic [ROOM_W-1:0] room_s3;
+  logic [GRANT_WORDS_W-1:0] non_assured_words_s3;
   logic [SCALE_W-1:0] best_effort_cap_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -434,28 +441,29 @@ module ask_map
       maximum_s3 <= maximum_s2;
       scale_s3 <= scale_s2;
       guaranteed_s3 <= guaranteed_s2;
-      room_before_s3 <= room_before_s2;
-      non_assured_s3 <= non_assured_request_s2;
+      room_s3 <= room_s2;
+      non_assured_words_s3 <= non_assured_words_s2;
       best_effort_cap_s3 <= best_effort_cap_s2;
     end
   end
 
+  // SWEEP STAGE 3, NON-ASSURED
+  logic [GRANT_WORDS_W-1:0] non_assured_s3;
+
+  assign non_assured_s3 = scaled(non_assured_words_s3, scale_s3);
+
   // SWEEP STAGE 3, BEST EFFORT
   // S(min(room, cap)) is taken as whichever of S(room) and S(cap) the compare picks, so the
-  // room subtraction and the compare run beside the multiplier instead of ahead of it.
-  logic [ROOM_W-1:0] room_s3;
-  logic [GRANT_WORDS_W-1:0] room_low_s3;  // the multiplier's own narrow copy of the room
+  // compare runs beside the multiplier instead of ahead of it.
   logic room_positive_s3;
   logic room_below_cap_s3;
   logic [GRANT_WORDS_W-1:0] scaled_room_s3;
   logic [GRANT_WORDS_W-1:0] scaled_cap_s3;
   logic [GRANT_WORDS_W-1:0] best_effort_s3;
 
-  assign room_s3 = room_before_s3 - ROOM_W'(non_assured_s3);
-  assign room_low_s3 = room_before_s3[GRANT_WORDS_W-1:0] - non_assured_s3;
   assign room_positive_s3 = !room_s3[ROOM_W-1] && (room_s3 != '0);
   assign room_below_cap_s3 = room_s3 < ROOM_W'(best_effort_cap_s3);
-  assign scaled_room_s3 = scaled(room_low_s3, scale_s3);
+  assign scaled_room_s3 = scaled(room_s3[GRANT_WORDS_W-1:0], scale_s3);
   assign scaled_cap_s3 = scaled(best_effort_cap_s3[GRANT_WORDS_W-1:0], scale_s3);
 
   always_comb begin
