@@ -104,12 +104,20 @@ module tb_csr_tables
       .csr_all_cfg_req       (cfg_req),
       .unit_csr_cfg_rsp      (cfg_rsp),
       .csr_all_regs          (regs),
+      .csr_tl_drift_limit    (),
+      .csr_tl_pops           (),
+      .tl_csr_queues         ('0),
       .timer_csr_frame_number('0),
       .unit_csr_status       ('0),
       .ing_csr_event         ('0),
       .dem_csr_report_ignored('0),
       .buf_csr_free_cells    ('0),
-      .dba_csr_pass_cycles   ('0)
+      .dba_csr_pass_cycles   ('0),
+      .csr_stat_cmd_valid    (),
+      .csr_stat_cmd          (),
+      .stat_csr_done         (1'b0),
+      .stat_csr_data         ('0),
+      .stat_csr_init_done    (1'b1)
   );
 
   // OWNER STAND-IN

@@ -310,10 +310,10 @@ MemberRow Bench::row_at(int terminal, uint64_t at) const {
 void Bench::drive_regs() {
   auto& regs = dut->csr_ing_regs;
   for (int i = 0; i < 5; i++) regs[i] = 0;
-  put_bits(regs, 0, 16, 64);             // report_lag
-  put_bits(regs, 40, 8, encap_words);    // encap_words
-  put_bits(regs, 114, 14, max_length);   // max_length
-  put_bits(regs, 129, 1, enable ? 1 : 0);
+  put_bits(regs, 16, 16, 64);            // report_lag
+  put_bits(regs, 56, 8, encap_words);    // encap_words
+  put_bits(regs, 130, 14, max_length);   // max_length
+  put_bits(regs, 145, 1, enable ? 1 : 0);
 }
 
 void Bench::handle_buffer_inputs() {
