@@ -18,6 +18,8 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
 -include dv/top/grant.mk
 -include dv/top/review.mk
+-include dv/top/stats.mk
+-include dv/top/delim.mk
 -include dv/coverage/coverage.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk

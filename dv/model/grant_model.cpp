@@ -17,9 +17,15 @@ constexpr uint32_t kFaultCountMax = 255;
 // PROFILE ROWS
 Row Profile::row() const {
   Row row;
+  row.set(0, 16, monitor_step);
+  row.set(16, 16, maximum);
+  row.set(32, 16, non_assured);
+  row.set(48, 22, assured);
   row.set(70, 22, fixed);
+  row.set(92, 8, uint64_t(weight));
   row.set(100, 6, uint64_t(phase));
   row.set(106, 3, uint64_t(interval_log));
+  row.set(109, 5, uint64_t(group));
   row.set(114, 7, uint64_t(terminal));
   row.set(121, 1, uint64_t(mode));
   row.set(122, 1, enable);
@@ -28,9 +34,15 @@ Row Profile::row() const {
 
 Profile Profile::from_row(const Row& row) {
   Profile profile;
+  profile.monitor_step = uint32_t(row.get(0, 16));
+  profile.maximum = uint32_t(row.get(16, 16));
+  profile.non_assured = uint32_t(row.get(32, 16));
+  profile.assured = uint32_t(row.get(48, 22));
   profile.fixed = uint32_t(row.get(70, 22));
+  profile.weight = int(row.get(92, 8));
   profile.phase = int(row.get(100, 6));
   profile.interval_log = int(row.get(106, 3));
+  profile.group = int(row.get(109, 5));
   profile.terminal = int(row.get(114, 7));
   profile.mode = int(row.get(121, 1));
   profile.enable = row.get(122, 1) != 0;
@@ -57,6 +69,7 @@ PortConfig PortConfig::read(const RegisterModel& registers, int port) {
   config.deadline = registers.value(base + kPortDeadline);
   config.fault_limit = registers.value(base + kPortFaultLimit);
   config.report_lag = registers.value(base + kPortReportLag);
+  config.idle_words = registers.value(base + kPortIdleWords) & 0xFFFF;
   return config;
 }
 
@@ -66,6 +79,15 @@ uint32_t PortMap::words_of(int alloc) const {
   uint32_t words = 0;
   for (const Grant& grant : grants) {
     if (grant.alloc == alloc) words += grant.size;
+  }
+  return words;
+}
+
+uint32_t PortMap::data_words_of(int alloc) const {
+  if (selection == Selection::Empty) return 0;
+  uint32_t words = 0;
+  for (const Grant& grant : grants) {
+    if (grant.alloc == alloc) words += grant.size - (grant.report_req ? 1 : 0);
   }
   return words;
 }
@@ -117,6 +139,12 @@ void PortMap::place() {
   }
 }
 
+void PortMap::choose(Selection chosen) {
+  selection = chosen;
+  grants = chosen == Selection::Fallback ? guaranteed_grants : full_grants;
+  place();
+}
+
 GrantModel::GrantModel(const Sizes& sizes, const RegisterModel& registers)
     : sizes_(sizes), registers_(registers) {
   reset();
@@ -125,6 +153,11 @@ GrantModel::GrantModel(const Sizes& sizes, const RegisterModel& registers)
 void GrantModel::reset() {
   int ports = sizes_.num_ports;
   budget_.assign(ports, std::vector<uint32_t>(sizes_.allocs_per_port, 0));
+  assured_budget_.assign(ports, std::vector<uint32_t>(sizes_.allocs_per_port, 0));
+  estimate_.assign(ports, std::vector<uint64_t>(sizes_.allocs_per_port, 0));
+  used_.assign(ports, {});
+  open_frames_.assign(ports, OpenFrame());
+  group_yellow_.assign(kNumGroups, 0);
   terminals_.assign(ports, std::vector<TerminalState>(kTerminalsPerPort));
   demand_.assign(ports, std::vector<DemandState>(sizes_.allocs_per_port));
   maps_.assign(ports, {});
@@ -205,92 +238,320 @@ void GrantModel::run_pass(uint64_t frame, uint64_t cycle) {
   for (int p = 0; p < sizes_.num_ports; p++) maps_[p][frame + 2] = build_map(p, frame + 2, cycle);
 }
 
+uint32_t GrantModel::congestion_scale(uint64_t yellow, uint32_t lower, uint32_t upper) {
+  if (upper == 0 || yellow <= lower) return uint32_t(kScaleOne);
+  if (yellow >= upper) return 0;
+  uint64_t factor = (uint64_t(1) << 32) / uint64_t(upper - lower);
+  return uint32_t((uint64_t(upper) - yellow) * factor / kScaleOne);
+}
+
+namespace {
+
+uint64_t scaled(uint64_t words, uint32_t scale) { return words * scale / kScaleOne; }
+
+// Shares words among the requests of one class and returns the words it leaves.
+int64_t share_class(std::vector<AllocPass>& ids, uint64_t AllocPass::*request,
+                    uint64_t AllocPass::*granted, int64_t words, int rotate) {
+  if (words <= 0) return words;
+  uint64_t wanted = 0;
+  for (const AllocPass& id : ids) wanted += id.*request;
+  if (wanted <= uint64_t(words)) {
+    for (AllocPass& id : ids) id.*granted = id.*request;
+    return words - int64_t(wanted);
+  }
+
+  // WEIGHTED ROUNDS
+  int64_t left = words;
+  for (int round = 0; round < 2; round++) {
+    uint64_t weights = 0;
+    for (const AllocPass& id : ids) {
+      if (id.*granted < id.*request) weights += uint64_t(id.weight);
+    }
+    if (weights == 0) continue;
+    uint64_t share = uint64_t(left) * kScaleOne / weights;
+    int64_t given = 0;
+    for (AllocPass& id : ids) {
+      if (id.*granted >= id.*request) continue;
+      uint64_t add = std::min(id.*request - id.*granted, uint64_t(id.weight) * share / kScaleOne);
+      id.*granted += add;
+      given += int64_t(add);
+    }
+    left -= given;
+  }
+
+  // SWEEP
+  int count = int(ids.size());
+  for (int k = 0; k < count && left > 0; k++) {
+    AllocPass& id = ids[(rotate + k) % count];
+    uint64_t add = std::min(id.*request - id.*granted, uint64_t(left));
+    id.*granted += add;
+    left -= int64_t(add);
+  }
+  return left;
+}
+
+// Terminals that first appear in a class: no ID in an earlier class, one in this.
+int64_t new_terminals(const std::vector<AllocPass>& ids, uint64_t AllocPass::*request,
+                      std::vector<bool>& seen) {
+  std::vector<bool> appear(kTerminalsPerPort, false);
+  for (const AllocPass& id : ids) {
+    if (id.*request > 0 && !seen[id.terminal]) appear[id.terminal] = true;
+  }
+  int64_t count = 0;
+  for (int t = 0; t < kTerminalsPerPort; t++) {
+    if (!appear[t]) continue;
+    seen[t] = true;
+    count++;
+  }
+  return count;
+}
+
+}  // namespace
+
+uint64_t GrantModel::status_demand(int port, int alloc, uint64_t pass_frame, bool* known) const {
+  const DemandState& state = demand_[port][alloc];
+  uint64_t pass_cycle = pass_frame * kFrameCycles;
+  const DemandReport* usable = &state;
+  if (!state.reported || state.presented >= pass_cycle) usable = &state.earlier;
+  if (!usable->reported || usable->presented >= pass_cycle) return 0;
+  uint64_t charged = 0;
+  for (uint64_t m = usable->frame + 1; m <= pass_frame + 1; m++) {
+    const PortMap* selected = map(port, m);
+    if (selected == nullptr) continue;
+    if (!selected->selection_known) *known = false;
+    charged += selected->data_words_of(alloc);
+  }
+  return usable->report > charged ? usable->report - charged : 0;
+}
+
+// Estimates of the pass of frame N from the selected map and the used words of frame N - 2.
+void GrantModel::update_estimates(int port, uint64_t pass_frame, uint32_t idle_words) {
+  if (pass_frame < 2) return;
+  uint64_t frame = pass_frame - 2;
+  const PortMap* selected = map(port, frame);
+  for (int i = 0; i < sizes_.allocs_per_port; i++) {
+    Profile profile =
+        Profile::from_row(registers_.table_row(kTableProfile, uint32_t(512 * port + i)));
+    if (!profile.enable || profile.mode != 1) continue;
+    uint64_t granted = selected == nullptr ? 0 : selected->data_words_of(i);
+    uint64_t used = used_words(port, i, frame);
+    uint64_t& estimate = estimate_[port][i];
+    if (granted == 0) continue;
+    if (used > 0 && used + idle_words >= granted) {
+      estimate = std::min(estimate + profile.monitor_step, kEstimateMax);
+    } else {
+      estimate = used;
+    }
+  }
+}
+
+uint32_t GrantModel::used_words(int port, int index, uint64_t frame) const {
+  auto found = used_[port].find(frame);
+  return found == used_[port].end() ? 0 : found->second[index];
+}
+
 PortMap GrantModel::build_map(int port, uint64_t map_frame, uint64_t pass_cycle) {
   PortMap map;
   map.frame = map_frame;
   map.built = true;
   map.config = PortConfig::read(registers_, port);
   const PortConfig& config = map.config;
+  uint64_t pass_frame = map_frame - 2;
+  int64_t overhead = int64_t(config.overhead());
 
   // QUIET WINDOW
   uint64_t period_mask = (uint64_t(1) << config.quiet_period_log) - 1;
   bool quiet_frame = ((map_frame - config.quiet_phase) & period_mask) == 0;
   map.quiet = config.quiet_length > 0 && quiet_frame ? config.quiet_length : 0;
 
+  // CONGESTION SCALES
+  map.scale.assign(kNumGroups, uint32_t(kScaleOne));
+  for (int group = 0; group < kNumGroups; group++) {
+    Row row = registers_.table_row(kTableGroupScaling, uint32_t(group));
+    map.scale[group] = congestion_scale(group_yellow_[group], uint32_t(row.get(0, 21)),
+                                        uint32_t(row.get(21, 21)));
+  }
+
   // REQUESTS
+  update_estimates(port, pass_frame, config.idle_words);
   int allocs = sizes_.allocs_per_port;
-  std::vector<uint64_t> request(allocs, 0);
-  std::vector<int> frames_left(allocs, 0);
-  std::vector<bool> report(allocs, false);
-  std::vector<bool> terminal_requests(kTerminalsPerPort, false);
+  int rotate = int(map_frame % uint64_t(allocs));
   map.alloc_terminal.assign(allocs, 0);
+  map.ids.assign(allocs, AllocPass());
+  bool demand_known = true;
   for (int i = 0; i < allocs; i++) {
     Profile profile =
         Profile::from_row(registers_.table_row(kTableProfile, uint32_t(512 * port + i)));
+    AllocPass& id = map.ids[i];
     map.alloc_terminal[i] = profile.terminal;
+    id.terminal = profile.terminal;
+    id.weight = profile.weight;
+    id.maximum = profile.maximum;
+
     uint64_t interval = uint64_t(profile.interval());
     uint64_t phase = uint64_t(profile.phase) % interval;
     uint64_t position = (map_frame % interval + interval - phase) % interval;
-    if (position == 0) budget_[port][i] = profile.fixed;
-    frames_left[i] = int(interval - position);
+    if (position == 0) {
+      budget_[port][i] = profile.fixed;
+      assured_budget_[port][i] = profile.assured;
+    }
+    id.frames_left = int(interval - position);
+    id.fixed_budget = budget_[port][i];
+    id.assured_budget = assured_budget_[port][i];
 
-    bool active = profile.enable && !terminals_[port][profile.terminal].suppressed;
-    if (!active) continue;
-    report[i] = position == 0 && profile.mode == 0;
-    request[i] = uint64_t(budget_[port][i]) + (report[i] ? 1 : 0);
-    if (request[i] > 0) terminal_requests[profile.terminal] = true;
+    id.active = profile.enable && !terminals_[port][profile.terminal].suppressed;
+    if (!id.active) continue;
+    if (position == 0) id.poll = profile.mode == 0 ? 1 : profile.monitor_step;
+    id.report = position == 0 && profile.mode == 0;
+    id.demand = profile.mode == 0 ? status_demand(port, i, pass_frame, &demand_known)
+                                  : estimate_[port][i];
+
+    uint32_t scale = map.scale[profile.group];
+    uint64_t after_fixed = id.demand > id.fixed_budget ? id.demand - id.fixed_budget : 0;
+    uint64_t assured = std::min(id.assured_budget, after_fixed);
+    uint64_t non_assured = std::min<uint64_t>(profile.non_assured, after_fixed - assured);
+    id.guaranteed = id.poll + id.fixed_budget + assured;
+    id.non_assured = scaled(non_assured, scale);
+    uint64_t below = id.guaranteed + id.non_assured;
+    uint64_t room = id.maximum > below ? id.maximum - below : 0;
+    id.best_effort = scaled(std::min(room, after_fixed - assured - non_assured), scale);
+  }
+  // A demand charged against a map whose deadline outcome is not known yet leaves only the
+  // invariants, unless no ID needs its demand.
+  if (!demand_known) {
+    for (const AllocPass& id : map.ids) {
+      if (id.active && id.maximum + id.assured_budget > 0) map.exposed = true;
+    }
   }
 
-  // ROOM AND CUT
-  int64_t terminals = std::count(terminal_requests.begin(), terminal_requests.end(), true);
-  int64_t room = int64_t(config.words()) - int64_t(map.quiet) -
-                 terminals * int64_t(config.overhead());
+  // GUARANTEED STEP
+  std::vector<bool> seen(kTerminalsPerPort, false);
+  int64_t guaranteed_terminals = new_terminals(map.ids, &AllocPass::guaranteed, seen);
+  int64_t room = int64_t(config.words()) - int64_t(map.quiet) - guaranteed_terminals * overhead;
   uint64_t total = 0;
-  for (uint64_t words : request) total += words;
-  std::vector<uint64_t> granted(request);
-  if (int64_t(total) > room) {
+  for (const AllocPass& id : map.ids) total += id.guaranteed;
+  if (int64_t(total) <= room) {
+    for (AllocPass& id : map.ids) id.granted_guaranteed = id.guaranteed;
+  } else {
     map.clipped = true;
-    std::vector<uint64_t> by_left(65, 0);
-    for (int i = 0; i < allocs; i++) by_left[frames_left[i]] += request[i];
+
+    // Poll and fixed words first, then assured words, level by level.
+    std::vector<uint64_t> first_parts(65, 0);
+    std::vector<uint64_t> assured_parts(65, 0);
+    for (const AllocPass& id : map.ids) {
+      uint64_t first_part = id.poll + id.fixed_budget;
+      if (!id.active) first_part = 0;
+      first_parts[id.frames_left] += first_part;
+      assured_parts[id.frames_left] += id.guaranteed - first_part;
+    }
     int cut = 64;
+    bool cut_in_assured = true;
     int64_t below = 0;
     for (int f = 1; f <= 64; f++) {
-      if (below + int64_t(by_left[f]) > room) {
+      if (below + int64_t(first_parts[f]) > room) {
+        cut = f;
+        cut_in_assured = false;
+        break;
+      }
+      below += int64_t(first_parts[f]);
+      if (below + int64_t(assured_parts[f]) > room) {
         cut = f;
         break;
       }
-      below += int64_t(by_left[f]);
+      below += int64_t(assured_parts[f]);
     }
     int64_t left = std::max<int64_t>(0, room - below);
-    int rotate = int(map_frame % uint64_t(allocs));
-    for (int i = 0; i < allocs; i++) {
-      if (frames_left[i] > cut) granted[i] = 0;
-    }
     for (int k = 0; k < allocs; k++) {
-      int i = (rotate + k) % allocs;
-      if (frames_left[i] != cut) continue;
-      granted[i] = std::min<uint64_t>(request[i], uint64_t(left));
-      left -= int64_t(granted[i]);
+      AllocPass& id = map.ids[(rotate + k) % allocs];
+      if (id.frames_left < cut) id.granted_guaranteed = id.guaranteed;
+      if (id.frames_left != cut || id.guaranteed == 0) continue;
+      uint64_t first_part = id.poll + id.fixed_budget;
+      uint64_t part = cut_in_assured ? id.guaranteed - first_part : first_part;
+      uint64_t given = std::min<uint64_t>(part, uint64_t(left));
+      id.granted_guaranteed = (cut_in_assured ? first_part : 0) + given;
+      left -= int64_t(given);
     }
     add_irq(irq_clipped(port), pass_cycle, pass_cycle + kPassTarget);
   }
+  int64_t left = room;
+  for (const AllocPass& id : map.ids) left -= int64_t(id.granted_guaranteed);
 
-  // BUDGET WRITE-BACK AND GRANTS
+  // NON-ASSURED AND BEST-EFFORT STEPS
+  int64_t shared = left - new_terminals(map.ids, &AllocPass::non_assured, seen) * overhead;
+  left = share_class(map.ids, &AllocPass::non_assured, &AllocPass::granted_non_assured, shared,
+                     rotate);
+  shared = left - new_terminals(map.ids, &AllocPass::best_effort, seen) * overhead;
+  share_class(map.ids, &AllocPass::best_effort, &AllocPass::granted_best_effort, shared, rotate);
+
+  // FILL STEP
+  std::vector<bool> open(kTerminalsPerPort, false);
+  int64_t fill = int64_t(config.words()) - int64_t(map.quiet);
+  for (const AllocPass& id : map.ids) {
+    uint64_t words = id.total();
+    fill -= int64_t(words);
+    if (words > 0) open[id.terminal] = true;
+  }
+  fill -= std::count(open.begin(), open.end(), true) * overhead;
+  int last_open = -1;
+  bool unmet = false;
+  for (int k = 0; k < allocs; k++) {
+    int i = (rotate + k) % allocs;
+    AllocPass& id = map.ids[i];
+    uint64_t wanted = id.requested() > id.total() ? id.requested() - id.total() : 0;
+    if (wanted > 0 && fill > 0) {
+      if (open[id.terminal]) {
+        id.fill = std::min<uint64_t>(wanted, uint64_t(fill));
+      } else if (fill > overhead) {
+        open[id.terminal] = true;
+        fill -= overhead;
+        id.fill = std::min<uint64_t>(wanted, uint64_t(fill));
+      }
+      fill -= int64_t(id.fill);
+    }
+    if (id.requested() > id.total()) unmet = true;
+    if (id.total() > 0 && id.total() < id.maximum) last_open = i;
+  }
+  map.oversubscribed = unmet;
+  if (unmet && fill > 0 && last_open >= 0) {
+    AllocPass& id = map.ids[last_open];
+    id.extension = std::min<uint64_t>(uint64_t(fill), id.maximum - id.total());
+    fill -= int64_t(id.extension);
+  }
+  map.unallocated = uint32_t(std::max<int64_t>(0, fill));
+
+  // BUDGET WRITE-BACK
   for (int i = 0; i < allocs; i++) {
-    if (granted[i] == 0) continue;
-    uint64_t fixed_words = granted[i] - (report[i] ? 1 : 0);
-    budget_[port][i] -= uint32_t(std::min<uint64_t>(fixed_words, budget_[port][i]));
+    AllocPass& id = map.ids[i];
+    uint64_t words = id.granted_guaranteed;
+    uint64_t poll_words = std::min(words, id.poll);
+    uint64_t fixed_words = std::min(words - poll_words, id.fixed_budget);
+    uint64_t assured_words = words - poll_words - fixed_words;
+    budget_[port][i] = uint32_t(id.fixed_budget - fixed_words);
+    assured_budget_[port][i] = uint32_t(id.assured_budget - assured_words);
+  }
+
+  // GRANTS
+  auto by_terminal = [](const Grant& a, const Grant& b) {
+    return a.terminal != b.terminal ? a.terminal < b.terminal : a.alloc < b.alloc;
+  };
+  for (int i = 0; i < allocs; i++) {
+    const AllocPass& id = map.ids[i];
     Grant grant;
     grant.alloc = i;
-    grant.terminal = map.alloc_terminal[i];
-    grant.size = uint32_t(granted[i]);
-    grant.report_req = report[i];
-    map.grants.push_back(grant);
+    grant.terminal = id.terminal;
+    grant.report_req = id.report && id.granted_guaranteed > 0;
+    if (id.total() > 0) {
+      grant.size = uint32_t(id.total());
+      map.full_grants.push_back(grant);
+    }
+    if (id.granted_guaranteed > 0) {
+      grant.size = uint32_t(id.granted_guaranteed);
+      map.guaranteed_grants.push_back(grant);
+    }
   }
-  std::stable_sort(map.grants.begin(), map.grants.end(), [](const Grant& a, const Grant& b) {
-    return a.terminal != b.terminal ? a.terminal < b.terminal : a.alloc < b.alloc;
-  });
-  map.place();
+  std::stable_sort(map.full_grants.begin(), map.full_grants.end(), by_terminal);
+  std::stable_sort(map.guaranteed_grants.begin(), map.guaranteed_grants.end(), by_terminal);
+  map.choose(Selection::Full);
   return map;
 }
 
@@ -309,7 +570,7 @@ void GrantModel::select(int port, uint64_t frame, uint64_t cycle) {
   } else if (selected->config.deadline < kPassTarget) {
     selection = Selection::Either;
   }
-  selected->selection = selection;
+  selected->choose(selection);
   selected->selection_known = selection != Selection::Either;
   if (selection == Selection::Fallback || selection == Selection::Empty) {
     add_irq(irq_pass_late(port), cycle, cycle + kIrqMargin);
@@ -319,7 +580,7 @@ void GrantModel::select(int port, uint64_t frame, uint64_t cycle) {
 void GrantModel::resolve_selection(int port, uint64_t frame, Selection selection) {
   PortMap* selected = map(port, frame);
   if (selected == nullptr || selected->selection_known) return;
-  selected->selection = selection;
+  selected->choose(selection);
   selected->selection_known = true;
   uint64_t deadline_cycle = (frame - 2) * kFrameCycles + selected->config.deadline;
   if (selection != Selection::Full) {
@@ -337,10 +598,36 @@ void GrantModel::queue_report(int port, int alloc, int tag, uint32_t words, uint
     return;
   }
   DemandState& state = demand_[port][alloc];
+  if (state.reported && frame_of(state.presented) < frame_of(cycle)) {
+    state.earlier = static_cast<const DemandReport&>(state);
+  }
   state.reported = true;
   state.report = words;
   state.frame = resolve_tag(tag, cycle);
   state.presented = cycle;
+}
+
+// Used words count on the first word's allocation index and tag, whatever becomes of the
+// frame, once its end word is presented by cycle 38,880 (f + 2) - 4.
+void GrantModel::frame_word(int port, const FramerWord& word, uint64_t cycle) {
+  if (!(registers_.value(port_base(port) + kPortCtrl) & 1) || word.kind != 0) return;
+  OpenFrame& open = open_frames_[port];
+  if (word.sof) {
+    open.open = true;
+    open.alloc = word.alloc;
+    open.frame = resolve_tag(word.frame_tag, cycle);
+    open.words = 0;
+  }
+  if (!open.open) return;
+  open.words++;
+  if (!word.eof) return;
+  open.open = false;
+  if (open.alloc >= sizes_.allocs_per_port) return;
+  if (cycle + 4 > (open.frame + 2) * kFrameCycles) return;
+  uint32_t encap = registers_.value(port_base(port) + kPortEncapWords) & 0xFF;
+  std::vector<uint32_t>& used = used_[port][open.frame];
+  if (used.empty()) used.assign(sizes_.allocs_per_port, 0);
+  used[open.alloc] = std::min(used[open.alloc] + open.words + encap, kUsedWordsMax);
 }
 
 void GrantModel::delimiter_report(int port, int tag, uint32_t word, uint64_t cycle) {
@@ -363,7 +650,7 @@ bool GrantModel::demand_row(int port, int alloc, uint64_t frame, uint32_t* repor
   for (uint64_t m = state.frame + 1; m <= frame + 1; m++) {
     const PortMap* selected = map(port, m);
     if (selected == nullptr || !selected->selection_known) return false;
-    words += selected->words_of(alloc);
+    words += selected->data_words_of(alloc);
   }
   *report = state.report;
   *charged = uint32_t(words);

@@ -5,6 +5,7 @@
 #include <map>
 #include <vector>
 
+#include "frame.h"
 #include "reg_map.h"
 #include "row.h"
 
@@ -27,10 +28,20 @@ constexpr uint32_t irq_delim_fault(int port) { return 1u << (8 + port); }
 constexpr uint32_t irq_ranging(int port) { return 1u << (12 + port); }
 constexpr uint32_t kIrqGrantMask = 0xFFFFu | kIrqReportIgnored;
 
+constexpr uint64_t kScaleOne = 65536;
+constexpr uint64_t kEstimateMax = 0xFFFFFFFFu;
+constexpr uint32_t kUsedWordsMax = 65535;
+
 struct Profile {
-  uint32_t fixed = 0;
+  uint32_t monitor_step = 0;
+  uint32_t maximum = 0;      // words per frame
+  uint32_t non_assured = 0;  // words per frame
+  uint32_t assured = 0;      // words per service interval
+  uint32_t fixed = 0;        // words per service interval
+  int weight = 0;
   int phase = 0;
   int interval_log = 0;
+  int group = 0;
   int terminal = 0;
   int mode = 0;  // 0 status reporting, 1 traffic monitoring
   bool enable = false;
@@ -57,6 +68,7 @@ struct PortConfig {
   uint32_t deadline = 34000;
   uint32_t fault_limit = 3;
   uint32_t report_lag = 64;
+  uint32_t idle_words = 0;
 
   uint32_t overhead() const { return guard + preamble + delimiter; }
   uint32_t words() const { return rate_low ? kWordsLow : kWordsHigh; }
@@ -93,23 +105,58 @@ struct GrantRecord {
   uint64_t cycle = 0;
 };
 
+// One ID in one pass, all in words
+struct AllocPass {
+  bool active = false;
+  bool report = false;  // status-reporting poll
+  int terminal = 0;
+  int frames_left = 0;
+  int weight = 0;
+  uint64_t maximum = 0;
+  uint64_t demand = 0;          // d
+  uint64_t poll = 0;            // q
+  uint64_t fixed_budget = 0;    // bf before the pass
+  uint64_t assured_budget = 0;  // ba before the pass
+  uint64_t guaranteed = 0;      // G
+  uint64_t non_assured = 0;     // N
+  uint64_t best_effort = 0;     // B
+  uint64_t granted_guaranteed = 0;   // g
+  uint64_t granted_non_assured = 0;  // n
+  uint64_t granted_best_effort = 0;  // b
+  uint64_t fill = 0;                 // f
+  uint64_t extension = 0;            // e
+
+  uint64_t requested() const { return guaranteed + non_assured + best_effort; }
+  uint64_t total() const {
+    return granted_guaranteed + granted_non_assured + granted_best_effort + fill + extension;
+  }
+};
+
 struct PortMap {
   uint64_t frame = 0;
   bool built = false;    // false for the empty maps of frames 0 and 1
   bool exposed = false;  // a profile write met its pass, so only invariants hold
   bool clipped = false;
+  bool oversubscribed = false;  // a request was still not met after the fill
+  uint32_t unallocated = 0;     // F - e
   PortConfig config;
   uint32_t quiet = 0;
-  std::vector<Grant> grants;  // in start order
+  std::vector<Grant> grants;  // the selected map, in start order
   std::vector<Burst> bursts;
+  std::vector<Grant> full_grants;
+  std::vector<Grant> guaranteed_grants;  // the fallback map
   std::vector<int> alloc_terminal;  // terminal of every index, as the pass read it
+  std::vector<AllocPass> ids;
+  std::vector<uint32_t> scale;  // s of every congestion group
   Selection selection = Selection::Full;
   bool selection_known = true;
 
   uint32_t words() const { return config.words(); }
   uint32_t words_of(int alloc) const;
+  uint32_t data_words_of(int alloc) const;  // less one report word per report_req grant
   std::vector<GrantRecord> records(bool fallback) const;
   void place();
+  void choose(Selection chosen);
 };
 
 struct TerminalState {
@@ -118,11 +165,16 @@ struct TerminalState {
   bool suppressed = false;
 };
 
-struct DemandState {
+struct DemandReport {
   bool reported = false;
   uint32_t report = 0;
-  uint64_t frame = 0;       // t
-  uint64_t presented = 0;   // cycle
+  uint64_t frame = 0;      // t
+  uint64_t presented = 0;  // cycle
+};
+
+// The latest report, and the latest one presented in an earlier frame than it.
+struct DemandState : DemandReport {
+  DemandReport earlier;
 };
 
 struct IrqEvent {
@@ -141,6 +193,9 @@ class GrantModel {
   // EVENTS IN CYCLE ORDER
   void tick(uint64_t cycle);
   void queue_report(int port, int alloc, int tag, uint32_t words, uint64_t cycle);
+  void frame_word(int port, const FramerWord& word, uint64_t cycle);
+  // Yellow depth Y of a congestion group, as the next pass samples it.
+  void set_group_yellow(int group, uint64_t bytes) { group_yellow_[group] = bytes; }
   void delimiter_report(int port, int tag, uint32_t word, uint64_t cycle);
   void profile_written(int port, int index, uint64_t cycle);
   void terminal_cleared(int port, int terminal, uint64_t cycle);
@@ -155,6 +210,11 @@ class GrantModel {
   const PortMap* map(int port, uint64_t frame) const;
   PortMap* map(int port, uint64_t frame);
   uint32_t budget(int port, int index) const { return budget_[port][index]; }
+  uint32_t assured_budget(int port, int index) const { return assured_budget_[port][index]; }
+  uint64_t estimate(int port, int index) const { return estimate_[port][index]; }
+  uint32_t used_words(int port, int index, uint64_t frame) const;
+  uint64_t group_yellow(int group) const { return group_yellow_[group]; }
+  static uint32_t congestion_scale(uint64_t yellow, uint32_t lower, uint32_t upper);
   const TerminalState& terminal(int port, int terminal) const {
     return terminals_[port][terminal];
   }
@@ -183,6 +243,12 @@ class GrantModel {
     uint32_t word;
     uint64_t cycle;
   };
+  struct OpenFrame {
+    bool open = false;
+    int alloc = 0;
+    uint64_t frame = 0;  // named by the tag of its first word
+    uint32_t words = 0;
+  };
 
   void run_pass(uint64_t frame, uint64_t cycle);
   PortMap build_map(int port, uint64_t map_frame, uint64_t pass_cycle);
@@ -191,10 +257,17 @@ class GrantModel {
   void add_irq(uint32_t bits, uint64_t earliest, uint64_t latest);
   uint64_t resolve_tag(int tag, uint64_t cycle) const;
   bool profile_enabled(int port, int alloc) const;
+  uint64_t status_demand(int port, int alloc, uint64_t pass_frame, bool* known) const;
+  void update_estimates(int port, uint64_t pass_frame, uint32_t idle_words);
 
   Sizes sizes_;
   const RegisterModel& registers_;
   std::vector<std::vector<uint32_t>> budget_;
+  std::vector<std::vector<uint32_t>> assured_budget_;
+  std::vector<std::vector<uint64_t>> estimate_;
+  std::vector<std::map<uint64_t, std::vector<uint32_t>>> used_;
+  std::vector<OpenFrame> open_frames_;
+  std::vector<uint64_t> group_yellow_;
   std::vector<std::vector<TerminalState>> terminals_;
   std::vector<std::vector<DemandState>> demand_;
   std::vector<std::map<uint64_t, PortMap>> maps_;

@@ -6,6 +6,9 @@ GRANT_TESTS += top-grant-strobes top-grant-rate-switch top-grant-deadline top-gr
 GRANT_TESTS += top-grant-delimiter-on-time top-grant-delimiter-outside
 GRANT_TESTS += top-grant-delimiter-late-short top-grant-delimiter-missing
 GRANT_TESTS += top-grant-delimiter-ranging top-grant-delimiter-suppress
+GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
+GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
+GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time
 TOP_TESTS += $(GRANT_TESTS)
 
 .PHONY: grant-build grant-test
@@ -48,3 +51,18 @@ top-grant-delimiter-ranging: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_delimiter_ranging +seed=1
 top-grant-delimiter-suppress: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_delimiter_suppress +seed=1
+top-grant-classes: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_classes +seed=1
+top-grant-congestion: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_congestion +seed=1
+top-grant-monitor: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_monitor +seed=1
+top-grant-report-collision-classes: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_report_collision_classes +seed=1
+top-grant-unallocated: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_unallocated +seed=3
+# Some 70 frames, so that the 64-frame intervals close, which takes longer than the default limit.
+top-grant-intervals-assured: $(GRANT_BUILD)/Vtop
+	TEST_TIMEOUT=2700 $(GRANT_RUN) +test=grant_intervals_assured +seed=5
+top-grant-pass-time: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_pass_time +seed=2

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <set>
 
 #include "Vask_top.h"
 #include "harness.h"
@@ -28,6 +29,22 @@ void print_record(const char* label, const GrantRecord& record) {
   printf("  %s alloc %d start %u size %u report_req %d quiet %d last %d fallback %d\n", label,
          record.alloc, record.start, record.size, record.report_req, record.quiet, record.last,
          record.fallback);
+}
+
+// The model's view of one ID in the pass that built the map.
+void print_pass(const PortMap& map, int alloc) {
+  if (alloc < 0 || alloc >= int(map.ids.size())) return;
+  const AllocPass& id = map.ids[alloc];
+  printf("  model alloc %d: terminal %d frames_left %d weight %d maximum %llu demand %llu poll %llu "
+         "bf %llu ba %llu, G %llu N %llu B %llu, g %llu n %llu b %llu f %llu e %llu%s\n",
+         alloc, id.terminal, id.frames_left, id.weight, (unsigned long long)id.maximum,
+         (unsigned long long)id.demand, (unsigned long long)id.poll,
+         (unsigned long long)id.fixed_budget, (unsigned long long)id.assured_budget,
+         (unsigned long long)id.guaranteed, (unsigned long long)id.non_assured,
+         (unsigned long long)id.best_effort, (unsigned long long)id.granted_guaranteed,
+         (unsigned long long)id.granted_non_assured, (unsigned long long)id.granted_best_effort,
+         (unsigned long long)id.fill, (unsigned long long)id.extension,
+         map.clipped ? ", map clipped" : "");
 }
 
 bool same_record(const GrantRecord& a, const GrantRecord& b) {
@@ -61,6 +78,8 @@ void GrantBench::reset(bool wait_init) {
   for (auto& port : seen_) port.clear();
   for (Expected& expected : expected_) expected = Expected();
   holding_.assign(ports(), false);
+  releases_.clear();
+  next_out_ = nullptr;
   harness_.set_grant_ready(~uint64_t(0));
   if (wait_init) harness_.wait_init_done();
 }
@@ -71,6 +90,7 @@ void GrantBench::monitor(uint64_t cycle) {
   bool frame_start = cycle % kFrameCycles == 0;
 
   sample_reports(cycle);
+  sample_yellow(cycle);
   for (int p = 0; p < ports(); p++) sample_records(p, cycle);
 
   if (frame_start) {
@@ -107,6 +127,14 @@ void GrantBench::sample_reports(uint64_t cycle) {
     int alloc = int(get_bits(top->framer_ing_alloc, 9 * p, 9));
     int tag = int(get_bits(top->framer_ing_frame_tag, 2 * p, 2));
     uint32_t data = uint32_t(get_bits(top->framer_ing_data, 32 * p, 32));
+    if (kind == 0) {
+      FramerWord word;
+      word.sof = get_bits(top->framer_ing_sof, p, 1);
+      word.eof = get_bits(top->framer_ing_eof, p, 1);
+      word.alloc = alloc;
+      word.frame_tag = tag;
+      model_.frame_word(p, word, cycle);
+    }
     if (kind == 1) model_.queue_report(p, alloc, tag, data, cycle);
     if (kind == 2) model_.delimiter_report(p, tag, data & 0xFFFF, cycle);
   }
@@ -194,8 +222,9 @@ void GrantBench::finish_map(int port, uint64_t frame) {
   if (!expected->selection_known) {
     Selection seen_selection = Selection::Full;
     if (seen.front().fallback) {
-      seen_selection = seen.size() == 1 && !expected->grants.empty() ? Selection::Empty
-                                                                     : Selection::Fallback;
+      seen_selection = seen.size() == 1 && !expected->guaranteed_grants.empty()
+                           ? Selection::Empty
+                           : Selection::Fallback;
     }
     model_.resolve_selection(port, frame, seen_selection);
     printf("port %d frame %llu: deadline outcome %s\n", port, (unsigned long long)frame,
@@ -203,14 +232,17 @@ void GrantBench::finish_map(int port, uint64_t frame) {
   }
 
   check_invariants(port, *expected, seen);
+  if (!expected->exposed && expected->selection != Selection::Empty) measure(port, *expected);
   if (expected->exposed) {
     adopt(port, expected, seen);
     return;
   }
-  compare(port, *expected, seen);
+  // After a difference the model follows the records that went out, so the demand charges,
+  // estimates, strobes and delimiters of later frames do not repeat it.
+  if (compare(port, *expected, seen) > 0) adopt(port, expected, seen);
 }
 
-void GrantBench::compare(int port, const PortMap& map, const std::vector<GrantRecord>& seen) {
+int GrantBench::compare(int port, const PortMap& map, const std::vector<GrantRecord>& seen) {
   std::vector<GrantRecord> wanted;
   if (!map.built) {
     wanted = map.records(false);
@@ -242,11 +274,16 @@ void GrantBench::compare(int port, const PortMap& map, const std::vector<GrantRe
                   wanted.size(), seen.size());
     if (have_wanted) print_record("expected", wanted[i]);
     if (have_seen) print_record("seen    ", seen[i]);
+    if (have_wanted && !wanted[i].quiet) print_pass(map, wanted[i].alloc);
+    if (have_seen && !seen[i].quiet && (!have_wanted || seen[i].alloc != wanted[i].alloc)) {
+      print_pass(map, seen[i].alloc);
+    }
   }
   if (differences > 3) {
     printf("  port %d frame %llu: %d records differ in all\n", port,
            (unsigned long long)map.frame, differences);
   }
+  return differences;
 }
 
 // Map invariants on the records alone, with the terminal of every index from its profile.
@@ -501,6 +538,113 @@ const std::vector<GrantRecord>* GrantBench::records(int port, uint64_t frame) co
   auto found = seen_[port].find(frame);
   if (found == seen_[port].end() || !found->second.done) return nullptr;
   return &found->second.records;
+}
+
+// YELLOW DEPTHS
+// The pass of frame N samples Y in cycle F = 38,880 N: admitted at A <= F - 1 and not
+// released at U <= F - 2. The frame model releases in cycle U + 4, so its depth after cycle
+// F - 1 still holds the frames released at U = F - 4 to F - 2, which are taken off here.
+void GrantBench::sample_yellow(uint64_t cycle) {
+  const FrameModel& frames = harness_.model();
+  if (next_out_ != nullptr && next_out_->first_beat_cycle == cycle &&
+      next_out_->color != Color::Green) {
+    releases_.push_back({cycle, next_out_->group, next_out_->length});
+  }
+  next_out_ = frames.selected().empty() ? nullptr : frames.selected().front();
+  releases_.erase(std::remove_if(releases_.begin(), releases_.end(),
+                                 [&](const Release& release) { return release.cycle + 8 < cycle; }),
+                  releases_.end());
+  if ((cycle + 1) % kFrameCycles != 0) return;
+
+  const AdmissionModel& admission = harness_.model().admission();
+  for (int group = 0; group < kNumGroups; group++) {
+    uint64_t yellow = admission.group_depth(group).yellow;
+    for (const Release& release : releases_) {
+      if (release.group == group && release.cycle + 4 > cycle) yellow -= release.bytes;
+    }
+    model_.set_group_yellow(group, yellow);
+  }
+}
+
+// UNALLOCATED WORDS
+int64_t GrantBench::unallocated(int port, uint64_t frame) const {
+  const std::vector<GrantRecord>* seen = records(port, frame);
+  const PortMap* map = model_.map(port, frame);
+  if (seen == nullptr || seen->empty() || map == nullptr) return -1;
+  int64_t left = int64_t(map->words()) - int64_t(seen->front().size);
+  std::set<int> terminals;
+  for (size_t i = 1; i < seen->size(); i++) {
+    const GrantRecord& record = (*seen)[i];
+    left -= int64_t(record.size);
+    if (record.alloc < int(map->alloc_terminal.size())) {
+      terminals.insert(map->alloc_terminal[record.alloc]);
+    }
+  }
+  return left - int64_t(terminals.size()) * int64_t(map->config.overhead());
+}
+
+void GrantBench::measure(int port, const PortMap& map) {
+  if (!map.oversubscribed || map.selection != Selection::Full) return;
+  int64_t left = unallocated(port, map.frame);
+  oversubscribed_maps_++;
+  if (left > worst_unallocated_) {
+    worst_unallocated_ = left;
+    worst_port_ = port;
+    worst_frame_ = map.frame;
+  }
+}
+
+// FIXED AND ASSURED SERVICE
+// T is every word of the ID in the selected maps of one service interval, read from the records,
+// polls included. D is the demand the pass of the interval's last map used (R - S or the
+// estimate), plus the ID's words in the interval's earlier maps. The interval must give
+// T >= min(fixed + assured, max(fixed, D)): the fixed words always, and assured words up to
+// that demand. It holds under any load as long as the guaranteed requests of the IDs in their
+// last frame fit, which the tests keep.
+int GrantBench::check_service(int port, uint64_t first, uint64_t last) {
+  int checked = 0;
+  int short_intervals = 0;
+  for (int i = 0; i < harness_.sizes().allocs_per_port; i++) {
+    Profile profile =
+        Profile::from_row(harness_.registers().table_row(kTableProfile, uint32_t(512 * port + i)));
+    if (!profile.enable) continue;
+    uint64_t interval = uint64_t(profile.interval());
+    uint64_t phase = uint64_t(profile.phase) % interval;
+    for (uint64_t start = first; start + interval - 1 <= last; start++) {
+      if ((start % interval + interval - phase) % interval != 0) continue;
+      uint64_t end = start + interval - 1;
+      uint64_t words = 0;
+      uint64_t before_last = 0;
+      bool usable = true;
+      for (uint64_t m = start; m <= end; m++) {
+        const std::vector<GrantRecord>* seen = records(port, m);
+        const PortMap* map = model_.map(port, m);
+        if (seen == nullptr || map == nullptr || !map->built || map->exposed) {
+          usable = false;
+          break;
+        }
+        if (m == end) before_last = words;
+        for (size_t k = 1; k < seen->size(); k++) {
+          if ((*seen)[k].alloc == i) words += (*seen)[k].size;
+        }
+      }
+      if (!usable) continue;
+      uint64_t demand = model_.map(port, end)->ids[i].demand + before_last;
+      uint64_t fixed = profile.fixed;
+      uint64_t required = std::min(fixed + profile.assured, std::max(fixed, demand));
+      checked++;
+      short_intervals += words < required ? 1 : 0;
+      harness_.check(words >= required,
+                     "port %d alloc %d: %llu words in the service interval of frames %llu to "
+                     "%llu, fixed %u assured %u demand %llu need %llu",
+                     port, i, (unsigned long long)words, (unsigned long long)start,
+                     (unsigned long long)end, profile.fixed, profile.assured,
+                     (unsigned long long)demand, (unsigned long long)required);
+    }
+  }
+  printf("port %d: %d whole service intervals checked, %d short of their fixed and assured "
+         "words\n", port, checked, short_intervals);
+  return checked;
 }
 
 }  // namespace ask

@@ -46,6 +46,16 @@ class GrantBench {
   void check_terminal_row(int port, int terminal);
   void check_demand_row(int port, int alloc);
   uint32_t read_pass_cycles();
+  // Fixed and assured words of every enabled ID over its whole service intervals in frames
+  // first to last. Returns the intervals checked.
+  int check_service(int port, uint64_t first, uint64_t last);
+  // W - Qw - sum(grants) - OH * bursts of a map, from its records.
+  int64_t unallocated(int port, uint64_t frame) const;
+  // Worst unallocated figure over the maps whose demand exceeded their capacity.
+  int64_t worst_unallocated() const { return worst_unallocated_; }
+  int worst_unallocated_port() const { return worst_port_; }
+  uint64_t worst_unallocated_frame() const { return worst_frame_; }
+  uint64_t oversubscribed_maps() const { return oversubscribed_maps_; }
   const std::vector<GrantRecord>* records(int port, uint64_t frame) const;
   uint64_t maps_compared() const { return maps_compared_; }
   uint64_t clipped_compared() const { return clipped_compared_; }
@@ -71,12 +81,14 @@ class GrantBench {
   void sample_reports(uint64_t cycle);
   void sample_records(int port, uint64_t cycle);
   void finish_map(int port, uint64_t frame);
-  void compare(int port, const PortMap& map, const std::vector<GrantRecord>& seen);
+  int compare(int port, const PortMap& map, const std::vector<GrantRecord>& seen);
   void check_invariants(int port, const PortMap& map, const std::vector<GrantRecord>& seen);
   void adopt(int port, PortMap* map, const std::vector<GrantRecord>& seen);
   void expect_frame(int port, uint64_t frame);
   void check_burst_signals(int port, uint64_t cycle);
   void close_frame(int port, uint64_t frame);
+  void sample_yellow(uint64_t cycle);
+  void measure(int port, const PortMap& map);
 
   Harness& harness_;
   GrantModel model_;
@@ -91,6 +103,17 @@ class GrantBench {
   uint64_t clipped_compared_ = 0;
   uint64_t grants_compared_ = 0;
   uint64_t strobe_cycles_ = 0;
+  int64_t worst_unallocated_ = -1;
+  int worst_port_ = -1;
+  uint64_t worst_frame_ = 0;
+  uint64_t oversubscribed_maps_ = 0;
+  struct Release {
+    uint64_t cycle;
+    int group;
+    uint64_t bytes;
+  };
+  std::vector<Release> releases_;  // yellow first beats of the last few cycles
+  const Frame* next_out_ = nullptr;  // selected frame awaiting its first beat
 };
 
 }  // namespace ask

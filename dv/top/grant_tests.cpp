@@ -56,7 +56,8 @@ uint32_t fixed_words(GrantBench& bench, int port, int alloc, uint64_t frame) {
   return words;
 }
 
-// Every whole service interval between the frames given must carry the fixed words.
+// Every whole service interval between the frames given must carry the fixed words. A clipped
+// ID can also receive fill words, which leave its budget alone, so more is allowed.
 int check_intervals(GrantBench& bench, int port, int alloc, const Profile& profile,
                     uint64_t first, uint64_t last) {
   uint64_t interval = uint64_t(profile.interval());
@@ -66,9 +67,9 @@ int check_intervals(GrantBench& bench, int port, int alloc, const Profile& profi
     if ((start % interval + interval - phase) % interval != 0) continue;
     uint64_t words = 0;
     for (uint64_t m = start; m < start + interval; m++) words += fixed_words(bench, port, alloc, m);
-    bench.harness().check(words == profile.fixed,
+    bench.harness().check(words >= profile.fixed,
                           "port %d alloc %d: %llu fixed words in the interval of frames %llu to "
-                          "%llu, expected %u", port, alloc, (unsigned long long)words,
+                          "%llu, expected at least %u", port, alloc, (unsigned long long)words,
                           (unsigned long long)start, (unsigned long long)(start + interval - 1),
                           profile.fixed);
     checked++;
@@ -687,7 +688,8 @@ bool run_grant_test(const std::string& name, Harness& harness, int* status) {
       return true;
     }
   }
-  return false;
+  return run_grant_class_test(name, harness, status) ||
+         run_grant_traffic_test(name, harness, status);
 }
 
 }  // namespace ask

@@ -8,5 +8,7 @@ class Harness;
 
 // Runs the grant-path test of that name and returns false when there is none.
 bool run_grant_test(const std::string& name, Harness& harness, int* status);
+bool run_grant_class_test(const std::string& name, Harness& harness, int* status);
+bool run_grant_traffic_test(const std::string& name, Harness& harness, int* status);
 
 }  // namespace ask

@@ -4,9 +4,11 @@
 #include <stdexcept>
 #include <string>
 
+#include "delim_tests.h"
 #include "grant_tests.h"
 #include "harness.h"
 #include "review_tests.h"
+#include "stats_tests.h"
 #include "tests.h"
 
 #ifndef ASK_NUM_PORTS
@@ -71,7 +73,9 @@ int main(int argc, char** argv) {
     } else if (test == "random_short") {
       status = ask::test_random(harness, 2);
     } else if (!ask::run_grant_test(test, harness, &status) &&
-               !ask::run_review_test(test, harness, &status)) {
+               !ask::run_review_test(test, harness, &status) &&
+               !ask::run_stats_test(test, harness, &status) &&
+               !ask::run_delim_test(test, harness, &status)) {
       printf("unknown test '%s'\n", test.c_str());
       return 2;
     }

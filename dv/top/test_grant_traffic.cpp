@@ -1,0 +1,329 @@
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "grant_bench.h"
+#include "grant_tests.h"
+#include "harness.h"
+#include "stimulus.h"
+#include "traffic.h"
+
+namespace ask {
+
+namespace {
+
+constexpr uint32_t kAfterPass = kPassTarget + 1500;
+constexpr uint32_t kLargeDemand = 1000000;
+constexpr uint32_t kFrameWordsMax = 300;
+constexpr uint32_t kFrameWordsMin = 16;
+
+std::string compared_note(GrantBench& bench) {
+  char note[256];
+  snprintf(note, sizeof(note), "%llu maps (%llu clipped) with %llu grants compared",
+           (unsigned long long)bench.maps_compared(), (unsigned long long)bench.clipped_compared(),
+           (unsigned long long)bench.grants_compared());
+  std::string text = note;
+  if (bench.worst_unallocated_port() < 0) return text + ", no map over capacity";
+  snprintf(note, sizeof(note), ", worst unallocated %lld words (port %d frame %llu) over %llu maps "
+           "over capacity", (long long)bench.worst_unallocated(), bench.worst_unallocated_port(),
+           (unsigned long long)bench.worst_unallocated_frame(),
+           (unsigned long long)bench.oversubscribed_maps());
+  return text + note;
+}
+
+uint32_t words_of(const std::vector<GrantRecord>* records, int alloc) {
+  if (records == nullptr) return 0;
+  uint32_t words = 0;
+  for (size_t i = 1; i < records->size(); i++) {
+    if ((*records)[i].alloc == alloc) words += (*records)[i].size;
+  }
+  return words;
+}
+
+// Ethernet frames of one allocation index, all tagged with one upstream frame.
+void send_tagged(Harness& harness, int port, int terminal, int alloc, uint64_t frame,
+                 uint32_t frame_words, FrameSpec spec = FrameSpec()) {
+  spec.terminal = terminal;
+  spec.alloc = alloc;
+  spec.length = 4 * frame_words;
+  spec.id = next_frame_id();
+  FramerItem item = frame_item(spec, build_frame(spec, harness.random()));
+  for (FramerWord& word : item.words) word.frame_tag = int(frame & 3);
+  harness.framer(port).send(item);
+}
+
+// Frames whose used words, encapsulation included, add up to the target where it allows.
+std::vector<uint32_t> split_words(uint32_t target, uint32_t encap) {
+  std::vector<uint32_t> frames;
+  uint32_t whole = kFrameWordsMax + encap;
+  while (target >= 2 * whole) {
+    frames.push_back(kFrameWordsMax);
+    target -= whole;
+  }
+  if (target >= whole) {
+    uint32_t first = target / 2 - encap;
+    frames.push_back(first);
+    target -= first + encap;
+  }
+  if (target > 0) frames.push_back(std::max(kFrameWordsMin, target > encap ? target - encap : 0));
+  return frames;
+}
+
+// TRAFFIC MONITORING
+struct MonitoredId {
+  int port;
+  int alloc;
+  int terminal;
+  Profile profile;
+};
+
+enum class Use { Fill, Edge, Short, Half, Idle };
+
+const char* use_name(Use use) {
+  switch (use) {
+    case Use::Fill: return "fill";
+    case Use::Edge: return "fill to the idle count";
+    case Use::Short: return "one word short";
+    case Use::Half: return "half";
+    default: return "idle";
+  }
+}
+
+int test_monitor(Harness& harness) {
+  GrantBench bench(harness);
+  bench.reset();
+  harness.set_watchdog(40 * kFrameCycles);
+
+  const uint32_t idle_words[] = {30, 0};
+  const uint32_t encap_words[] = {2, 1};
+  bench.write_port(1, kPortCtrl, 3);
+  for (int p = 0; p < 2; p++) {
+    bench.write_port(p, kPortIdleWords, idle_words[p]);
+    bench.write_port(p, kPortEncapWords, encap_words[p]);
+  }
+
+  std::vector<MonitoredId> ids;
+  for (int p = 0; p < 2; p++) {
+    Profile probed;
+    probed.terminal = 3;
+    probed.mode = 1;
+    probed.monitor_step = p == 0 ? 400 : 120;
+    probed.assured = p == 0 ? 3000 : 800;
+    probed.non_assured = p == 0 ? 2000 : 500;
+    probed.maximum = p == 0 ? 8000 : 2000;
+    probed.weight = 4;
+    probed.interval_log = 2;
+    probed.enable = true;
+    ids.push_back({p, 7, 3, probed});
+
+    Profile steady;
+    steady.terminal = 4;
+    steady.mode = 1;
+    steady.monitor_step = p == 0 ? 300 : 90;
+    steady.fixed = 200;
+    steady.non_assured = p == 0 ? 5000 : 1000;
+    steady.maximum = p == 0 ? 5000 : 1500;
+    steady.weight = 9;
+    steady.enable = true;
+    ids.push_back({p, 8, 4, steady});
+  }
+  for (const MonitoredId& id : ids) bench.write_profile(id.port, id.alloc, id.profile);
+
+  // What each ID does with its grant, frame by frame from the first.
+  std::vector<Use> plan = {Use::Fill, Use::Fill, Use::Edge, Use::Fill, Use::Fill, Use::Short,
+                           Use::Fill, Use::Idle, Use::Idle, Use::Idle, Use::Idle, Use::Idle,
+                           Use::Fill, Use::Fill, Use::Fill, Use::Edge, Use::Fill, Use::Half,
+                           Use::Fill, Use::Fill};
+  uint64_t first = bench.frame() + 2;
+  uint64_t last = first + plan.size() - 1;
+  std::vector<uint64_t> probes;
+  for (uint64_t frame = first; frame <= last; frame++) {
+    bench.run_to(frame, 200);
+    Use use = plan[frame - first];
+    for (const MonitoredId& id : ids) {
+      uint32_t granted = words_of(bench.records(id.port, frame), id.alloc);
+      uint32_t idle = idle_words[id.port];
+      uint32_t target = 0;
+      switch (use) {
+        case Use::Fill: target = granted; break;
+        case Use::Edge: target = granted > idle ? granted - idle : 0; break;
+        case Use::Short: target = granted > idle + 1 ? granted - idle - 1 : 0; break;
+        case Use::Half: target = granted / 2; break;
+        case Use::Idle: target = 0; break;
+      }
+      for (uint32_t words : split_words(target, encap_words[id.port])) {
+        send_tagged(harness, id.port, id.terminal, id.alloc, frame, words);
+      }
+      printf("port %d alloc %d frame %llu: %u words granted, %s (%u words), estimate %llu\n",
+             id.port, id.alloc, (unsigned long long)frame, granted, use_name(use), target,
+             (unsigned long long)bench.model().estimate(id.port, id.alloc));
+    }
+    bench.run_to(frame, kAfterPass);
+    bench.check_irq();
+  }
+  bench.run_to(last + 3, 100);
+
+  // While idle, the probed ID gets its probe in the first frame of each interval and
+  // nothing in the others, once the estimate has fallen.
+  int probes_seen = 0;
+  for (uint64_t frame = first + 11; frame <= first + 14 && frame <= last; frame++) {
+    for (const MonitoredId& id : ids) {
+      if (id.alloc != 7) continue;
+      uint32_t words = words_of(bench.records(id.port, frame), id.alloc);
+      bool opens = (frame - uint64_t(id.profile.phase)) % 4 == 0;
+      uint32_t expected = opens ? id.profile.monitor_step : 0;
+      probes_seen += opens ? 1 : 0;
+      harness.check(words == expected, "port %d alloc %d frame %llu: %u words while idle, "
+                    "expected %u", id.port, id.alloc, (unsigned long long)frame, words, expected);
+    }
+  }
+  printf("grant_monitor: %d probes checked while idle\n", probes_seen);
+  return harness.finish("grant_monitor", compared_note(bench));
+}
+
+// CONGESTION SCALING
+struct GroupLoad {
+  int vid;
+  uint32_t lower;
+  uint32_t upper;
+  uint32_t yellow_frames;  // 1,500-byte frames of DEI 1 per port
+};
+
+int test_congestion(Harness& harness) {
+  GrantBench bench(harness);
+  bench.reset();
+  harness.set_watchdog(30 * kFrameCycles);
+  std::mt19937& random = harness.random();
+
+  // VID 100 + g goes to queue g and group g, on a color-aware policer that never runs dry,
+  // so DEI 1 makes a frame yellow.
+  OpenSetup setup;
+  setup.vids = {100, 101, 102, 103};
+  setup.policers = 4;
+  setup.queues = 4;
+  open_setup(harness, setup);
+  for (int i = 0; i < 4; i++) {
+    harness.table_write(kTablePolicerConfig, uint32_t(i),
+                        policer_row(kRateUnlimited, kRateUnlimited, kBurstMax, kBurstMax, false,
+                                    true, true));
+  }
+
+  // Group 0 is not scaled, 1 stays below its lower threshold, 2 lies between, 3 goes above.
+  const GroupLoad loads[] = {{100, 0, 0, 4},
+                             {101, 400000, 800000, 4},
+                             {102, 20000, 300000, 8},
+                             {103, 10000, 60000, 8}};
+  bench.wait_quiet_time();
+  for (int g = 0; g < 4; g++) {
+    Row row;
+    row.set(0, 21, loads[g].lower);
+    row.set(21, 21, loads[g].upper);
+    harness.table_write(kTableGroupScaling, uint32_t(g), row);
+  }
+
+  // Per port, one ID per group with every class, each on its own terminal.
+  for (int p = 0; p < bench.ports(); p++) {
+    for (int g = 0; g < 4; g++) {
+      Profile profile;
+      profile.terminal = 10 + g;
+      profile.group = g;
+      profile.fixed = 500;
+      profile.assured = 700;
+      profile.non_assured = 4000;
+      profile.maximum = 9000;
+      profile.weight = 10 + 20 * g;
+      profile.mode = 0;
+      profile.enable = true;
+      bench.write_profile(p, 20 + g, profile);
+    }
+  }
+
+  uint64_t first = bench.frame() + 1;
+  uint64_t last = first + 8;
+  for (int p = 0; p < bench.ports(); p++) {
+    for (uint64_t frame = first - 1; frame <= last + 2; frame++) {
+      for (int g = 0; g < 4; g++) {
+        bench.framer(p).schedule(frame * kFrameCycles + 3000 + 500 * uint32_t(g),
+                                 queue_report_word(10 + g, 20 + g, int(frame & 3), kLargeDemand));
+      }
+    }
+  }
+
+  // Yellow builds while the uplink is held, then drains at line rate while more arrives,
+  // so the depths move across frame starts.
+  harness.uplink().set_mode(ReadyMode::Stalled);
+  for (uint64_t frame = first; frame <= last; frame++) {
+    bench.run_to(frame, 10);
+    if (frame == first + 3) harness.uplink().set_mode(ReadyMode::LineRate);
+    if (frame == first + 6) harness.uplink().set_mode(ReadyMode::Stalled);
+    for (int p = 0; p < bench.ports(); p++) {
+      for (int g = 0; g < 4; g++) {
+        uint32_t count = frame < first + 3 ? loads[g].yellow_frames : loads[g].yellow_frames / 3;
+        for (uint32_t k = 0; k < count; k++) {
+          FrameSpec spec;
+          spec.vid = loads[g].vid;
+          spec.dei = k % 5 != 0;
+          spec.length = 1500;
+          spec.terminal = int(random() % 4);
+          spec.alloc = 300;
+          send_frame(harness, p, spec, 100 + random() % 400);
+        }
+      }
+    }
+    bench.run_to(frame, kAfterPass);
+    bench.check_irq();
+    const PortMap* map = bench.model().map(0, frame + 2);
+    if (map != nullptr) {
+      printf("frame %llu: yellow depths %llu %llu %llu %llu, scales %u %u %u %u\n",
+             (unsigned long long)frame, (unsigned long long)bench.model().group_yellow(0),
+             (unsigned long long)bench.model().group_yellow(1),
+             (unsigned long long)bench.model().group_yellow(2),
+             (unsigned long long)bench.model().group_yellow(3), map->scale[0], map->scale[1],
+             map->scale[2], map->scale[3]);
+    }
+  }
+  bench.run_to(last + 3, 100);
+
+  // Fixed and assured words are never scaled, whatever the group's depth.
+  int below = 0;
+  int between = 0;
+  int above = 0;
+  for (uint64_t frame = first + 2; frame <= last + 2; frame++) {
+    for (int p = 0; p < bench.ports(); p++) {
+      const PortMap* map = bench.model().map(p, frame);
+      if (map == nullptr || !map->built) continue;
+      for (int g = 0; g < 4; g++) {
+        uint32_t words = words_of(bench.records(p, frame), 20 + g);
+        harness.check(words >= 1201, "port %d group %d frame %llu: %u words, below the poll, "
+                      "fixed and assured 1,201", p, g, (unsigned long long)frame, words);
+        uint32_t scale = map->scale[g];
+        below += scale == kScaleOne && g > 0 ? 1 : 0;
+        between += scale > 0 && scale < kScaleOne ? 1 : 0;
+        above += scale == 0 ? 1 : 0;
+      }
+    }
+  }
+  harness.check(below > 0 && between > 0 && above > 0,
+                "the groups did not cover every scale region (%d below, %d between, %d above)",
+                below, between, above);
+  char note[96];
+  snprintf(note, sizeof(note), ", %d maps below, %d between and %d above the thresholds", below,
+           between, above);
+  return harness.finish("grant_congestion", compared_note(bench) + note);
+}
+
+}  // namespace
+
+bool run_grant_traffic_test(const std::string& name, Harness& harness, int* status) {
+  if (name == "grant_monitor") {
+    *status = test_monitor(harness);
+  } else if (name == "grant_congestion") {
+    *status = test_congestion(harness);
+  } else {
+    return false;
+  }
+  return true;
+}
+
+}  // namespace ask
