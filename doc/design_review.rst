@@ -65,8 +65,9 @@ Plan review
        strips encapsulation words that the grant paid for.
      - high
      - Used words add a per-port number of encapsulation words per frame.
-     - Not covered yet: the parser adds ``ENCAP_WORDS`` to its used-word
-       events, but traffic-monitoring estimates are not built.
+     - ``top-grant-monitor`` (monitoring IDs whose grants are filled with
+       frames plus ``ENCAP_WORDS`` of 2 and 1 keep growing),
+       ``unit-mapdem-dem``
    * - R6
      - Runts exhausted the buffer, taking a cell per cycle against half a
        cell of reclaim.
@@ -80,8 +81,7 @@ Plan review
      - medium
      - Overhead is reserved class by class and unused reservations are
        released before the fill.
-     - Guaranteed reservation: ``unit-dba-random``. The later classes and the
-       release step are not built, so the case itself has no test yet.
+     - ``top-grant-classes`` (the case itself on port 2), ``unit-dba-share``
    * - R8
      - The cell-ownership invariant left out frames in the decision path.
      - low
@@ -95,12 +95,14 @@ Plan review
      - Counters did not fit the 16-bit address space.
      - low
      - Counters are read through an indirect window with a 64-bit snapshot.
-     - Not covered yet: the per-VLAN and per-ID counters are not built.
+     - ``top-stats-race``, ``top-stats-grant``, ``unit-stat-line-rate``,
+       ``unit-stat-grant``
    * - R10
      - The fill sweep could stop with exactly one overhead unallocated.
      - low
      - A remainder too small to open a burst extends the last open grant.
-     - Not covered yet: the fill step is not built.
+     - ``top-grant-classes`` (the case itself on port 3), ``unit-dba-share``,
+       ``top-grant-unallocated``
 
 Second reading
 --------------
@@ -145,19 +147,17 @@ Second reading
      - An idle traffic-monitoring ID without fixed words could reach an
        estimate of zero and never be granted again.
      - medium
-     - Settled in the interface note: estimates change only in frames with a
-       grant, and the first frame of each interval adds a probe of
-       ``monitor_step`` words.
-     - Not covered yet: traffic-monitoring estimates are not built. The case
-       is in the test plan.
+     - Estimates change only in frames with a grant, and the first frame of
+       each interval adds a probe of ``monitor_step`` words.
+     - ``top-grant-monitor`` (an ID going idle, probed and resuming),
+       ``unit-mapdem-dem``
    * - S5
      - Best effort received words while a non-assured request was still
        unmet after the two weighted rounds.
      - medium
-     - Settled in the interface note: a third sweep gives what is left to
-       unmet non-assured requests before best effort.
-     - Not covered yet: the non-assured and best-effort classes are not
-       built. The case is in the test plan.
+     - A third sweep gives what is left to unmet non-assured requests before
+       best effort.
+     - ``top-grant-classes`` (port 0), ``unit-dba-share``
    * - S6
      - A report decoded after a frame boundary was charged only against
        grants after its arrival frame, so the same demand was granted twice.
@@ -165,3 +165,126 @@ Second reading
      - Reports carry the frame in which they were sent, and demand subtracts
        the selected grants of every frame after that one.
      - ``unit-mapdem-dem``, ``top-grant-report-collision``
+
+Review of the allocation classes
+--------------------------------
+
+The rules for the assured, non-assured and best-effort classes, congestion
+scaling, the fill step and traffic-monitoring estimates were reviewed in the
+same way before their RTL was written, by a reviewer who saw only the
+requirements and the interface note. Cases C3, C4, C9 and C11 changed the
+rules. The others are listed as known issues with the reason they stay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - Overhead is reserved for every terminal with a guaranteed request
+       before the clip, so a terminal whose poll is clipped away still holds
+       an overhead. A one-frame ID with 38,000 fixed words beside 127 polled
+       terminals ended 137 fixed words short although the load fits.
+     - high
+     - None yet. Reserving overhead in serving order needs a per-terminal
+       first level in the cut scan. Listed as a known issue.
+     - Not covered.
+   * - C2
+     - A poll clipped in the first frame of its interval is not carried over,
+       so an ID with no report behind a large fixed ID is never polled.
+     - high
+     - None yet. A pending poll per ID is needed. Listed as a known issue.
+     - Not covered.
+   * - C3
+     - At the cut level, one ID's late assured request of 100,000 words took
+       another ID's 10,000 fixed words in index order.
+     - high
+     - Within one ``frames_left`` level, poll and fixed words of every ID are
+       served before any assured words.
+     - ``unit-dba-clip``, ``top-grant-classes``
+   * - C4
+     - Demand counted report words as data, so two queued words were never
+       granted while the ID was polled every frame.
+     - high
+     - ``S`` counts the data words of the selected grants, one report word
+       less for each grant that carries ``report_req``.
+     - ``unit-mapdem-dem``, ``top-grant-report-collision``
+   * - C5
+     - Used words are counted in the frame of each Ethernet frame's first
+       word, so a fully used grant that holds no frame start shows no use and
+       the estimate falls to zero.
+     - high
+     - None yet. Counting each word under its own frame tag needs per-frame
+       events from the parser. Listed as a known issue.
+     - Not covered.
+   * - C6
+     - The monitoring probe is guaranteed and never scaled, so probing IDs of
+       a congested group still take fiber time.
+     - high
+     - None. The probe is what keeps an idle ID from starving (S4). Listed
+       as a known issue.
+     - Not covered.
+   * - C7
+     - With an empty fallback map handed over, it was unclear whether budgets
+       fall.
+     - medium
+     - Budgets fall by the computed guaranteed grant whether or not the map
+       is selected.
+     - ``top-grant-deadline``
+   * - C8
+     - When the non-assured step has no room, the fill serves best effort
+       ahead of non-assured requests in index order.
+     - medium
+     - None yet. A fill in class order needs three sweeps. Listed as a
+       known issue.
+     - Not covered.
+   * - C9
+     - A scaling row with ``Up <= Lo`` had two readings and divided by zero
+       or a negative span.
+     - medium
+     - Such a row is refused with the table error. ``K`` is 33 bits wide.
+     - ``unit-mapdem-map``
+   * - C10
+     - The room can be negative (a long quiet window, many polled
+       terminals).
+     - medium
+     - Every step then grants nothing, and the fill gives ``max(0, F)``.
+       A quiet window longer than a low-rate frame stays listed.
+     - ``unit-dba-quiet``
+   * - C11
+     - A grant of at most ``IDLE_WORDS`` counted as filled with nothing used,
+       so an idle ID's estimate grew.
+     - medium
+     - A grant counts as filled only when some words were used.
+     - ``unit-mapdem-dem``, ``top-grant-monitor``
+   * - C12
+     - Fill words are not charged to the budgets, and ``report_req`` on a
+       fill grant was undefined.
+     - low
+     - ``report_req`` is set only when the guaranteed grant holds the report
+       word. Fill words stay uncharged, so an interval can receive a few
+       words more than its budget.
+     - ``top-grant-classes``
+   * - C13
+     - The extension stops at the ID's maximum, so a map can leave exactly
+       one overhead unallocated.
+     - low
+     - None. The extension follows R10. Such maps are counted by the
+       unallocated-word measurement.
+     - ``top-grant-unallocated``
+   * - C14
+     - The 32-bit charged total wraps after about 14 s without a report, and
+       an old demand returns.
+     - low
+     - None yet. Listed as a known issue.
+     - Not covered.
+   * - C15
+     - The rotating index ``M mod ALLOCS_PER_PORT`` barely moves when only a
+       few low indices are used, so one of them is clipped in most frames.
+     - low
+     - None yet. Listed as a known issue.
+     - Not covered.

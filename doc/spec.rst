@@ -129,10 +129,13 @@ frame it drives the burst-receiver strobe and the expected-burst windows, and
 it attributes the framer's delimiter reports to bursts to record one outcome
 per burst.
 
-Only the fixed class, with its service intervals and the report-word poll, is
-built today. The assured, non-assured and best-effort classes, congestion
-scaling, traffic-monitoring estimates and the fill step are listed in the
-README's known issues.
+The pass serves the classes in order. It builds every port's guaranteed
+grants and fallback map first, then, port by port, the non-assured and
+best-effort steps with their weighted rounds, the release of unused overhead
+reservations and the fill, and last the full maps. The mapper scales the
+non-assured and best-effort requests of each ID by its congestion group's
+yellow depth at frame start, and the demand tracker gives each ID either its
+reported demand or its traffic-monitoring estimate.
 
 Configuration
 -------------

@@ -81,14 +81,20 @@ follows:
   the first to sample it high.
 * A write outside a field's legal range is judged on the field's bits only.
   Bits outside the listed fields are ignored, as for any other write.
-* ``IRQ_ENABLE`` holds bits 19:0 only, the same bits as ``IRQ_STATUS``.
+* ``IRQ_ENABLE`` holds bits 27:0, the same bits as ``IRQ_STATUS``, in every
+  build. Only ``IRQ_STATUS`` keeps the bits of missing ports at zero.
 * Frame lengths in the scheduler's deficit count include the FCS, like every
   other length in the specification.
 * Frames sent before ``init_done`` are untagged and take default VID 0, which
   the cleared membership row admits, so the ingress checks and the statement
   that such frames are dropped as invalid VLAN agree.
-* ``STATUS.table_error`` is not checked, because the specification does not
-  say when it is set or cleared.
+* A group scaling row with ``Up > 0`` and ``Up <= Lo`` is refused by its
+  owner, so ``TBL_CMD`` is answered OKAY and ``STATUS.table_error`` is set when
+  the command completes. The row keeps its old value. A command answered
+  SLVERR leaves ``table_error`` as it was, and an accepted one clears it. We
+  check ``table_error`` only once ``table_busy`` has been seen low.
+* A counter command written before ``init_done`` still has ``stat_busy`` set
+  two cycles later, because it waits for the counters to be cleared.
 * Membership, admission and scheduling rows are written only while no frame
   is near its decision, because their timing is only bounded to eight cycles.
 * The pacer credit of the next cycle is ``min(credit + rate - debit, rate)``,
@@ -117,7 +123,12 @@ test                          what it checks                                    
                               back-to-back accesses, a read and a write in one cycle, every
                               table row format, read-only tables, bad table numbers and
                               indices, busy commands, an access in cycle 0, a table command
-                              before ``init_done``, W1C bits and ``irq``, ``FRAME_NUMBER``
+                              before ``init_done``, W1C bits and ``irq``, ``FRAME_NUMBER``,
+                              VLAN rows naming a policer beyond the build and group scaling
+                              rows with ``Up <= Lo`` (response, ``table_error``, row kept),
+                              empty drift and ranging queues, counter snapshots of unused
+                              rows, counter rows out of range, a counter command and an
+                              index write while ``stat_busy`` is set
 ``top-regs-rinit``            the same from a random initial state                             control state is reset
 ``top-line-rate``             four ports of back-to-back 64-byte frames over 64 contexts,      line-rate target
                               every frame decided, measured decisions per second
@@ -168,6 +179,10 @@ test                          what it checks                                    
                               ``W + 4``, each at least twice for a row turning invalid and
                               for one turning valid again, valid rows differing in queue
                               and re-marking
+``top-layout-policer-index``  VLAN rows naming policer 512, 513, 612 and 4,095 on the layout   VLAN policer range
+                              build, valid and invalid, over a written row and an empty one,
+                              then 511, 256 and 0, with the response, ``STATUS.table_error``
+                              and the row read back after every command
 ============================= ================================================================ ===========================
 
 Every frame test ends by comparing all drop counters, the frame-path bits of
@@ -205,6 +220,9 @@ test                          result  note
                                       that fits only once the head is released
 ``top-runt-flood``            PASS    4,608 runts, 343 good frames out
 ``top-vlan-write-race``       PASS
+``top-layout-policer-index``  FAIL    every refused row gets SLVERR and stays unchanged, and
+                                      511 is accepted, but ``STATUS.table_error`` stays low
+                                      after a refusal
 ============================= ======= ========================================================
 
 Earlier runs found three faults that are now fixed: ``IRQ_ENABLE`` kept bits
@@ -220,11 +238,16 @@ The grant path is checked at the ports of ``ask_top`` against a second model,
 of the interface specification. It shares the harness, the framer agents and
 the register model with the frame-path tests. At every frame start the model
 reads the port registers and the profile rows that the register model holds,
-runs the pass for frame ``N + 2`` of every port (budgets, requests, room, cut
-by ``frames_left`` from the rotating index, placement), and selects each map
-at the port's deadline. It also keeps the demand state per allocation ID, the
-delimiter reports per frame, one outcome per burst at its recording cycle,
-the terminal rows and the grant-path bits of ``IRQ_STATUS``.
+runs the pass for frame ``N + 2`` of every port, and selects each map at the
+port's deadline. The pass follows the interface note step by step: budgets
+and polls, demand, congestion scales, the guaranteed step with its cut by
+``frames_left`` from the rotating index, the non-assured and best-effort
+steps with their two weighted rounds and sweep, the fill with the last open
+grant, and placement of both the full and the fallback map. It also keeps the
+reports and monitoring estimates per allocation ID, the used words of every
+ID per frame from the framer words it sees, the delimiter reports per frame,
+one outcome per burst at its recording cycle, the terminal rows and the
+grant-path bits of ``IRQ_STATUS``.
 
 Testbench
 ---------
@@ -234,7 +257,10 @@ monitor. It
 
 * collects the grant records of every port, with ``tl_framer_grant_ready``
   high or random, and compares each map with the model record by record
-  (alloc, start, size, report_req, quiet, last, fallback);
+  (alloc, start, size, report_req, quiet, last, fallback). After a map
+  differs, the model takes the records that went out for the demand charges,
+  estimates, strobes and delimiters that follow, so one fault is reported
+  once;
 * checks the map invariants on the records alone: no two grants overlap, no
   grant enters the quiet window, every burst has ``guard + preamble +
   delimiter`` free words before its first grant, and the quiet window, the
@@ -245,7 +271,14 @@ monitor. It
 * passes every queue report and delimiter report seen at the framer inputs to
   the model with its cycle;
 * reads ``IRQ_STATUS``, the terminal rows and the demand rows and compares the
-  fields the model has settled.
+  fields the model has settled;
+* hands the model the yellow depth of every congestion group for the next
+  pass, taken from the frame-path model one cycle before the frame starts;
+* checks, when a test asks, that every enabled ID gets its fixed words and its
+  assured words up to demand over each whole service interval, from the
+  records alone (``GrantBench::check_service`` states which demand it uses);
+* measures the unallocated words ``W - Qw - sum(grants) - OH * bursts`` of
+  every full map whose demand exceeds capacity, from the records.
 
 ``GrantFramer`` in ``dv/top/grant_framer.*`` adds the report side to each
 port's framer. By default every terminal's delimiter is found on its expected
@@ -279,12 +312,12 @@ Reading of the specification
   must be selected. Below it the model accepts the full map unmarked, or the
   fallback or an empty map marked, and resolves the choice from the first
   record before anything depends on it.
-* The words charged to the demand tracker are the whole grant, report word
-  included. A demand row is read in frame ``K`` before the deadline, with no
-  report for the ID since ``K`` began, and must hold the last report ``R``,
-  ``S`` as the words of the ID in the selected maps of frames ``t + 1`` to
-  ``K + 1``, and the tag ``t mod 4``. Rows of IDs that never had a report are
-  not compared.
+* The words charged to the demand tracker are data words, the grant less one
+  report word for each record with ``report_req``. A demand row is read in
+  frame ``K`` before the deadline, with no report for the ID since ``K``
+  began, and must hold the last report ``R``, ``S`` as the data words of the
+  ID in the selected maps of frames ``t + 1`` to ``K + 1``, and the tag
+  ``t mod 4``. Rows of IDs that never had a report are not compared.
 * A delimiter outcome is recorded in the first cycle of word ``last + 1 +
   REPORT_LAG`` of the map's frame, where ``last`` is the end of the burst's
   span. The tests keep every report at least 20 words away from that cycle.
@@ -293,60 +326,128 @@ Reading of the specification
   ``FAULT_LIMIT``.
 * A window that would start before word 0 or end after the frame is cut to
   the frame. The tests do not rely on this.
+* A clipped map releases the overhead reserved for terminals that were cut to
+  nothing, and the fill gives it to the cut requests. Fixed-only profiles
+  therefore give the same maps as before only when nothing is clipped, and
+  ``top-grant-intervals`` asks for at least the fixed words per interval.
+* The used words of a frame are counted at its end word, under the
+  allocation index and tag of its first word. The tests send the frames
+  tagged ``f`` wholly inside frame ``f``, well before the limit of cycle
+  ``38,880 (f + 2) - 4``, and keep ``ENCAP_WORDS`` and ``IDLE_WORDS`` fixed
+  while they run.
+* The yellow depth ``Y`` sampled at frame start ``F`` counts the yellow and
+  re-marked red frames admitted at ``A <= F - 1`` less those whose first beat
+  was accepted at ``U <= F - 2``. The frame-path model releases in cycle
+  ``U + 4``, so the bench takes the last three first beats off its depth.
 
 Tests
 -----
 
-All grant tests run on the full build, with seed 1, and are listed in
+All grant tests run on the full build with fixed seeds, and are listed in
 ``dv/top/grant.mk`` (``make grant-test`` runs them alone).
 
-==================================== ============================================================== =================================
-test                                 what it checks                                                 covers
-==================================== ============================================================== =================================
-``top-grant-maps``                   random profiles on all four ports (one at the low rate, one    map contents, placement, handover
-                                     with a quiet window every other frame, other overheads), a
-                                     large interval that overbooks its frames, profile changes
-                                     with intervals open, ``clipped`` bits after every pass, and
-                                     the handover start cycle
-``top-grant-intervals``              ID A with 100,000 words per four frames beside ID B with       service intervals, cut by
-                                     1,000 per frame (B gets 1,000 in every frame), six aligned     ``frames_left``, rotating index
-                                     two-frame intervals served from the rotating index, four
-                                     intervals near a whole low-rate frame each, staggered
-                                     phases, and the fixed words of every whole interval
-``top-grant-all-ids``                512 IDs per port on 128 terminals, one-frame intervals,        pass time target, R1 maps
-                                     random queue reports, ``PASS_CYCLES`` against 30,000 at both
-                                     rates, clipped maps at the low rate
-``top-grant-report-collision``       a report for one ID in every cycle of the pass, reports        report met by the pass, demand
-                                     naming the frame before, a report for a disabled ID, demand
-                                     rows over three frames, ``REPORTS_IGNORED`` and its bit
-``top-grant-strobes``                strobe offsets 0, 1, 2 and 5, tolerances 4 to 12 with          strobes and windows
-                                     overlapping windows of one-word bursts, quiet windows of
-                                     several periods, both rates
-``top-grant-rate-switch``            two ports moved to the low rate, one of them back again,       rate change with old maps due
-                                     while maps built at the old rate are due, delimiters at
-                                     each map's rate
-``top-grant-deadline``               ``DEADLINE`` two cycles below ``PASS_CYCLES`` on one port      fallback map, ``pass_late``
-                                     and 64 on another, marked maps, ``pass_late`` bits, demand
-                                     charged for an empty map, full maps again afterwards
-``top-grant-reset``                  reset during a handover and again during a pass, an            reset of the grant path
-                                     ``IRQ_STATUS`` read right after reset, empty maps for frames
-                                     1 and 2, new profiles afterwards, from a random initial state
-``top-grant-delimiter-on-time``      delimiters at ``D + TOLERANCE`` and ``D - TOLERANCE``, a       on-time outcome, count cleared
-                                     missing last burst cleared by the next on-time one
-``top-grant-delimiter-outside``      delimiters one word before and after the window, and two       out-of-window outcome
-                                     words outside on another terminal
-``top-grant-delimiter-late-short``   the delimiter of a one-word burst after its grant, inside      attribution by span
-                                     its span and inside the next terminal's window, with the
-                                     next terminal on time and then missing
-``top-grant-delimiter-missing``      one terminal missing for two frames, a delimiter presented     missing outcome, report lag
-                                     after its outcome was recorded
-``top-grant-delimiter-ranging``      reports inside the quiet window, one on its last word, the     ranging bit
-                                     bit cleared and set again, and the burst outcomes beside
-                                     them
-``top-grant-delimiter-suppress``     ``FAULT_LIMIT`` 2, suppression from the next pass, the         suppression and clearing
-                                     ``delim_fault`` bit, clearing through the terminal row and
-                                     the terminal back in the maps
-==================================== ============================================================== =================================
+====================================== ============================================================== =================================
+test                                   what it checks                                                 covers
+====================================== ============================================================== =================================
+``top-grant-maps``                     random profiles on all four ports (one at the low rate, one    map contents, placement, handover
+                                       with a quiet window every other frame, other overheads), a
+                                       large interval that overbooks its frames, profile changes
+                                       with intervals open, ``clipped`` bits after every pass, and
+                                       the handover start cycle
+``top-grant-intervals``                ID A with 100,000 words per four frames beside ID B with       service intervals, cut by
+                                       1,000 per frame (B gets 1,000 in every frame), six aligned     ``frames_left``, rotating index
+                                       two-frame intervals served from the rotating index, four
+                                       intervals near a whole low-rate frame each, staggered
+                                       phases, and the fixed words of every whole interval
+``top-grant-all-ids``                  512 IDs per port on 128 terminals, one-frame intervals,        pass time target, R1 maps
+                                       random queue reports, ``PASS_CYCLES`` against 30,000 at both
+                                       rates, clipped maps at the low rate
+``top-grant-report-collision``         a report for one ID in every cycle of the pass, reports        report met by the pass, demand
+                                       naming the frame before, a report for a disabled ID, demand
+                                       rows over three frames, ``REPORTS_IGNORED`` and its bit
+``top-grant-strobes``                  strobe offsets 0, 1, 2 and 5, tolerances 4 to 12 with          strobes and windows
+                                       overlapping windows of one-word bursts, quiet windows of
+                                       several periods, both rates
+``top-grant-rate-switch``              two ports moved to the low rate, one of them back again,       rate change with old maps due
+                                       while maps built at the old rate are due, delimiters at
+                                       each map's rate
+``top-grant-deadline``                 ``DEADLINE`` two cycles below ``PASS_CYCLES`` on one port      fallback map, ``pass_late``
+                                       and 64 on another, marked maps, ``pass_late`` bits, demand
+                                       charged for an empty map, full maps again afterwards
+``top-grant-reset``                    reset during a handover and again during a pass, an            reset of the grant path
+                                       ``IRQ_STATUS`` read right after reset, empty maps for frames
+                                       1 and 2, new profiles afterwards, from a random initial state
+``top-grant-delimiter-on-time``        delimiters at ``D + TOLERANCE`` and ``D - TOLERANCE``, a       on-time outcome, count cleared
+                                       missing last burst cleared by the next on-time one
+``top-grant-delimiter-outside``        delimiters one word before and after the window, and two       out-of-window outcome
+                                       words outside on another terminal
+``top-grant-delimiter-late-short``     the delimiter of a one-word burst after its grant, inside      attribution by span
+                                       its span and inside the next terminal's window, with the
+                                       next terminal on time and then missing
+``top-grant-delimiter-missing``        one terminal missing for two frames, a delimiter presented     missing outcome, report lag
+                                       after its outcome was recorded
+``top-grant-delimiter-ranging``        reports inside the quiet window, one on its last word, the     ranging bit
+                                       bit cleared and set again, and the burst outcomes beside
+                                       them
+``top-grant-delimiter-suppress``       ``FAULT_LIMIT`` 2, suppression from the next pass, the         suppression and clearing
+                                       ``delim_fault`` bit, clearing through the terminal row and
+                                       the terminal back in the maps
+``top-grant-classes``                  non-assured shares that meet a request exactly at the end of   allocation classes, S5, R7, R10
+                                       the first round and miss another by one word, words left
+                                       after both rounds going to non-assured requests before best
+                                       effort (S5), best effort shared by weight, rounds with zero
+                                       weight sum, 28 terminals with 38,500 guaranteed words beside
+                                       100 best-effort terminals with no clip (R7), and 12 words
+                                       left at a 12-word overhead going to the last open grant (R10)
+``top-grant-congestion``               yellow frames held in the buffer and drained at line rate      congestion scaling
+                                       while the pass runs, groups below, between and above their
+                                       thresholds and one unscaled, scales from the depths at frame
+                                       start, fixed and assured words never scaled
+``top-grant-monitor``                  traffic monitoring on both rates with ``IDLE_WORDS`` and       monitoring estimates, S4
+                                       ``ENCAP_WORDS``, grants filled, filled to the idle count and
+                                       one word short, an ID going idle, probed once per interval
+                                       and resuming (S4), half-filled grants
+``top-grant-report-collision-classes`` ``top-grant-report-collision`` with fixed, assured,            report met by the pass, every
+                                       non-assured and best-effort words all taken from demand        class on demand
+``top-grant-unallocated``              random over-subscribed loads on every port at both rates,      unallocated words per map
+                                       with and without quiet windows, fewer unallocated words than
+                                       one overhead in every map, worst map printed
+``top-grant-intervals-assured``        random loads with intervals of 1 to 64 frames, random phases,  fixed and assured service
+                                       long intervals that clip where they open, the fixed and
+                                       assured words of every whole interval
+``top-grant-pass-time``                all 2,048 IDs with random demand in every class, clipped       pass time in the worst case
+                                       maps, quiet windows, ``PASS_CYCLES`` against 30,000 after
+                                       every pass at both rates
+``top-grant-drift``                    delimiters at ``DRIFT_LIMIT - 1``, ``DRIFT_LIMIT`` and         drift events, terminal rows
+                                       ``DRIFT_LIMIT + 1`` words of both signs on every port (limits
+                                       1 to 4), one terminal outside the window and one missing,
+                                       signs swapped between frames, ``DRIFT_LIMIT`` 0, rows cleared,
+                                       then a higher limit. ``DRIFT_EVENT`` in order,
+                                       ``DRIFT_STATUS``, the drift bits and whole terminal rows
+``top-grant-event-overflow``           ten drift events per frame unread for three frames, 20         queue overflow, event read
+                                       ranging reports in one quiet window, reads placed in the       meeting a push
+                                       cycle of a push into a full and into an empty queue, both
+                                       queues drained, maps, strobes and windows compared throughout
+``top-grant-ranging-queue``            reports on the first, last and inner words of quiet windows    ranging queue
+                                       of three periods, on the first word after one, in frames
+                                       without one, and for the previous frame, ``RANGING_EVENT``
+                                       and ``RANGING_STATUS`` after every frame, the ranging bits,
+                                       and the outcomes of a terminal missing beside them
+``top-grant-handover-cut``             ``ready`` held low across the next handover start after 0, 2   handover cut
+                                       and 5 records of an 11-record map and after 0 records of 4-
+                                       and 5-record maps, one hold released before the next start,
+                                       each port's records as one stream, ``handover_cut`` bits
+====================================== ============================================================== =================================
+
+The last four tests are listed in ``dv/top/delim.mk`` with
+``top-layout-policer-index`` (``make delim-test`` runs the five). Drift
+events, both event queues and the offset and drift flag of the terminal rows
+come from ``DelimEvents`` in ``dv/model/delim_events.*``, which follows the
+grant model's maps and the delimiter reports seen at the ports. A read is
+applied to a queue before the pushes of its own AR handshake cycle. The cut
+test keeps its own grant model and collects the records of each port as one
+stream, because a cut map has no last record and drains into the next map's
+frame.
 
 Status
 ~~~~~~
@@ -357,7 +458,7 @@ test                                result  note
 ``top-grant-maps``                  PASS    the first record of every map comes in frame cycle
                                             ``HANDOVER_CYCLE + 3``, as the interface note now states
 ``top-grant-intervals``             PASS
-``top-grant-all-ids``               PASS    ``PASS_CYCLES`` 9,617 at 9.95328 Gb/s and 9,605 at 2.48832 Gb/s
+``top-grant-all-ids``               PASS    ``PASS_CYCLES`` 12,469 at 9.95328 Gb/s and 12,461 at 2.48832 Gb/s
 ``top-grant-report-collision``      PASS
 ``top-grant-strobes``               PASS
 ``top-grant-rate-switch``           PASS
@@ -369,39 +470,153 @@ test                                result  note
 ``top-grant-delimiter-missing``     PASS
 ``top-grant-delimiter-ranging``     PASS
 ``top-grant-delimiter-suppress``    PASS
+``top-grant-drift``                 PASS
+``top-grant-event-overflow``        PASS
+``top-grant-ranging-queue``         PASS
+``top-grant-handover-cut``          PASS    four maps cut, the 4-record map handed over whole
+``top-grant-classes``               PASS    no word unallocated in the 40 maps over capacity
+``top-grant-congestion``            PASS    72 group maps below, 28 between and 8 above the
+                                            thresholds
+``top-grant-monitor``               PASS
+top-grant-report-collision-classes  PASS
+``top-grant-unallocated``           PASS    no word unallocated in the 49 maps over capacity
+``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
+``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
+                                            clipped
 =================================== ======= ==========================================================
 
-Planned tests
-=============
+Top-level verification of statistics and the uplink
+===================================================
 
-These cases belong to parts that are not built yet. They are kept here so
-that the tests are written with the parts.
+The per-VLAN and per-ID counters, the gap-free uplink and the reclaim path are
+checked at the ports of ``ask_top`` with the frame-path harness. A third
+model, ``StatsModel`` in ``dv/model/stats_model.*``, keeps every counter
+update as an event with its cycle, so that a row can be evaluated as the
+snapshot of any command, clears included.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 65 15
+Testbench
+---------
 
-   * - case
-     - test to write
-     - source
-   * - traffic-monitoring collapse
-     - A backlogged traffic-monitoring ID sending minimum frames keeps its assured grant and grows toward its maximum with ``ENCAP_WORDS`` set.
-     - R5
-   * - idle monitoring ID
-     - An idle traffic-monitoring ID without fixed words reaches an estimate of zero and is still granted its probe in the first frame of each interval, then regains its assured words when traffic returns.
-     - S4
-   * - overhead reservation order
-     - 28 terminals with 38,500 guaranteed words and 8-word overheads beside 100 best-effort-only terminals: every guaranteed word is granted and no clipped bit is raised.
-     - R7
-   * - counter window
-     - 64-bit per-VLAN and per-ID counter reads that race counter updates, checking both halves of the snapshot.
-     - R9
-   * - fill remainder
-     - A directed map that ends with exactly one overhead left: the last open grant is extended and fewer than one overhead stays unallocated.
-     - R10
-   * - unmet non-assured first
-     - Three IDs of equal weight with non-assured requests of 100, 3,100 and 10,000 words and 9,000 words left after guaranteed grants: the third ID receives the 1,350 words left after the two rounds before best effort receives any.
-     - S5
+* Per-VLAN updates come from the frame model. Once the traffic has drained,
+  every frame the test sent is looked up by its identifier, and each frame
+  that reached its policer op is counted at its ``A`` in the color with which
+  it left the policer, a re-marked red frame as yellow and a dropped red frame
+  as red. Refused frames count. Frames dropped at the port or for an invalid
+  VLAN row do not.
+* Per-ID charges come from the grant model through its public interface. An
+  adapter in the test notes each port's selection cycle ``S`` from the
+  ``DEADLINE`` value that the register model holds. Once the grant bench has
+  settled which map a port handed over, record ``k`` of that map is charged in
+  ``S + 3 + k``.
+* The window is driven around the register model, which does not follow the
+  counters. A command writes ``STAT_INDEX`` and ``STAT_CMD``, polls
+  ``STATUS.stat_busy`` and reads the data registers. ``stat_busy`` must read
+  zero from ``W + 7`` for a per-VLAN row and from ``W + 516`` for a per-ID
+  row, and the unused data registers of a per-ID snapshot must read zero.
+* Every command keeps its ``W`` and the row it returned. The rows are compared
+  after the traffic by replaying the commands in order. A per-VLAN snapshot
+  holds the frames with ``A <= W + 4``, a per-ID snapshot the charges with
+  ``c <= W``, and a clear removes exactly these.
+* The uplink MAC fails every frame in which ``tvalid`` is low in a cycle after
+  its first beat and before the handshake of its ``tlast`` beat. The check
+  runs in every top-level test.
+
+Reading of the specification
+----------------------------
+
+* The gap-free test counts the gap between two first beats only when the
+  second frame was selected in the cycle after the first beat. Its queue was
+  then backlogged and only the pacer set the gap. At 25 Gb/s a frame of ``L``
+  bytes then takes ``(L + 20) / 10.046939`` cycles, and a run of such gaps may
+  lose one cycle in all to the credit it starts with.
+* The pacer holds the frame after a jumbo frame for up to 960 cycles, longer
+  than the quiet time after which the frame tests take the uplink as drained.
+  The uplink and reclaim tests wait until no frame has left for 2,000 cycles.
+* The interface note sets no limit on bad frames, so the reclaim test sends
+  them back to back on every port.
+
+Tests
+-----
+
+The tests run on the full build with seed 1 and are listed in
+``dv/top/stats.mk`` (``make stats-test`` runs them alone).
+
+====================== ============================================================== ============================
+test                   what it checks                                                 covers
+====================== ============================================================== ============================
+``top-stats-vlan``     64-byte frames back to back on four ports over VIDs that give  per-VLAN counting rules,
+                       green, yellow, re-marked red and dropped red, refusals by a    clear, row range
+                       queue with a zero admission row, untagged frames on the
+                       terminal default, an invalid row, and runt, FCS, oversize,
+                       non-member and malformed drops on a valid VID, then every
+                       frame on one VID; 14 rows read with a clear and read again,
+                       and out-of-range rows of both tables
+``top-stats-race``     one VID updated by one port, then by four, at line rate;       per-VLAN command meeting
+                       reads and clears at every ``W mod 16`` at least three times,    an update
+                       so that updates fall from eight cycles before to eight after
+                       ``W + 4``; bytes against frames in every snapshot
+``top-stats-grant``    eight IDs per port with fixed words, a maximum and a demand    per-ID counting, fallback
+                       far above it, deadlines below the pass on three ports so that   maps, per-ID command
+                       maps go out as fallback, commands aimed from four cycles        meeting a charge
+                       before a charge to three after it, every row read or cleared
+                       every third frame
+``top-uplink-gapless`` every length from 64 to 130 bytes, 24 frames of each per       gap-free uplink, pacer rate
+                       port, all four ports back to back into one queue at 25 Gb/s,
+                       then 480 frames with one in ten of 9,000 to 9,600 bytes; mean
+                       start gap per length against the pacer's, no ``tvalid`` gap
+``top-reclaim-stress`` 9,600-byte frames with FCS errors on one port while the other  reclaim queue bound, cell
+                       three send minimum frames that admission refuses, each port in conservation
+                       turn, then bad frames of 256 to 9,600 bytes on every port;
+                       then with no reserve and a stalled uplink good and bad frames
+                       until three times the buffer was sent; ``FREE_CELLS`` back to
+                       full, every good frame out, truncated or refused exactly once
+====================== ============================================================== ============================
+
+Status
+------
+
+====================== ======= =========================================================
+test                   result  note
+====================== ======= =========================================================
+``top-stats-vlan``     PASS    4,085 frames counted (1,546 green, 898 yellow, 1,641
+                               red), 14 rows read, cleared and read again
+``top-stats-race``     PASS    192 commands, each ``W mod 16`` hit at least three times
+                               by reads and by clears
+``top-stats-grant``    PASS    156 commands, charges met from four cycles before to
+                               three after, 51 full and 5 fallback maps charged
+``top-uplink-gapless`` PASS    every length within 0.01 cycles of the pacer's gap,
+                               lowest 24.98 Gb/s (69, 83 and 85 bytes), jumbo mix at
+                               line rate, no ``tvalid`` gap
+``top-reclaim-stress`` PASS    8,148 frames, 365 with FCS errors, 7,200 refused and 98
+                               truncated, ``FREE_CELLS`` back to 8,192
+====================== ======= =========================================================
+
+Earlier runs found two faults that are now fixed. ``top-stats-vlan`` saw the
+294 frames of VID 202, whose policer marks every frame red without dropping
+it, counted as red instead of yellow. On the design before the uplink change,
+``top-uplink-gapless`` saw 64- to 71-byte frames leave below line rate (24.05
+Gb/s at 67 bytes) and one frame of the jumbo mix with ``tvalid`` low for 94
+cycles. A copy of the model that takes per-VLAN snapshots one cycle late
+fails ``top-stats-race`` at ``W mod 16 = 7`` only, which is where a port 0
+update meets ``W + 5``.
+
+
+Cases from the review
+=====================
+
+The cases that waited for the allocation classes and traffic-monitoring
+estimates now have tests.
+
+============================= ========================================================= ======
+case                          test                                                      source
+============================= ========================================================= ======
+traffic-monitoring collapse   ``top-grant-monitor`` (grants filled with frames plus     R5
+                              ``ENCAP_WORDS`` keep growing the estimate)
+idle monitoring ID            ``top-grant-monitor`` (idle, probed, resuming)            S4
+overhead reservation order    ``top-grant-classes`` port 2, ``unit-dba-share``          R7
+fill remainder                ``top-grant-classes`` port 3, ``unit-dba-share``          R10
+unmet non-assured first       ``top-grant-classes`` port 0, ``unit-dba-share``          S5
+============================= ========================================================= ======
 
 Unit testbench of the buffer with the queue manager
 ===================================================

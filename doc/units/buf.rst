@@ -338,4 +338,5 @@ Not built yet
 - Reclaim runs at exactly one cell per two cycles on long chains. A second
   walker interleaved with the first would double it if the decision path ever
   needs more.
-- The unit has not been through synthesis timing or layout yet.
+- The unit has been through synthesis with the whole block, but not through
+  layout.

@@ -131,9 +131,9 @@ sends no frame op before its own clear has finished, which takes at least as
 long, and the checker asserts this.
 
 The refresh walk touches every context once in ``4 * NUM_POLICERS`` cycles
-when no table commands are waiting, far inside the 2^31-cycle clamp. In the
-layout build the policer index from the VLAN row is taken modulo
-``NUM_POLICERS``.
+when no table commands are waiting, far inside the 2^31-cycle clamp. A VLAN
+row that names a policer at or above ``NUM_POLICERS`` is refused by the
+register block, so every frame op names a context of the build.
 
 Assertions
 ----------

@@ -51,4 +51,5 @@ coverage-run:
 		>$(COVERAGE_BUILD)/build.log 2>&1 || (tail -n 40 $(COVERAGE_BUILD)/build.log; false)
 
 # runs, longest first
-	xargs -d '\n' -P $(JOBS) -I COMMAND sh -c COMMAND <$(COVERAGE_BUILD)/runs.txt
+# The longest top-level run needs up to 45 minutes with coverage on a loaded machine
+	TEST_TIMEOUT=2700 xargs -d '\n' -P $(JOBS) -I COMMAND sh -c COMMAND <$(COVERAGE_BUILD)/runs.txt

@@ -62,7 +62,8 @@ top-grant-report-collision-classes: $(GRANT_BUILD)/Vtop
 top-grant-unallocated: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_unallocated +seed=3
 # Some 70 frames, so that the 64-frame intervals close, which takes longer than the default limit.
+top-grant-intervals-assured: export TEST_TIMEOUT = 2700
 top-grant-intervals-assured: $(GRANT_BUILD)/Vtop
-	TEST_TIMEOUT=2700 $(GRANT_RUN) +test=grant_intervals_assured +seed=5
+	$(GRANT_RUN) +test=grant_intervals_assured +seed=5
 top-grant-pass-time: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_pass_time +seed=2
