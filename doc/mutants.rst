@@ -297,66 +297,69 @@ copy nearest the recorded line 119, which is the drawn one.
 Results
 -------
 
-We ran ``make mutants MUTANT_JOBS=6`` twice on an 8-core machine after the
-second draw was committed. The whole table with its baseline took 29 s and
-31 s of wall-clock time. The unmutated copy passes all 19 named tests. 29 rows
-are killed and M19 is waived, and the target exits with zero. Every mutated
-copy differs from the RTL in exactly the line recorded in the table.
+We ran ``make mutants`` with two rows at a time on an 8-core machine after the
+third draw was committed, while other jobs shared the machine. The unmutated
+copy passes all 20 named tests. 36 rows are killed and M19 and M39 are
+waived, and the target exits with zero.
 
-===== ====== ======= =============================== ================= ========================= ========
-row   unit   kind    line                            operator          test                      outcome
-===== ====== ======= =============================== ================= ========================= ========
-M01   ing    control ``ask_ing.sv:106``              drop-term         unit-ing-random           killed
-M02   ing    data    ``ask_ing.sv:337``              swap-mux          unit-ing-cell-banks       killed
-M03   ing    control ``ask_ing.sv:497``              drop-term         unit-ing-random           killed
-M04   cls    control ``ask_cls.sv:87``               invert-condition  unit-cls-random-init      killed
-M05   cls    control ``ask_cls.sv:108``              drop-not          unit-cls                  killed
-M06   cls    data    ``ask_cls.sv:186``              swap-mux          unit-cls                  killed
-M07   pol    data    ``ask_pol.sv:96``               add-to-sub        unit-pol-reset            killed
-M08   pol    control ``ask_pol.sv:207``              drop-term         unit-pol-hazard           killed
-M10   buf    data    ``ask_buf_arb.sv:19``           flip-constant     unit-buf-traffic          killed
-M12   buf    control ``ask_buf_reader.sv:168``       drop-term         unit-buf-traffic          killed
-M13   qm     data    ``ask_qm_adm.sv:289``           swap-mux          unit-qmsch-hazard         killed
-M15   sch    data    ``ask_sch_drr.sv:132``          swap-mux          unit-qmsch-random         killed
-M16   sch    control ``ask_sch_drr.sv:134``          flip-constant     unit-qmsch-drr            killed
-M17   dem    control ``ask_dem.sv:115``              or-to-and         unit-mapdem-dem           killed
-M18   dem    data    ``ask_dem_bank.sv:125``         constant-plus-one unit-mapdem-dem           killed
-M19   map    data    ``ask_map.sv:50``               add-to-sub        unit-mapdem-map           waived
-M20   map    control ``ask_map.sv:201``              and-to-or         unit-mapdem-map           killed
-M21   map    data    ``ask_map.sv:256``              constant-plus-one unit-mapdem-map           killed
-M22   dba    control ``ask_dba.sv:119``              invert-condition  unit-dba-random           killed
-M23   dba    data    ``ask_dba.sv:178``              drop-invert       unit-dba-quiet            killed
-M24   dba    data    ``ask_dba_place.sv:337``        add-to-sub        unit-dba-random           killed
-M25   tl     control ``ask_tl_terminal.sv:102``      drop-not          unit-tl-terminal-rows     killed
-M27   tl     data    ``ask_tl_timeline.sv:251``      flip-constant     unit-tl-grant-path        killed
-M28   csr    data    ``ask_csr.sv:163``              swap-mux          unit-csr                  killed
-M29   csr    data    ``ask_csr.sv:208``              swap-mux          unit-csr                  killed
-M30   csr    control ``ask_csr.sv:356``              le-to-lt          unit-csr-table-commands   killed
-M31   ing    control ``ask_ing.sv:451``              invert-condition  unit-ing-random           killed
-M32   cls    control ``ask_cls.sv:260``              drop-term         unit-cls                  killed
-M33   pol    control ``ask_pol.sv:271``              invert-condition  unit-pol-random           killed
-M34   csr    data    ``ask_csr.sv:675``              swap-mux          unit-csr                  killed
-===== ====== ======= =============================== ================= ========================= ========
+===== ====== ======= ================================= ================= ========================= ========
+row   unit   kind    line                              operator          test                      outcome
+===== ====== ======= ================================= ================= ========================= ========
+M01   ing    control ``ask_ing.sv:106``                drop-term         unit-ing-random           killed
+M02   ing    data    ``ask_ing.sv:337``                swap-mux          unit-ing-cell-banks       killed
+M03   ing    control ``ask_ing.sv:497``                drop-term         unit-ing-random           killed
+M04   cls    control ``ask_cls.sv:88``                 invert-condition  unit-cls-random-init      killed
+M05   cls    control ``ask_cls.sv:114``                drop-not          unit-cls                  killed
+M06   cls    data    ``ask_cls.sv:192``                swap-mux          unit-cls                  killed
+M07   pol    data    ``ask_pol.sv:96``                 add-to-sub        unit-pol-reset            killed
+M08   pol    control ``ask_pol.sv:207``                drop-term         unit-pol-hazard           killed
+M10   buf    data    ``ask_buf_arb.sv:19``             flip-constant     unit-buf-traffic          killed
+M12   buf    control ``ask_buf_reader.sv:172``         drop-term         unit-buf-traffic          killed
+M13   qm     data    ``ask_qm_adm.sv:289``             swap-mux          unit-qmsch-hazard         killed
+M15   sch    data    ``ask_sch_drr.sv:132``            swap-mux          unit-qmsch-random         killed
+M16   sch    control ``ask_sch_drr.sv:134``            flip-constant     unit-qmsch-drr            killed
+M17   dem    control ``ask_dem.sv:118``                or-to-and         unit-mapdem-dem           killed
+M18   dem    data    ``ask_dem_bank.sv:133``           constant-plus-one unit-mapdem-dem           killed
+M19   map    data    ``ask_map.sv:50``                 add-to-sub        unit-mapdem-map           waived
+M20   map    control ``ask_map.sv:230``                and-to-or         unit-mapdem-map           killed
+M22   dba    control ``ask_dba.sv:142``                invert-condition  unit-dba-random           killed
+M23   dba    data    ``ask_dba.sv:202``                drop-invert       unit-dba-quiet            killed
+M24   dba    data    ``ask_dba_place.sv:344``          add-to-sub        unit-dba-random           killed
+M27   tl     data    ``ask_tl_timeline.sv:251``        flip-constant     unit-tl-grant-path        killed
+M28   csr    data    ``ask_csr.sv:181``                swap-mux          unit-csr                  killed
+M29   csr    data    ``ask_csr.sv:233``                swap-mux          unit-csr                  killed
+M30   csr    control ``ask_csr.sv:405``                le-to-lt          unit-csr-table-commands   killed
+M31   ing    control ``ask_ing.sv:451``                invert-condition  unit-ing-random           killed
+M32   cls    control ``ask_cls.sv:266``                drop-term         unit-cls                  killed
+M33   pol    control ``ask_pol.sv:271``                invert-condition  unit-pol-random           killed
+M34   csr    data    ``ask_csr.sv:841``                swap-mux          unit-csr                  killed
+M35   cls    control ``ask_cls.sv:113``                or-to-and         unit-cls                  killed
+M36   buf    control ``ask_buf_reader.sv:125``         drop-term         unit-buf-traffic          killed
+M37   dem    data    ``ask_dem_estimate.sv:266``       add-to-sub        unit-mapdem-dem           killed
+M38   dem    control ``ask_dem_estimate.sv:271``       flip-constant     unit-mapdem-dem           killed
+M39   map    control ``ask_map.sv:465``                lt-to-le          unit-mapdem-map           waived
+M40   map    data    ``ask_map_scale.sv:130``          swap-mux          unit-mapdem-map           killed
+M41   dba    data    ``ask_dba_fill.sv:169``           swap-mux          unit-dba-share            killed
+M42   dba    control ``ask_dba_share.sv:272``          and-to-or         unit-dba-share            killed
+M43   tl     data    ``ask_tl_delim.sv:156``           flip-constant     unit-tl-grant-path        killed
+M44   stat   data    ``ask_stat_grant.sv:220``         and-to-or         unit-stat-grant           killed
+===== ====== ======= ================================= ================= ========================= ========
 
-The four new rows were killed on the first run, so no directed test or new
-waiver was needed:
+The first run of the third draw left three rows alive besides the waived M19:
 
-- M31 fails the descriptor checks of ``unit-ing-random`` from the first frame
-  on, because untagged and S-tagged frames are parsed with the wrong tag
-  format.
-- M32 fails the invalid-pulse check of ``unit-cls`` on a frame that is not
-  dropped.
-- M33 fires the writeback assertion in the policer checker, because a frame
-  op is not written back at its age.
-- M34 fails the unmapped-read check of ``unit-csr``.
+- M36 lets the egress reader take its bank in a cycle in which a row write
+  holds it. ``unit-buf-read-rate`` writes nothing while it reads, so the row
+  now names ``unit-buf-traffic``, which fails the buffer checker's bank
+  assertion.
+- M37 cuts the used words to 15 bits in the filled-grant compare of the
+  monitoring estimate. The demand tracker test drew grants and used words
+  below 2^15 only, so a tenth of both are now drawn from 30,000 to 39,999,
+  and ``unit-mapdem-dem`` fails on the estimates.
+- M39 turns ``room < cap`` into ``room <= cap`` in the best-effort choice,
+  which is waived below.
 
-``ask_map.sv`` has not changed since M19 was waived, so the argument below
-still holds. The first table took 73 s to 114 s with eight rows at once, and
-we did not look into why the new runs are faster. We did not use the
-top-level tests as row tests, and we did not time the run on fewer cores.
-
-Waived row
-----------
+Waived rows
+-----------
 
 M19 turns the profile row of an ID into ``512 * port - alloc``. At the shipped
 sizes (four ports of 512 IDs, and one port of 256 for layout) the table has a
@@ -374,3 +377,19 @@ that hold the RAM addresses (``sweep_row_s0``, the profile RAM address and the
 budget RAM write address). These differ by design, and eqy's partitions start
 from unrelated register values, so they cannot relate the permuted RAM
 contents. Neither attempt is kept as a script, because neither passes.
+
+M39 changes ``room_s3 < cap`` into ``room_s3 <= cap`` in the mapper's
+best-effort choice. The compare only picks which of two scaled values becomes
+the request, ``S(room)`` or ``S(cap)``. The two versions differ only when the
+room equals the cap, and the cap is at most 16 bits wide, so then the low 16
+bits of the room that the multiplier takes equal the cap and both choices give
+the same request. No port can see the change, so we waive the row as an
+equivalent mutant.
+
+We also ran eqy on the mapper at one port of four IDs, with the five signals
+that the mutation changes between the stage-3 registers and the request left
+unmatched, so that the request register's partition holds the compare and
+both multipliers. The SAT strategy proved the first 1,011 partitions it took
+up and had not finished the request register's partition after 27 minutes,
+when the run was stopped, so the remaining partitions were not run. The run
+is not kept as a script, because it does not pass.

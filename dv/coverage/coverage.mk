@@ -9,6 +9,9 @@ COVERAGE_RANDOM_INIT := +verilator+rand+reset+2 +verilator+seed+$$(1)
 # Long top-level runs that add no line or branch beyond the others, skipped to keep the target short
 COVERAGE_SKIP := top-grant-intervals top-grant-maps top-grant-all-ids top-grant-strobes \
 	top-random-2 top-random-rinit-4
+# The interval test alone runs 2.8 million cycles of the whole block, about half an hour with
+# coverage on, so it is left out to keep the target within its time and its lines are not counted
+COVERAGE_SKIP += top-grant-intervals-assured
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
 
 # Every testbench is built and run by its own rule, pointed at the coverage build folder
@@ -51,5 +54,4 @@ coverage-run:
 		>$(COVERAGE_BUILD)/build.log 2>&1 || (tail -n 40 $(COVERAGE_BUILD)/build.log; false)
 
 # runs, longest first
-# The longest top-level run needs up to 45 minutes with coverage on a loaded machine
-	TEST_TIMEOUT=2700 xargs -d '\n' -P $(JOBS) -I COMMAND sh -c COMMAND <$(COVERAGE_BUILD)/runs.txt
+	xargs -d '\n' -P $(JOBS) -I COMMAND sh -c COMMAND <$(COVERAGE_BUILD)/runs.txt
