@@ -62,51 +62,58 @@ started always fails the target.
 Results
 -------
 
-These figures come from one run of ``make coverage`` on the current tree,
-with the checkers' cover properties in place. Each unit was measured by that
-target, from its own unit tests (named below) together with every top-level
-test that was run. All 82 runs passed and wrote their data. On a shared
-8-core machine the target took 8 minutes when every build started from clean
-and under 3 minutes when the builds were reused. The builds take most of that
-time.
+These figures come from the ``make coverage`` step of one ``.ci/run`` in a
+clean clone of the current tree, with the checkers' cover properties in place,
+read again with ``make coverage-report``. Each unit was measured from its own
+unit tests (named below) together with every top-level test that was run.
+``top-grant-intervals-assured`` is left out of the target, because it alone
+runs 2.8 million cycles of the whole block, so its lines are not counted. The
+whole step took about 17 minutes on an 8-core machine.
 
 ======== ============================== ================= =================
 unit     unit tests                     lines             branches
 ======== ============================== ================= =================
-buf      ``unit-buf*``                  244/244 (100%)    124/126 (98.4%)
+buf      ``unit-buf*``                  247/247 (100%)    120/120 (100%)
 cls      ``unit-cls*``                  109/109 (100%)    36/36 (100%)
-csr      ``unit-csr*``                  324/325 (99.7%)   149/150 (99.3%)
-dba      ``unit-dba-*``                 365/365 (100%)    156/156 (100%)
-dem      ``unit-mapdem-dem*``           253/253 (100%)    89/89 (100%)
+csr      ``unit-csr*``                  401/401 (100%)    176/176 (100%)
+dba      ``unit-dba-*``                 799/801 (99.8%)   333/337 (98.8%)
+dem      ``unit-mapdem-dem*``           370/370 (100%)    127/128 (99.2%)
 ing      ``unit-ing-*``                 360/360 (100%)    111/112 (99.1%)
-map      ``unit-mapdem-map*``           138/138 (100%)    42/42 (100%)
+map      ``unit-mapdem-map*``           275/276 (99.6%)   76/77 (98.7%)
 pol      ``unit-pol-*``                 231/231 (100%)    106/107 (99.1%)
 qm       ``unit-qmsch-*``               285/285 (100%)    125/125 (100%)
 ram      all                            12/12 (100%)      8/8 (100%)
 sch      ``unit-qmsch-*``               232/232 (100%)    109/109 (100%)
-tl       ``unit-tl-*``                  519/521 (99.6%)   165/167 (98.8%)
-top      ``top-*``                      23/23 (100%)      none
-total                                   3095/3098 (99.9%) 1220/1227 (99.4%)
+stat     ``unit-stat-*``                227/229 (99.1%)   84/85 (98.8%)
+tl       ``unit-tl-*``                  600/600 (100%)    205/207 (99%)
+top      ``top-*``                      25/25 (100%)      none
+total                                   4173/4178 (99.9%) 1616/1627 (99.3%)
 ======== ============================== ================= =================
 
 Note that a Verilator line point covers a whole block of statements and that
 continuous assignments carry none. These figures say less than the same
-percentages from a tool that counts every statement. The points not hit are
+percentages from a tool that counts every statement. The branches not hit are
 these:
 
-============================ ============================================= ==========================================
-point                        what it is                                    stimulus that would hit it
-============================ ============================================= ==========================================
-``ask_csr.sv`` fault limit   a write of the per-port ``FAULT_LIMIT``       that register added to ``top-regs``
-``ask_ing.sv`` word count    the saturating arm of the frame word count    a frame of more than 65,535 words
-``ask_pol_mul.sv`` product   the saturating arm of the refill product      a context idle long enough at a high rate
-``ask_buf_reclaim.sv``       the shared chain queue refusing a move when   a reclaim backlog above the queue depth,
-                             it is full (two arms)                         which legal traffic cannot reach
-``ask_tl.sv`` report lag     the clamp of ``REPORT_LAG`` to 1,024 words    a ``REPORT_LAG`` above 1,024
-``ask_tl.sv`` stream stop    a map stream still busy in the rotate cycle   grant ready held low to the end of a frame
-``ask_tl_terminal.sv``       a fault count held at 255                     255 faulty bursts of one terminal with
-                                                                           ``FAULT_LIMIT`` 0
-============================ ============================================= ==========================================
+==================================== ========================================================
+point                                what it is
+==================================== ========================================================
+``ask_dba_fill.sv:231``              the extension limited by the ID's maximum headroom
+``ask_dba_share.sv:263``             the default arm of the share step's case
+``ask_dba_tally.sv:119``, ``:120``   saturation of the per-port request sums
+``ask_dem_estimate.sv:274``          the estimate saturating at 2^32 - 1
+``ask_ing.sv:164``                   the saturating arm of the frame word count
+``ask_map_scale.sv:149``             the default arm of the scale sequencer's case
+``ask_pol_mul.sv:87``                the saturating arm of the refill product
+``ask_stat_grant.sv:96``             a counter command held while its own ID is charged
+``ask_tl.sv:223``                    the clamp of ``REPORT_LAG`` to 1,024 words
+``ask_tl_terminal.sv:103``           a fault count held at 255
+==================================== ========================================================
+
+One of the 55 cover properties, ``cover_drift_two_events`` in the timeline
+checker, was never hit: no test makes the drift outcomes of two maps meet in
+one cycle. It is listed as ``coverage-target`` in ``dv/known_failures.txt``,
+so the target reports it as a known issue.
 
 Exclusions
 ----------
@@ -121,8 +128,8 @@ from both figures.
 ============================ ==============================================================
 lines                        reason
 ============================ ==============================================================
-``ask_dba.sv`` phase default All eight values of the three-bit pass phase are listed in the
-                             case, so its default arm cannot be taken.
+``ask_dba.sv`` phase default The pass phase register is only ever loaded with the nine
+                             phases listed in the case, so its default arm cannot be taken.
 ``ask_tl.sv`` handover arms  The register block refuses a ``HANDOVER_CYCLE`` above 38,000,
                              so a handover never starts in the last cycle of a frame and
                              its ``frame_last`` arms are dead in the block.
@@ -134,43 +141,76 @@ lines                        reason
 Cover points
 ------------
 
-The checkers hold 22 cover properties, one or two per case of the test plan.
+The checkers hold 55 cover properties, one or more per case of the test plan.
 They are listed with the tests that hit them in ``doc/verification.rst``. A
 point counts the cycles in which its expression held, so a frame event counts
 once and a state such as empty free lists counts every cycle it lasts. These
 are the counts of the run above, added up over every instance and build:
 
-============== ============================== ========
-checker        point                          hits
-============== ============================== ========
-``ask_qm``     ``cover_admit_meets_pop``      2,935
-``ask_qm``     ``cover_admit_meets_last_pop`` 1,024
-``ask_pol``    ``cover_four_slot_chain``      13,865
-``ask_pol``    ``cover_frame_behind_config``  8,275
-``ask_pol``    ``cover_elapsed_clamped``      63
-``ask_ing``    ``cover_truncated``            279
-``ask_ing``    ``cover_runt``                 12,242
-``ask_ing``    ``cover_reclaim``              5,590
-``ask_ing``    ``cover_reclaim_chain``        3,609
-``ask_buf``    ``cover_reclaim_from_ingress`` 6,344
-``ask_buf``    ``cover_reclaim_from_queues``  12,220
-``ask_buf``    ``cover_both_lists_empty``     61,143
-``ask_tl``     ``cover_fallback_handed``      23
-``ask_tl``     ``cover_delim_on_time``        1,385
-``ask_tl``     ``cover_delim_out_of_window``  209
-``ask_tl``     ``cover_delim_missing``        395
-``ask_tl``     ``cover_delim_on_edge``        210
-``ask_tl``     ``cover_rate_switch_due``      21
-``ask_dba``    ``cover_clipped_map``          49
-``ask_dem``    ``cover_report_meets_read``    350
-``ask_csr``    ``cover_command_before_init``  5
-``ask_csr``    ``cover_read_with_write``      98
-============== ============================== ========
+==================== ==================================== =========
+checker              point                                hits
+==================== ==================================== =========
+``ask_buf``          ``cover_reclaim_from_ingress``       14,417
+``ask_buf``          ``cover_reclaim_from_queues``        38,248
+``ask_buf``          ``cover_chain_backlog``              13,528
+``ask_buf``          ``cover_both_lists_empty``           172,656
+``ask_cls``          ``cover_policer_refused``            8,803
+``ask_csr``          ``cover_command_before_init``        5
+``ask_csr``          ``cover_read_with_write``            110
+``ask_dba``          ``cover_clipped_map``                75
+``ask_dba``          ``cover_cut_in_assured_parts``       512
+``ask_dba``          ``cover_both_rounds``                195
+``ask_dba``          ``cover_round_without_weight``       24
+``ask_dba``          ``cover_last_sweep_gives``           2,505
+``ask_dba``          ``cover_fill_gives``                 159
+``ask_dba``          ``cover_extension``                  14
+``ask_dem``          ``cover_report_meets_read``          342
+``ask_dem``          ``cover_report_forwarded``           6
+``ask_dem``          ``cover_estimate_grows``             135
+``ask_dem``          ``cover_estimate_collapses``         1,686
+``ask_dem``          ``cover_used_event``                 50,967
+``ask_ing``          ``cover_truncated``                  381
+``ask_ing``          ``cover_runt``                       12,385
+``ask_ing``          ``cover_reclaim``                    6,974
+``ask_ing``          ``cover_reclaim_chain``              4,191
+``ask_map``          ``cover_scale_between``              354,037
+``ask_map``          ``cover_commit_deferred``            92
+``ask_map``          ``cover_best_effort``                12,095
+``ask_pol``          ``cover_four_slot_chain``            22,767
+``ask_pol``          ``cover_frame_behind_config``        8,275
+``ask_pol``          ``cover_elapsed_clamped``            63
+``ask_qm``           ``cover_admit_meets_pop``            4,143
+``ask_qm``           ``cover_admit_meets_last_pop``       1,251
+``ask_stat``         ``cover_command_meets_update``       2,852
+``ask_stat``         ``cover_clear_meets_update``         532
+``ask_stat``         ``cover_clear_meets_row_neighbour``  114
+``ask_stat``         ``cover_command_phase``              11,492
+``ask_stat``         ``cover_all_ports_charge``           32,542
+``ask_stat``         ``cover_command_before_init``        4
+``ask_stat_grant``   ``cover_charge_held``                407
+``ask_stat_grant``   ``cover_command_blocked``            4,004
+``ask_stat_grant``   ``cover_forward_from_write``         369,452
+``ask_stat_grant``   ``cover_forward_from_last_write``    304,768
+``ask_stat_grant``   ``cover_charge_at_command``          407
+``ask_tl``           ``cover_handover_cut``               18
+``ask_tl``           ``cover_drift_dropped``              234
+``ask_tl``           ``cover_drift_two_events``           0
+``ask_tl``           ``cover_drift_pop_meets_push_full``  142
+``ask_tl``           ``cover_ranging_dropped``            87
+``ask_tl``           ``cover_ranging_pop_meets_push_full`` 170
+``ask_tl``           ``cover_fallback_handed``            28
+``ask_tl``           ``cover_delim_on_time``              6,584
+``ask_tl``           ``cover_delim_out_of_window``        371
+``ask_tl``           ``cover_delim_missing``              788
+``ask_tl``           ``cover_delim_on_edge``              377
+``ask_tl``           ``cover_rate_switch_due``            38
+==================== ==================================== =========
 
-Every point is hit in the full-size build. Like lines and branches, a cover
-point counts once per source line, added up over every instance and build,
-so ``make coverage`` passes. Some instances of the checkers never hit their
-points, and a count per instance would report 22 misses:
+Every point but ``cover_drift_two_events`` is hit. Like lines and branches, a
+cover point counts once per source line, added up over every instance and
+build. Some instances of the checkers never hit their points. In the earlier
+run with 22 points a count per instance reported 22 misses, and we have not
+counted them again:
 
 - the layout-size checkers of ``ask_pol``, ``ask_dba``, ``ask_dem`` and
   ``ask_tl`` (``top-layout-regs``, ``top-layout-random`` and
@@ -188,6 +228,8 @@ What was not run
   ``top-grant-intervals``, ``top-grant-maps``, ``top-grant-all-ids``,
   ``top-grant-strobes``, ``top-random-2`` and ``top-random-rinit-4``. In an earlier run
   with them, none of them hit a line or branch that the other tests missed.
+  ``top-grant-intervals-assured`` is skipped too, and it was never run with
+  coverage.
 - No test was extended for the cover points. The per-instance misses above
   would need the delimiter tests repeated on ports 1 to 3 and longer
   layout-size tests of the policer, timeline, allocation engine and demand

@@ -961,6 +961,9 @@ table command while one is busy              SLVERR, nothing happens
 event queue read and an event in one cycle   the read gets the head before the event, and the
                                              event takes the room the read frees
 handover start while the last one runs       the running map is cut, see Handover
+profile write and a pass                     used from the next pass, see Map contents
+group scaling row and a pass                 a row acknowledged before frame ``N`` is used by
+                                             the pass of ``N``, see Congestion scaling
 per-VLAN counter command and a frame         frame at ``A <= W + 4`` in the snapshot
 per-ID counter command and a charge          charge at ``c <= W`` in the snapshot
 counter command or index write while busy    SLVERR, nothing happens

@@ -77,43 +77,62 @@ Frame path:
 - Per-port frame slots every 16 cycles, a 4,096-entry VLAN table, and 4,096
   RFC 2698 policers (colour-blind and colour-aware, drop or re-mark of red)
   with lazy refill, 32 fractional bits, forwarding between back-to-back ops,
-  configuration rows in maintenance slots and a refresh walk.
+  configuration rows in maintenance slots and a refresh walk. A VLAN row that
+  names a policer beyond the build is refused.
 - A 1 MiB buffer in two 256-bit banks with per-bank free lists, cell chains,
-  reclaim of bad and dropped frames, and a prefetching egress reader.
+  reclaim of bad and dropped frames through a list linked in the cells
+  themselves, so no reclaim waits or is lost, and a prefetching egress reader
+  that gets its bank at least every other cycle.
 - Colour-aware admission over 256 queues and 32 congestion groups with green
   and yellow thresholds under a dynamic limit computed from admitted cells.
 - Eight strict-priority levels over deficit round robin, a 10 or 25 Gb/s
-  pacer, 128-bit AXI4-Stream beats and PCP and DEI re-marking.
+  pacer, 128-bit AXI4-Stream beats with `tvalid` held from a frame's first
+  beat to its last, and PCP and DEI re-marking.
 
 Grant path:
 - A frame timer from reset, 38,880 cycles a frame, with per-port rate of
   9.95328 or 2.48832 Gb/s.
-- The allocation pass over all 2,048 IDs for four ports: the fixed class with
-  service intervals of 1 to 64 frames, phases, carried-over budgets and the
-  report-word poll; clipping by frames left in the interval from a rotating
-  index; fallback and full maps; the deadline per port.
+- The allocation pass over all 2,048 IDs for four ports: fixed and assured
+  budgets per service interval of 1 to 64 frames with phases and carry-over,
+  the report-word poll and the monitoring probe; clipping by frames left in
+  the interval, poll and fixed words before assured words, from a rotating
+  index; burst overhead reserved class by class; non-assured and best-effort
+  requests shared in two weighted rounds and a sweep; release of unused
+  reservations and a fill sweep that extends the last open grant; fallback
+  maps of the guaranteed grants and full maps of every class; the deadline
+  per port.
+- Congestion scaling of non-assured and best-effort requests by each group's
+  yellow depth at frame start, with the slope from a serial divider.
+- Demand per ID from queue reports tagged with their send frame, or from
+  traffic-monitoring estimates built from grants and used words.
 - Burst placement in terminal order after the quiet window, four map banks per
-  port, the handover stream with last and fallback marks, burst-receiver
-  strobes and expected-burst windows on the computed words at both rates, and
-  delimiter checks with one outcome per burst, fault counts and suppression.
-- Demand per ID from queue reports tagged with their send frame.
+  port, the handover stream with last and fallback marks and a defined cut,
+  burst-receiver strobes and expected-burst windows on the computed words at
+  both rates, and delimiter checks with one outcome per burst, fault counts,
+  suppression, drift offsets and events, and a ranging queue for reports in
+  quiet windows.
 
 Control:
 - AXI4-Lite with all five channels, indirect access to every table over one
   configuration bus, per-port drop counters and interrupts.
+- 64-bit green, yellow and red byte and frame counters for every VLAN, and
+  granted-word and granted-frame counters for every allocation ID, read as a
+  whole-row snapshot through an index window, with an optional clear.
 
 ## Measured results
 
 | figure | target | result | measured by |
 |---|---|---|---|
 | 64-byte frames on four ports at 9.95328 Gb/s through classifier and policer | no loss | 77.76 Mframes/s decided, 0 lost of 8,000, spread over 64 contexts and on one context | `make test` (`top-line-rate`, `top-line-rate-one-context`) |
-| allocation pass, all 2,048 IDs active | within 30,000 cycles of frame start | 9,617 cycles at 9.95328 Gb/s, 9,605 at 2.48832 Gb/s | `make test` (`top-grant-all-ids`) |
+| allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start | 12,461 cycles at both rates with maps clipped at the top level; 20,516 at 9.95328 Gb/s and 20,517 at 2.48832 Gb/s when every port runs the longest mix of steps | `make test` (`top-grant-pass-time`, `unit-dba-worst`) |
+| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 49 over-subscribed maps, at both rates, with and without quiet windows | `make test` (`top-grant-unallocated`) |
+| fixed and assured words, up to demand, in every service interval | every interval | 1,201 intervals of 1 to 64 frames, none short, 148 of 288 maps clipped | `make test` (`top-grant-intervals-assured`) |
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
-| 64-byte frames at 25 Gb/s uplink | line rate, 8.36 cycles apart | 8.36 cycles apart (20.90 at 10 Gb/s) | `make test` (`top-uplink-rate`) |
-| unallocated words when demand exceeds capacity | fewer than one burst overhead | not measured: only the fixed class is built | |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +95 ps full build, +66 ps layout build | `make synth` |
-| line and branch coverage | 90% each | 99.9% of lines, 99.4% of branches, every cover point hit | `make coverage` |
-| mutation table | every row killed, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
+| uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
+| per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | -46 ps full build, +13 ps layout build | `make synth` |
+| line and branch coverage | 90% each, every cover point | 99.9% of lines, 99.3% of branches; 54 of 55 cover points hit (`cover_drift_two_events` is a known issue) | `make coverage` |
+| mutation table | every row killed, at most two waived | 38 rows: 36 killed, M19 and M39 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | bounded to depth 20 at 8 cells | `make formal` (`formal-cells`) |
 | map invariant proof | proved at small size | undecided within 480 s | `make formal` (`formal-grant-map`) |
 
@@ -121,17 +140,16 @@ Control:
 
 | item | reason |
 |---|---|
-| Assured, non-assured and best-effort classes, congestion scaling, release and fill steps | not built; maps carry the fixed class and its polls only, so the unallocated-word target is not measured |
-| Traffic-monitoring demand estimates | not built; used-word events are counted by the parser but not used |
-| Shadow registers and commit at a frame boundary | not built; register and table writes take effect at once |
-| 64-bit per-VLAN statistics and per-ID grant counters with their snapshot window | not built |
+| Setup timing of the full build | `make synth` misses the clock by 46 ps on the demand read path (slot select and forwarding into `dem_map_demand`) after two repair runs; the layout build meets it by 13 ps. The path did not change in the last run and had 290 ps of slack in the run before, so the tool's result moves between runs. Hold timing and the fast corner are not run |
+| Shadow registers, commit at a frame boundary and run-time mode switches through it | not built; register and table writes take effect at once |
+| Review cases C1, C2, C5, C6, C8, C13, C14 and C15 (see the design review note) | not fixed: a clipped poll holds its terminal's overhead and is not carried over, used words are counted by each Ethernet frame's first word, the monitoring probe is never scaled, the fill after a failed non-assured step is not in class order, the extension stops at the ID's maximum, the charged total wraps after about 14 s without a report, and the rotating index barely moves when few low indices are used |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes within its 480 s limit; listed in `dv/known_failures.txt` |
-| Cover points on every checker instance | each point is hit, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
+| Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
+| Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
 | Cell conservation proof | bounded at depth 20 on the buffer alone, with the queue manager and decision path as stand-ins; no unbounded proof |
-| Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin; chains wait in a shared queue sized for the worst backlog derived from the interface's traffic bounds, which nothing enforces beyond an assertion |
-| Uplink bank conflicts | minimum frames leave at line rate in the tests, but frames of other lengths whose row writes fill one bank for more than about five cycles can still delay a first beat, because the selection rule leaves the reader little time to fetch the first row |
-| Area | the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the demand tracker uses 144 register-file macros and about 10,000 flag flops; the four timelines keep burst tables in flops |
-| Handover cut | a handover still running when its bank is reused for a later map is cut without a last record; no test covers it |
-| Policer index at small sizes | a VLAN row naming a policer at or above `NUM_POLICERS` uses the index modulo `NUM_POLICERS`; the interface note does not define it |
-| Timing margins | the worst paths (policer product sum, allocation engine cut scan) meet the clock by 66 to 95 ps, and the margins move between synthesis runs; hold timing and the fast corner are not run |
-| Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 233,107 cells after synthesis, so it will be laid out unit by unit |
+| Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
+| Drift and ranging corners | the wrap of the dropped-event counts at 2^16, two drift events in one cycle, a terminal row clear in the cycle of an outcome, and a delimiter report in the last cycle before its outcome are not tested at the top level |
+| Unallocated-word and service checks | the random loads of `top-grant-unallocated` leave no released reservation, so they never need the fill or its extension: with either one disabled in a copy of the design, that test still passes. The directed R10 check in `top-grant-classes` does fail on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
+| Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
+| Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load |
+| Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 330,504 cells after synthesis, so it will be laid out unit by unit |
