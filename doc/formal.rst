@@ -25,7 +25,10 @@ Map invariants
 
 The harness ``ask_grant_map_proof`` runs ``ask_dba`` with one port and four
 allocation IDs. A stand-in mapper answers every sweep exactly four cycles
-later with free values, except that ``frames_left`` is kept in 1 to 64. The
+later with free guaranteed requests, except that ``frames_left`` is kept in 1
+to 64. Its poll, assured budget, non-assured and best-effort requests, weight
+and maximum are zero, so the proof covers the guaranteed step, the fallback
+map and a full map that the fill can only extend, not the weighted classes. The
 port registers, the frame number and the frame start are free inputs, and a
 frame start is offered only while the engine is idle. Reset is free after the
 first cycle. The harness can narrow the offered words, frames-left values and
@@ -52,8 +55,12 @@ the terminal scan and clear walk take one cycle per terminal. The proof
 therefore reads a copy of the package made in the build folder with
 ``TERMS_PER_PORT = 4`` and ``TERM_W = 2``. The RTL files themselves are read
 unchanged. With four terminals the fallback map of the first pass is done
-about 105 cycles after reset and the full map about 20 cycles later, so the
-BMC depth is 130.
+about 170 cycles after reset and the full map about 35 cycles later, so the
+BMC depth is 215. We measured those cycles by simulating the harness with
+random inputs. With the engine's earlier, fixed-class pass the maps were done
+by cycle 125 and the depth was 130. At depth 130 the current engine completes
+no map, and that bound passes in 84 s without checking anything, which is why
+the depth was raised.
 
 Cell conservation
 -----------------
@@ -98,11 +105,11 @@ Results
 =========================== ======================================= ======================= ========
 check                       method and size                         result                  run time
 =========================== ======================================= ======================= ========
-``formal-grant-map``        BMC (abc bmc3) to depth 130, 4 IDs,     undecided, time-out     480 s
-                            4 terminals                             after step 104
+``formal-grant-map``        BMC (abc bmc3) to depth 215, 4 IDs,     undecided, time-out     480 s
+                            4 terminals                             after step 170
 ``formal-cells``            BMC (abc bmc3) to depth 20, 8 cells     pass                    120 s
-``formal-grant-map-twin``   simulation, 4 IDs, 128 terminals,       pass, 14,350 maps,      2 s
-                            4,000,000 cycles                        4,828 pairs checked
+``formal-grant-map-twin``   simulation, 4 IDs, 128 terminals,       pass, 10,439 maps,      2 s
+                            4,000,000 cycles                        3,778 pairs checked
 ``formal-cells-twin``       simulation, 8 cells, 1,000,000 cycles   pass, 22,015 handouts   11 s
                                                                     of the picked cell
 =========================== ======================================= ======================= ========
@@ -117,9 +124,10 @@ comes every 20,000 cycles (map) or 5,000 cycles (cells).
 Known issues
 ------------
 
-- The map proof does not finish. BMC reaches step 104 in about 20 s, and
-  step 105, the first in which a map can be done, does not finish within the
-  time limit. The same wall was hit in runs of ten minutes and more with two
+- The map proof does not finish. With the current engine BMC reaches step
+  170 in about two minutes, and step 171, the first in which a map can be
+  done, does not finish within the time limit. With the earlier fixed-class
+  engine it stopped the same way after step 104. The same wall was hit in runs of ten minutes and more with two
   IDs, with guaranteed words cut to 6 or 10 bits, with frames-left cut to two
   values and with the overhead fields cut to one or two bits (the harness
   parameters ``ALLOCS_PER_PORT``, ``WORDS_BITS``, ``BIN_BITS`` and

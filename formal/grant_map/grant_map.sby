@@ -4,7 +4,7 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 130
+bmc: depth 215
 prove: mode prove
 multiclock off
 

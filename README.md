@@ -143,7 +143,7 @@ Control:
 | Setup timing of the full build | `make synth` misses the clock by 46 ps on the demand read path (slot select and forwarding into `dem_map_demand`) after two repair runs; the layout build meets it by 13 ps. The path did not change in the last run and had 290 ps of slack in the run before, so the tool's result moves between runs. Hold timing and the fast corner are not run |
 | Shadow registers, commit at a frame boundary and run-time mode switches through it | not built; register and table writes take effect at once |
 | Review cases C1, C2, C5, C6, C8, C13, C14 and C15 (see the design review note) | not fixed: a clipped poll holds its terminal's overhead and is not carried over, used words are counted by each Ethernet frame's first word, the monitoring probe is never scaled, the fill after a failed non-assured step is not in class order, the extension stops at the ID's maximum, the charged total wraps after about 14 s without a report, and the rotating index barely moves when few low indices are used |
-| Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes within its 480 s limit; listed in `dv/known_failures.txt` |
+| Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
 | Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
 | Cell conservation proof | bounded at depth 20 on the buffer alone, with the queue manager and decision path as stand-ins; no unbounded proof |
