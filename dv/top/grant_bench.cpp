@@ -647,4 +647,31 @@ int GrantBench::check_service(int port, uint64_t first, uint64_t last) {
   return checked;
 }
 
+// REPORTS MET BY THE PASS
+uint64_t GrantBench::schedule_report_collision(uint64_t frame, int colliding_terminal,
+                                               int colliding, int other_terminal, int other,
+                                               uint32_t words_base) {
+  // Reports of the frame before, one of them named after the frame before that.
+  for (int p = 0; p < ports(); p++) {
+    uint64_t base = frame * kFrameCycles;
+    framer(p).schedule(base + 5000, queue_report_word(other_terminal, other, int(frame & 3), 7000));
+    framer(p).schedule(base + 6000,
+                       queue_report_word(other_terminal, other, int((frame - 1) & 3), 6500));
+    framer(p).schedule(base + 7000,
+                       queue_report_word(colliding_terminal, colliding, int(frame & 3), 900));
+  }
+
+  // A report in every cycle of the pass, so one meets the read of its ID. Each report is
+  // different, so a pass that took one of them builds a different map.
+  uint64_t collide = frame + 1;
+  for (int p = 0; p < ports(); p++) {
+    for (uint32_t offset = 0; offset < kPassTarget + 1000; offset++) {
+      framer(p).schedule(collide * kFrameCycles + offset,
+                         queue_report_word(colliding_terminal, colliding, int(collide & 3),
+                                           words_base + offset));
+    }
+  }
+  return collide;
+}
+
 }  // namespace ask

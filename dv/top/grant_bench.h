@@ -25,6 +25,10 @@ class GrantBench {
   Harness& harness() { return harness_; }
   GrantModel& model() { return model_; }
   GrantFramer& framer(int port) { return *framers_[port]; }
+  // Reports of two IDs in frame, then a report of the colliding ID in every cycle of the next
+  // frame's pass, each with its own word count from words_base on. Returns that next frame.
+  uint64_t schedule_report_collision(uint64_t frame, int colliding_terminal, int colliding,
+                                     int other_terminal, int other, uint32_t words_base);
   int ports() const;
   uint64_t frame() const;
   uint32_t frame_cycle() const;

@@ -307,23 +307,9 @@ int test_report_collision(Harness& harness) {
     bench.write_profile(p, colliding, fixed_profile(10, 300, 0, 0, 0));
     bench.write_profile(p, other, fixed_profile(11, 500, 1, 0, 0));
   }
-  uint64_t frame = bench.frame() + 2;
-
-  // Reports of the frame before, one of them named after the frame before that.
+  uint64_t collide =
+      bench.schedule_report_collision(bench.frame() + 2, 10, colliding, 11, other, 20000);
   for (int p = 0; p < bench.ports(); p++) {
-    uint64_t base = frame * kFrameCycles;
-    bench.framer(p).schedule(base + 5000, queue_report_word(11, other, int(frame & 3), 7000));
-    bench.framer(p).schedule(base + 6000, queue_report_word(11, other, int((frame - 1) & 3), 6500));
-    bench.framer(p).schedule(base + 7000, queue_report_word(10, colliding, int(frame & 3), 900));
-  }
-
-  // A report in every cycle of the pass, so one meets the read of its ID.
-  uint64_t collide = frame + 1;
-  for (int p = 0; p < bench.ports(); p++) {
-    for (uint32_t offset = 0; offset < kPassTarget + 1000; offset++) {
-      bench.framer(p).schedule(collide * kFrameCycles + offset,
-                               queue_report_word(10, colliding, int(collide & 3), 20000 + offset));
-    }
     bench.framer(p).schedule(collide * kFrameCycles + 33000,
                              queue_report_word(12, disabled, int(collide & 3), 123));
   }

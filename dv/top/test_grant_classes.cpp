@@ -574,24 +574,8 @@ int test_report_collision_classes(Harness& harness) {
     request.maximum = 9000;
     bench.write_profile(p, other, class_profile(request, 0, 1, 0));
   }
-  uint64_t frame = bench.frame() + 2;
-
-  for (int p = 0; p < bench.ports(); p++) {
-    uint64_t base = frame * kFrameCycles;
-    bench.framer(p).schedule(base + 5000, queue_report_word(11, other, int(frame & 3), 7000));
-    bench.framer(p).schedule(base + 6000, queue_report_word(11, other, int((frame - 1) & 3), 6500));
-    bench.framer(p).schedule(base + 7000, queue_report_word(10, colliding, int(frame & 3), 900));
-  }
-
-  // A report in every cycle of the pass, so one meets the read of its ID. Each report is
-  // different, so a pass that took one of them builds a different map.
-  uint64_t collide = frame + 1;
-  for (int p = 0; p < bench.ports(); p++) {
-    for (uint32_t offset = 0; offset < kPassTarget + 1000; offset++) {
-      bench.framer(p).schedule(collide * kFrameCycles + offset,
-                               queue_report_word(10, colliding, int(collide & 3), 3000 + offset));
-    }
-  }
+  uint64_t collide =
+      bench.schedule_report_collision(bench.frame() + 2, 10, colliding, 11, other, 3000);
 
   for (uint64_t check = collide + 1; check < collide + 4; check++) {
     bench.run_to(check, 2000);
