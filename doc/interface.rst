@@ -153,6 +153,94 @@ Write and read timing:
   outside a field's legal range, and the table errors below return SLVERR and
   change nothing. A read of an unmapped address returns zero with SLVERR.
 
+Shadow registers and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every change of configuration reaches the block at a frame boundary. Writes go
+to shadow registers and to a staged-write queue, and writing ``COMMIT`` arms
+their apply at the next frame start.
+
+- Shadowed registers: ``UPLINK``, ``HANDOVER_CYCLE``, ``RESERVE_CELLS`` and
+  every read-write port register (``PORT_CTRL``, ``MAX_LENGTH``, ``OVERHEAD``,
+  ``WINDOW``, ``QUIET``, ``ENCAP_WORDS``, ``DEADLINE``, ``FAULT_LIMIT``,
+  ``REPORT_LAG``, ``DRIFT_LIMIT``, ``IDLE_WORDS``). A write changes the
+  shadow, and a read returns the shadow. The block uses the active copy,
+  which takes the shadow at an apply. Both hold the reset value after reset.
+- Staged tables: policer config (2), profile (6), group scaling (7) and
+  terminal (11), the tables that a run-time mode or the allocation pass
+  reads. A ``TBL_CMD`` write to one of them checks the command as described
+  under Tables and, when it passes, appends the table number, the index and
+  ``TBL_DATA0`` to ``TBL_DATA3`` to the staged-write queue, which holds 256
+  rows. It gets OKAY, clears ``STATUS.table_error``, does not set
+  ``STATUS.table_busy`` and does not change the table until the apply. A
+  ``TBL_CMD`` write to a staged table when the queue holds 256 rows gets
+  SLVERR and stages nothing. A read command of a staged table is immediate
+  and returns the active row, not a staged one.
+- Immediate: ``IRQ_STATUS``, ``IRQ_ENABLE``, the counter window
+  (``STAT_INDEX``, ``STAT_CMD``), ``COMMIT``, the table window
+  (``TBL_DATA0`` to ``TBL_DATA3``, ``TBL_INDEX``, ``TBL_CMD``) and the other
+  tables (membership, VLAN, queue admission, group admission, queue
+  scheduling), which only the frame path reads. A read command of any table
+  is immediate.
+
+A write of ``COMMIT`` with bit 0 set in cycle ``W`` arms the apply at the
+first frame start ``F >= W + 3``, a multiple of 38,880. A write with bit 0
+clear does nothing. A write of ``COMMIT`` gets SLVERR, whatever its bit 0,
+while ``STATUS.table_busy`` is set. The apply runs as follows:
+
+- In cycle ``F - 1`` every shadowed register is copied to its active
+  register, so the block uses the new values from cycle ``F`` on.
+- The staged rows ``k = 0, 1, ... n - 1`` are replayed in the order they were
+  staged. Row ``k`` acts exactly as a ``TBL_CMD`` write of that row written
+  in cycle ``W_k``, with ``W_0 = F - 1`` and ``W_(k+1) = W_k + d_k``. The
+  slot ``d_k`` is 48 cycles for a group scaling row and 16 cycles for the
+  other staged tables. Each table's own timing rules apply from ``W_k``, for
+  example a policer row is applied by the maintenance op at the smallest
+  ``M >= W_k + 2`` with ``M mod 4 = 0``. When the owner answers a replayed
+  row with an error (a group scaling row with ``Up > 0`` and ``Up <= Lo``),
+  the row is not written, ``STATUS.table_error`` is set and the replay goes
+  on. Replayed rows never clear ``STATUS.table_error``, so after the apply it
+  shows whether any row was refused since the last firmware table command.
+- The allocation pass of frame ``F / 38,880`` waits for the apply. It starts
+  in cycle ``P = W_n + 1``, which is ``F`` when no row was staged, so it uses
+  every shadowed register and every replayed row of the apply.
+
+A commit is pending from cycle ``W + 1`` to cycle ``P - 1``. While it is
+pending every write gets SLVERR and changes nothing, except writes of
+``IRQ_STATUS``, ``IRQ_ENABLE``, ``STAT_INDEX`` and ``STAT_CMD``, which act as
+usual. Reads are always served. ``COMMIT_STATUS`` shows ``pending`` and the
+number of rows in the staged-write queue, which falls by one in each
+``W_k`` and reads zero from ``P`` on. Rows staged and shadows written
+without a ``COMMIT`` wait for one, however many frames pass. A reset
+empties the queue, disarms the commit, stops a replay between rows and sets
+shadow and active registers to their reset values. The replay does not set
+``STATUS.table_busy``.
+
+An apply of ``n`` rows takes ``16 n`` cycles, ``48 n`` for group scaling rows,
+at most 12,288 cycles for 256 group scaling rows. The pass time target is for
+a pass with no rows staged, and ``PASS_CYCLES`` includes the apply.
+
+Run-time modes change through a commit as follows:
+
+================================ =====================================================
+mode                             takes effect
+================================ =====================================================
+port rate (``PORT_CTRL``)        passes from frame ``F``; maps built before at the old
+                                 rate are handed over, timed and checked at that rate,
+                                 and the port switches at the first frame whose map
+                                 was built at the new rate, see Strobes and windows
+quiet window, burst overhead     passes from frame ``F``
+demand mode (profile row)        pass of frame ``F``
+marking and red action           policer ops from the row's ``M``
+(policer row)
+uplink rate (``UPLINK``)         pacer from cycle ``F``
+congestion thresholds            pass of frame ``F``, with ``Y`` still sampled in
+(group scaling row)              cycle ``F``
+profiles                         pass of frame ``F``
+terminal clear (terminal row)    the row's ``W_k``, see Delimiter checks
+other shadowed registers         cycle ``F``
+================================ =====================================================
+
 Frame path
 ----------
 
@@ -253,7 +341,8 @@ A red frame is dropped when the policer's ``red_drop`` is set and counted in
 ``RED_DROPS``. Otherwise it is re-marked: admission treats it as yellow, and it
 leaves with DEI set.
 
-A policer configuration row written by a table command in cycle ``W`` is
+Policer configuration rows are staged (see Shadow registers and commit). A
+row replayed as a table command written in cycle ``W`` (``W_k`` of its apply) is
 applied by the maintenance op at the smallest ``M >= W + 2`` with
 ``M mod 4 = 0``. That op refills the context to ``M`` at the old rates, then
 installs the new rates and sizes and clamps ``Tc`` to the new CBS and ``Tp`` to
@@ -347,8 +436,10 @@ Grant path
 ----------
 
 During frame ``N`` the allocation pass computes the maps for frame ``N + 2``
-for every port. The pass starts at the frame's first cycle and reads the
-registers then. A map is built for the port rate at that time: 38,880 words
+for every port. The pass starts in cycle ``P`` of the frame, which is the
+frame's first cycle unless a commit's staged rows are replayed first (see
+Shadow registers and commit), and reads the registers then. A map is built for
+the port rate at that time: 38,880 words
 at 9.95328 Gb/s, 9,720 at 2.48832 Gb/s.
 
 Map contents
@@ -393,8 +484,9 @@ budgets after the pass are ``bf - gf`` and ``ba - ga'``, whether or not the
 map is selected at the deadline. Words that the ID receives in the
 non-assured, best-effort and fill steps never change its budgets.
 
-A profile write takes effect from the next pass. It leaves the budgets as they
-are, so a changed ``fixed`` or ``assured`` opens at the start of the ID's next
+A profile row is staged and reaches the table at an apply, and the pass of
+the apply's frame uses it (see Shadow registers and commit). It leaves the
+budgets as they are, so a changed ``fixed`` or ``assured`` opens at the start of the ID's next
 interval.
 
 Congestion scaling
@@ -416,10 +508,9 @@ counts every yellow or re-marked red frame of the group admitted at
 ``Up > 0`` and ``Up <= Lo`` is not written. Its ``TBL_CMD`` write gets OKAY,
 and the mapper answers the command with an error, which sets
 ``STATUS.table_error``.
-A group scaling row written by a table command is acknowledged when its ``K``
-is ready. A row acknowledged
-before the first cycle of frame ``N`` is used by the pass of frame ``N``, and a
-row acknowledged later is used from the pass of ``N + 1``.
+A group scaling row is staged and replayed at an apply, in a 48-cycle slot
+within which ``K`` is ready. The pass of the apply's frame ``N`` uses the
+rows as the apply left them, with ``Y`` sampled in cycle ``F``.
 
 Guaranteed step
 ~~~~~~~~~~~~~~~
@@ -777,6 +868,8 @@ address    name                   access  reset      fields
 ``0x001C`` ``UPLINK``             RW      1          0 uplink_25g
 ``0x0020`` ``HANDOVER_CYCLE``     RW      36000      15:0 cycle of the handover, at most 38,000
 ``0x0024`` ``RESERVE_CELLS``      RW      768        12:0 cells held back from admission, below ``NUM_CELLS``
+``0x0028`` ``COMMIT``             command 0          0 arm the apply; reads as zero
+``0x002C`` ``COMMIT_STATUS``      RO      0          0 pending, 24:16 rows in the staged-write queue
 ``0x0040`` ``TBL_DATA0``          RW      0          row bits 31:0
 ``0x0044`` ``TBL_DATA1``          RW      0          row bits 63:32
 ``0x0048`` ``TBL_DATA2``          RW      0          row bits 95:64
@@ -810,9 +903,11 @@ ports at or above ``NUM_PORTS`` stay zero. ``STATUS.table_error`` is set when
 the owner of a table answers a command with an error and cleared by the next
 command. Counters wrap at 2^32.
 
-A change of ``PORT_CTRL``, ``MAX_LENGTH`` or ``UPLINK`` takes effect at once.
-A frame in progress on the port when one of them changes may see the old or
-the new value, and the order is free.
+``UPLINK``, ``HANDOVER_CYCLE``, ``RESERVE_CELLS`` and the read-write port
+registers are shadowed (see Shadow registers and commit): a read returns the
+last value written, and the block uses it from the next apply. A frame in
+progress on a port at the apply of a ``PORT_CTRL`` or ``MAX_LENGTH`` change
+may see the old or the new value, and the order is free.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -937,7 +1032,9 @@ queue depth and group depth
 terminal
     7:0 fault count, 9:8 last outcome (0 none, 1 on time, 2 out of window, 3
     missing), 10 suppressed, 26:11 offset of the last on-time outcome (two's
-    complement), 27 drift. Any write clears the row.
+    complement), 27 drift. Any write clears the row. The row is staged, and a
+write replayed as a command in cycle ``W`` clears it in cycle ``W + 1``; an
+outcome that reaches the row in that cycle lands on the cleared row.
 
 policer state
     55:0 ``Tc``, 111:56 ``Tp``, 127:112 bits 15:0 of ``last``.
@@ -961,9 +1058,20 @@ table command while one is busy              SLVERR, nothing happens
 event queue read and an event in one cycle   the read gets the head before the event, and the
                                              event takes the room the read frees
 handover start while the last one runs       the running map is cut, see Handover
-profile write and a pass                     used from the next pass, see Map contents
-group scaling row and a pass                 a row acknowledged before frame ``N`` is used by
-                                             the pass of ``N``, see Congestion scaling
+profile or group scaling row and a pass      staged, used by the pass of the apply's frame
+COMMIT and the frame start                   written in ``W <= F - 3`` applies at ``F``, later
+                                             at the next frame start
+staging write followed by COMMIT             a row staged in any cycle before the ``COMMIT``
+                                             write is replayed by its apply
+write while a commit is pending              SLVERR, nothing happens (interrupt and counter
+                                             window registers excepted)
+staging write into a full queue              SLVERR, nothing staged
+COMMIT while a table command is busy         SLVERR, nothing armed
+replayed row and firmware access             none meet: writes that could are refused while
+                                             pending, reads return the active value
+replayed terminal row and an outcome         as a terminal row write in ``W_k``
+reset during a replay                        rows not yet replayed are lost, see Shadow
+                                             registers and commit
 per-VLAN counter command and a frame         frame at ``A <= W + 4`` in the snapshot
 per-ID counter command and a charge          charge at ``c <= W`` in the snapshot
 counter command or index write while busy    SLVERR, nothing happens

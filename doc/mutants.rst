@@ -277,7 +277,9 @@ M25   tl     control ``ask_tl_terminal.sv:102``   drop-not          line gone wh
 The same changes moved the text of seven rows without changing it. Their line
 numbers in the table were updated, and their old and new text are as drawn.
 M27 moved twice more, to line 251, when the walker types moved into the
-package and the walkers' steps into one module.
+package and the walkers' steps into one module. M30 moved to another file,
+line 83 of ``ask_csr_table.sv``, when the register block's table commands
+became a module of their own. Its text, operator and test are as drawn.
 
 ===== =============================== ========= ========
 row   file                            old line  new line
@@ -328,7 +330,7 @@ M24   dba    data    ``ask_dba_place.sv:344``          add-to-sub        unit-db
 M27   tl     data    ``ask_tl_timeline.sv:251``        flip-constant     unit-tl-grant-path        killed
 M28   csr    data    ``ask_csr.sv:181``                swap-mux          unit-csr                  killed
 M29   csr    data    ``ask_csr.sv:233``                swap-mux          unit-csr                  killed
-M30   csr    control ``ask_csr.sv:405``                le-to-lt          unit-csr-table-commands   killed
+M30   csr    control ``ask_csr_table.sv:83``           le-to-lt          unit-csr-table-commands   killed
 M31   ing    control ``ask_ing.sv:451``                invert-condition  unit-ing-random           killed
 M32   cls    control ``ask_cls.sv:266``                drop-term         unit-cls                  killed
 M33   pol    control ``ask_pol.sv:271``                invert-condition  unit-pol-random           killed

@@ -53,7 +53,7 @@ ask_map  1         service profiles, interval budgets, requests per class
 ask_dba  1         the time-shared allocation pass for all ports
 ask_tl   one/port  map banks, handover, strobes, windows, delimiter checks
 ask_stat 1         64-bit per-VLAN and per-ID counters, snapshot and clear commands
-ask_csr  1         AXI4-Lite registers, table commands, counters, interrupts
+ask_csr  1         AXI4-Lite registers, shadows and commit, table commands, counters, IRQ
 ======== ========= ==================================================================
 
 The frame timer (``ask_tl_timer``) counts cycles and frames from reset and
@@ -148,9 +148,21 @@ once. Owners serve requests in cycles their own pipelines leave free, and the
 two owners whose timing the model must know (the VLAN table and the policer
 configuration) serve them at fixed cycles.
 
-Shadow registers and the commit at a frame boundary are not built yet, so a
-register write takes effect at once and a table write as the interface note
-gives.
+Configuration changes reach the block at a frame boundary. The run-time
+registers are held twice, as a shadow that firmware writes and reads and an
+active copy that the units use. Rows for the four tables that the pass or a
+run-time mode reads (policer config, profile, group scaling and terminal) are
+appended to a 256-row staged-write queue instead of going to their owner.
+Writing ``COMMIT`` arms the apply. In the last cycle before the next frame
+starts, the shadows are copied to the active registers, and from the frame's
+first cycle the queue is replayed over the configuration bus in fixed slots,
+16 cycles per row and 48 for a group scaling row, whose reciprocal takes 33
+divider steps. The allocation pass starts when the replay ends, so it sees the
+whole apply, while the group yellow depths are still sampled in the frame's
+first cycle. Fixed slots keep every replayed row's cycle a function of the
+commit alone, which the model needs for the policer rows. The tables that
+only the frame path reads (membership, VLAN, admission and scheduling) stay
+immediate, because no mode or pass decision depends on them.
 
 Errors
 ------

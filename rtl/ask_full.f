@@ -43,5 +43,8 @@ rtl/tl/ask_tl.sv
 rtl/stat/ask_stat_vlan.sv
 rtl/stat/ask_stat_grant.sv
 rtl/stat/ask_stat.sv
+rtl/csr/ask_csr_commit.sv
+rtl/csr/ask_csr_ports.sv
+rtl/csr/ask_csr_table.sv
 rtl/csr/ask_csr.sv
 rtl/top/ask_top.sv

@@ -15,6 +15,8 @@
 #define ASK_UPLINK             0x001Cu
 #define ASK_HANDOVER_CYCLE     0x0020u
 #define ASK_RESERVE_CELLS      0x0024u
+#define ASK_COMMIT             0x0028u
+#define ASK_COMMIT_STATUS      0x002Cu
 #define ASK_TBL_DATA(n)        (0x0040u + 4u * (n))
 #define ASK_TBL_INDEX          0x0050u
 #define ASK_TBL_CMD            0x0054u
@@ -87,6 +89,12 @@
 
 /* TBL_CMD */
 #define ASK_TBL_CMD_WRITE         (1u << 8)
+
+/* COMMIT and COMMIT_STATUS */
+#define ASK_COMMIT_ARM            (1u << 0)
+#define ASK_COMMIT_PENDING        (1u << 0)
+#define ASK_COMMIT_ROWS(v)        (((v) >> 16) & 0x1FFu)
+#define ASK_COMMIT_QUEUE_ROWS     256u
 
 /* STAT_CMD */
 #define ASK_STAT_CMD_VLAN         0u

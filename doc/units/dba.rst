@@ -83,7 +83,7 @@ Ports
 =================================================== ===== ==================================================
 port                                                dir   use
 =================================================== ===== ==================================================
-``timer_dba_frame_start``                           in    starts the pass when the engine is idle
+``csr_dba_pass_start``                              in    starts the pass when the engine is idle
 ``timer_dba_frame_cycle``                           in    sampled for ``dba_csr_pass_cycles``
 ``timer_dba_frame_number``                          in    ``M`` is this plus two, taken at pass start
 ``csr_dba_regs``                                    in    rate, guard, preamble, delimiter and quiet window

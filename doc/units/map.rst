@@ -45,14 +45,15 @@ Ports
 =================================================== ===== =====================================================
 port                                                dir   use
 =================================================== ===== =====================================================
-``dba_map_sweep_valid``, ``dba_map_sweep``          in    one ID per cycle, never in frame cycles 0 and 1
+``dba_map_sweep_valid``, ``dba_map_sweep``          in    one ID per cycle, never in a pass's first two cycles
 ``dba_map_frame``                                   in    map frame ``M``, only bits 5:0 are used
 ``map_dba_request_valid``, ``map_dba_request``      out   answer four cycles after the sweep
 ``dba_map_budget_valid``, ``dba_map_budget``        in    fixed and assured words left for one ID
 ``map_dem_read_valid``, ``map_dem_read``            out   the sweep itself, in the sweep cycle
 ``dem_map_demand_valid``, ``dem_map_demand``        in    demand ``d``, two cycles after the read
 ``qm_map_group_yellow``                             in    sampled in the frame-start cycle
-``timer_map_frame_start``                           in    starts the scale computation
+``timer_map_frame_start``                           in    latches the yellow depths
+``csr_map_pass_start``                              in    starts the scale computation, ``P``
 ``tl_map_suppressed``                               in    sampled two cycles after the sweep
 ``csr_map_cfg_req``, ``map_csr_cfg_rsp``            both  profile and group scaling tables
 =================================================== ===== =====================================================
@@ -95,19 +96,24 @@ Congestion scale
 
 ``ask_map_scale`` keeps, per group, the row (``Lo``, ``Up``), the reciprocal
 ``K = floor(2^32 / (Up - Lo))`` in 33 bits and the scale ``s`` in 17 bits.
+The yellow depths ``Y`` are latched in the frame's first cycle ``F``. The
+pass starts in ``P``, which is ``F`` unless a commit replays staged rows
+first, and the scales are computed from ``P`` with the rows as the replay
+left them. When ``P = F`` the depths go straight from
+``qm_map_group_yellow`` into the sample, as before.
 
 ============ ==================================================================
-cycle        frame start in cycle ``F``
+cycle        pass start in cycle ``P``
 ============ ==================================================================
-F            per group: ``Up - Y`` and the case (full, zero or between) from
-             ``qm_map_group_yellow``, registered
-F + 1        groups 0 to 15 multiplied, ``s = (Up - Y) * K`` bits 31:16
-F + 2        groups 16 to 31 multiplied on the same 16 multipliers
-F + 3        every scale of the pass is in flops
+P            per group: ``Up - Y`` and the case (full, zero or between) from
+             the depths of ``F``, registered
+P + 1        groups 0 to 15 multiplied, ``s = (Up - Y) * K`` bits 31:16
+P + 2        groups 16 to 31 multiplied on the same 16 multipliers
+P + 3        every scale of the pass is in flops
 ============ ==================================================================
 
-The first sweep may come in cycle ``F + 2``. It looks its scale up in
-``F + 3`` and first multiplies by it in ``F + 4``, so no answer waits. Since
+The first sweep may come in cycle ``P + 2``. It looks its scale up in
+``P + 3`` and first multiplies by it in ``P + 4``, so no answer waits. Since
 ``Up - Y < Up - Lo``, the product stays below 2^32 and its bits 31:16 are the
 scale. A group whose case is full or zero skips the product.
 
@@ -128,11 +134,14 @@ A row with ``Up = 0`` needs no divide and is acknowledged in ``T + 2`` with
 ``T + 1`` and changes nothing. A read is answered in ``T + 1``.
 
 The row and its ``K`` become visible in the cycle after the ack, so a row
-acknowledged before frame ``N`` starts is sampled in ``F`` and one
-acknowledged in ``F`` is not. An ack in ``F`` or ``F + 1`` would otherwise
-change ``K`` between the sample and its multiply round, so the write is held
-back until the end of ``F + 2`` and the row counts from the next pass. The
-unit takes no new command while a write is held back.
+acknowledged before ``P`` is sampled in ``P`` and one acknowledged in ``P``
+is not. An ack in ``P`` or ``P + 1`` would otherwise change ``K`` between the
+sample and its multiply round, so the write is held back until the end of
+``P + 2`` and the row counts from the next pass. The unit takes no new
+command while a write is held back. Group scaling rows are staged, so in the
+design each one is acknowledged in its replay slot, at ``W_k + 36``, well
+before ``P``, and the hold never acts. The unit test still drives acks at the
+pass start to cover it.
 
 Tables
 ------
@@ -165,8 +174,9 @@ budgets     ``NUM_PORTS * ALLOCS``  44    ``ask_ram_2p`` 16 and 2 ``fakeregfile_
 =========== ======================= ===== ============== =========================================
 
 The scaling unit holds 32 rows of 42 bits, 32 reciprocals of 33 bits, 32
-scales of 17 bits and the frame-start sample of 23 bits per group, about
-3,700 flops at both sizes, and 16 multipliers of 21 by 33 bits.
+scales of 17 bits, the frame-start depths of 21 bits and the pass-start
+sample of 23 bits per group, about 4,400 flops at both sizes, and 16
+multipliers of 21 by 33 bits.
 
 Synthesized on its own at the slow corner, with 100 ps at its ports for the
 neighbouring flops, the mapper meets the clock with 74 ps to spare. The
@@ -201,32 +211,35 @@ Verification
 ------------
 
 The bound checker asserts the four-cycle answer, one demand read per sweep
-answered two cycles later, no sweep in the first two cycles of a frame, the
+answered two cycles later, no sweep in the first two cycles of a pass, the
 request invariants (zero requests when inactive, ``G`` between ``q + bf`` and
 ``q + bf + ba``, ``report_req`` with a one-word poll, ``frames_left`` within 1
 to 64, best effort within ``maximum``), scales within 0 to 65,536, that no
 table access takes the profile RAM in a sweep cycle, that the engine never
 writes the budget it is reading, the table handshake, and the divider
 handshake: no ack while dividing, the committed ``K`` equal to
-``floor(2^32 / (Up - Lo))`` and no commit in ``F`` or ``F + 1``. Cover points
-count scales strictly between 0 and 65,536, writes held back at frame start,
+``floor(2^32 / (Up - Lo))`` and no commit in ``P`` or ``P + 1``. Cover points
+count scales strictly between 0 and 65,536, writes held back at pass start,
 and answers with both non-assured and best-effort words.
 
-=========================== ===================================================================
-test                        what it covers
-=========================== ===================================================================
-``unit-mapdem-map``         160 IDs on four ports with every interval log and mode, random
-                            phases, 140 map frames of sweeps with the demand driven by the
-                            testbench on and around every budget edge and at the top, yellow
-                            depths moving below, between and above the thresholds, scaling
-                            rows with ``Up = 0``, spans of 1, 2 and up to 2^21 - 1, refused
-                            rows, rows acknowledged in a frame's first two cycles, clipped
-                            guaranteed grants split into both budgets and carried over,
-                            suppression changes, profile writes and reads that wait behind the
-                            sweep, table errors, a reset in mid-sweep and sweeps in the first
-                            cycles after it
-``unit-mapdem-map-random``  the same from a random initial state
-=========================== ===================================================================
+=============================== ===================================================================
+test                            what it covers
+=============================== ===================================================================
+``unit-mapdem-map``             160 IDs on four ports with every interval log and mode, random
+                                phases, 140 map frames of sweeps with the demand driven by the
+                                testbench on and around every budget edge and at the top, yellow
+                                depths moving below, between and above the thresholds, scaling
+                                rows with ``Up = 0``, spans of 1, 2 and up to 2^21 - 1, refused
+                                rows, rows acknowledged in a pass's first two cycles, clipped
+                                guaranteed grants split into both budgets and carried over,
+                                suppression changes, profile writes and reads that wait behind the
+                                sweep, table errors, a reset in mid-sweep and sweeps in the first
+                                cycles after it
+``unit-mapdem-map-random``      the same from a random initial state
+``unit-mapdem-map-pass-delay``  the same with the pass started 37 cycles after the frame start,
+                                the depths taken in the frame's first cycle and the rows as
+                                acknowledged before the pass start
+=============================== ===================================================================
 
 The testbench's model forms each request, the scales and the budget split
 from the interface note alone, and the run fails unless polls, monitoring

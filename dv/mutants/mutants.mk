@@ -28,7 +28,8 @@ $(MUTANT_ROWS): mutant-%:
 UNIT_TESTS += unit-csr-table-commands unit-tl-terminal-rows unit-ing-cell-banks
 MUTANT_TESTS_BUILD := $(MUTANT_BUILD)/tests
 MUTANT_TESTS_FLAGS := $(SIM_FLAGS) --prefix Vtb -o Vtb -CFLAGS -std=c++17
-MUTANT_CSR_SOURCES := rtl/pkg/ask_pkg.sv rtl/csr/ask_csr.sv rtl/check/ask_csr_check.sv \
+MUTANT_CSR_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/csr/ask_csr_commit.sv \
+	rtl/csr/ask_csr_ports.sv rtl/csr/ask_csr_table.sv rtl/csr/ask_csr.sv rtl/check/ask_csr_check.sv \
 	dv/mutants/tb_csr_tables.sv
 MUTANT_TL_SOURCES := rtl/pkg/ask_pkg.sv rtl/tl/ask_tl_terminal.sv dv/mutants/tb_tl_terminal.sv
 MUTANT_ING_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ing/ask_ing_stage.sv \

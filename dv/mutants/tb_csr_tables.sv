@@ -56,6 +56,11 @@ module tb_csr_tables
     return (number == 8) || (number == 9) || (number == 10) || (number == 12);
   endfunction
 
+  // Writes to these tables wait in the staged-write queue for a COMMIT, which never comes here.
+  function automatic logic table_staged(input int unsigned number);
+    return (number == 2) || (number == 6) || (number == 7) || (number == 11);
+  endfunction
+
   // DEVICE UNDER TEST
   logic [15:0] awaddr;
   logic awvalid;
@@ -107,7 +112,10 @@ module tb_csr_tables
       .csr_tl_drift_limit    (),
       .csr_tl_pops           (),
       .tl_csr_queues         ('0),
+      .timer_csr_frame_start (1'b0),
+      .timer_csr_frame_cycle ('0),
       .timer_csr_frame_number('0),
+      .csr_all_pass_start    (),
       .unit_csr_status       ('0),
       .ing_csr_event         ('0),
       .dem_csr_report_ignored('0),
@@ -176,6 +184,7 @@ module tb_csr_tables
 
   logic [15:0] case_index;
   logic case_ok;
+  logic case_request;
 
   always_comb begin
     case (edge_q)
@@ -185,6 +194,7 @@ module tb_csr_tables
     endcase
     case_ok = (table_q < KNOWN_TABLES) && (32'(case_index) < table_rows(table_q)) &&
         !((write_q != 0) && table_read_only(table_q));
+    case_request = case_ok && !((write_q != 0) && table_staged(table_q));
   end
 
   // Counters are updated at once so that several checks in one cycle all count.
@@ -281,9 +291,9 @@ module tb_csr_tables
         ST_SETTLE: begin
           wait_q <= wait_q + 1;
           if (wait_q == SETTLE_CYCLES) begin
-            check(requests_seen_q == (case_ok ? 1 : 0), "table requests", case_ok ? 1 : 0,
+            check(requests_seen_q == (case_request ? 1 : 0), "table requests", case_request ? 1 : 0,
                   requests_seen_q);
-            if (case_ok && (requests_seen_q != 0)) begin
+            if (case_request && (requests_seen_q != 0)) begin
               check(request_first_q.table_id == cfg_table_e'(table_q), "request table", table_q,
                     request_first_q.table_id);
               check(request_first_q.index == case_index, "request index", case_index,

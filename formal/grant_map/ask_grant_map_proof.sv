@@ -73,7 +73,7 @@ module ask_grant_map_proof
   ) u_dba (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .timer_dba_frame_start (frame_start),
+      .csr_dba_pass_start    (frame_start),
       .timer_dba_frame_cycle ('0),
       .timer_dba_frame_number(env_frame_number),
       .csr_dba_regs          (regs),

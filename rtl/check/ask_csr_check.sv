@@ -1,4 +1,4 @@
-// Assertions on the AXI4-Lite slave and the configuration bus of ask_csr.
+// Assertions on the AXI4-Lite slave, the configuration bus and the commit replay of ask_csr.
 module ask_csr_check
   import ask_pkg::*;
 (
@@ -21,8 +21,22 @@ module ask_csr_check
     input cfg_req_t                  csr_all_cfg_req,
     input cfg_rsp_t [NUM_OWNERS-1:0] unit_csr_cfg_rsp,
     input logic                      write_fire,
-    input logic                      command_pending
+    input logic                      command_pending,
+
+    input logic                         timer_csr_frame_start,
+    input logic     [FRAME_CYCLE_W-1:0] timer_csr_frame_cycle,
+    input logic                         csr_all_pass_start,
+    input logic                         write_error,
+    input logic                         write_exempt,
+    input logic                         table_busy,
+    input logic                         commit_pending,
+    input logic     [              8:0] commit_rows,
+    input cfg_req_t                     commit_replay,
+    input logic                         replay_slot_end,
+    input logic                         replay_copy
 );
+
+  localparam logic [FRAME_CYCLE_W-1:0] LAST_FRAME_CYCLE = FRAME_CYCLE_W'(FRAME_CYCLES - 1);
 
   // RESPONSE CHANNELS HOLD UNTIL TAKEN
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -81,6 +95,67 @@ module ask_csr_check
       }
   ));
 
+  // REPLAY
+  // A replayed row is acknowledged and off the bus by the next W, and the last one by W_n.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_slot_end |-> !csr_all_cfg_req.valid && !command_pending && !table_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_replay.valid |=> (csr_all_cfg_req.valid || command_pending) && csr_all_cfg_req.write &&
+      (csr_all_cfg_req.table_id == $past(
+      commit_replay.table_id
+  )) && (csr_all_cfg_req.index == $past(
+      commit_replay.index
+  )) && (csr_all_cfg_req.data == $past(
+      commit_replay.data
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_replay.valid |-> commit_pending && commit_replay.write);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_replay.valid |=> commit_rows == $past(
+      commit_rows
+  ) - 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_rows <= 9'd256);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_copy |-> timer_csr_frame_cycle == LAST_FRAME_CYCLE);
+
+  // Only the interrupt and counter window registers are written while a commit is pending
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_fire && commit_pending && !write_exempt |-> write_error);
+
+  // PASS START ONCE PER FRAME
+  logic pass_seen_q;  // a pass has started in this frame before this cycle
+  logic rows_at_apply_q;  // the apply of this frame replays rows
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_seen_q <= 1'b0;
+      rows_at_apply_q <= 1'b0;
+    end else begin
+      if (timer_csr_frame_cycle == LAST_FRAME_CYCLE) begin
+        pass_seen_q <= 1'b0;
+      end else if (csr_all_pass_start) begin
+        pass_seen_q <= 1'b1;
+      end
+      if (replay_copy) begin
+        rows_at_apply_q <= commit_rows != '0;
+      end else if (timer_csr_frame_cycle == LAST_FRAME_CYCLE) begin
+        rows_at_apply_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) csr_all_pass_start |-> !pass_seen_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timer_csr_frame_cycle == LAST_FRAME_CYCLE |-> pass_seen_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timer_csr_frame_start |-> csr_all_pass_start == !rows_at_apply_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_all_pass_start && !timer_csr_frame_start |->
+      $past(
+      replay_slot_end
+  ) && ($past(
+      commit_rows
+  ) == '0) && rows_at_apply_q);
+
   // COVER POINTS
   logic command_pending_q;
 
@@ -95,10 +170,22 @@ module ask_csr_check
   cover_command_before_init :
   cover property (@(posedge clk) disable iff (!rst_n) command_pending && !command_pending_q);
 
+  cover_replay_scale_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_replay.valid && (commit_replay.table_id == TBL_GROUP_SCALE));
+  cover_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_rows == 9'd256);
+  cover_pass_after_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) csr_all_pass_start && !timer_csr_frame_start);
+
   cover_read_with_write :
   cover property (@(posedge clk) disable iff (!rst_n)
       write_fire && s_axil_arvalid && s_axil_arready);
 
 endmodule
 
-bind ask_csr ask_csr_check u_ask_csr_check (.*);
+bind ask_csr ask_csr_check u_ask_csr_check (
+    .*,
+    .replay_slot_end(u_commit.slot_end),
+    .replay_copy    (u_commit.copy_q)
+);

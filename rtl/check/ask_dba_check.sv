@@ -7,7 +7,7 @@ module ask_dba_check
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
-    input logic                                   timer_dba_frame_start,
+    input logic                                   csr_dba_pass_start,
     input logic       [        FRAME_CYCLE_W-1:0] timer_dba_frame_cycle,
     input logic                                   dba_map_sweep_valid,
     input sweep_req_t                             dba_map_sweep,
@@ -103,7 +103,7 @@ module ask_dba_check
 
   // PASS
   // A pass ends well inside its frame, and its map frame holds throughout.
-  assert property (@(posedge clk) disable iff (!rst_n) timer_dba_frame_start |-> pass_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dba_pass_start |-> pass_idle);
   assert property (@(posedge clk) disable iff (!rst_n) !pass_idle && !$past(
       pass_idle
   ) |-> $stable(
@@ -209,7 +209,7 @@ bind ask_dba ask_dba_check #(
 ) u_ask_dba_check (
     .clk                        (clk),
     .rst_n                      (rst_n),
-    .timer_dba_frame_start      (timer_dba_frame_start),
+    .csr_dba_pass_start         (csr_dba_pass_start),
     .timer_dba_frame_cycle      (timer_dba_frame_cycle),
     .dba_map_sweep_valid        (dba_map_sweep_valid),
     .dba_map_sweep              (dba_map_sweep),

@@ -7,7 +7,7 @@ module ask_map_check
 ) (
     input logic                                               clk,
     input logic                                               rst_n,
-    input logic                                               timer_map_frame_start,
+    input logic                                               csr_map_pass_start,
     input logic                                               dba_map_sweep_valid,
     input sweep_req_t                                         dba_map_sweep,
     input logic                                               map_dba_request_valid,
@@ -55,9 +55,9 @@ module ask_map_check
   assert property (@(posedge clk) disable iff (in_reset)
       map_dem_read_valid |-> ##2 dem_map_demand_valid);
 
-  // The scales of a frame are complete from its third cycle, when the first sweep may use them.
+  // The scales of a pass are complete from its third cycle, when the first sweep may use them.
   assert property (@(posedge clk) disable iff (in_reset)
-      timer_map_frame_start |-> !dba_map_sweep_valid ##1 !dba_map_sweep_valid);
+      csr_map_pass_start |-> !dba_map_sweep_valid ##1 !dba_map_sweep_valid);
 
   // REQUEST INVARIANTS
   assert property (@(posedge clk) disable iff (in_reset)
@@ -109,7 +109,7 @@ module ask_map_check
       scale_commit && (scale_command_row.upper > scale_command_row.lower) |->
       scale_quotient == 33'(TWO_TO_32 / 33'(scale_command_row.upper - scale_command_row.lower)));
   assert property (@(posedge clk) disable iff (in_reset)
-      scale_commit |-> !timer_map_frame_start && !scale_round_first);
+      scale_commit |-> !csr_map_pass_start && !scale_round_first);
   assert property (@(posedge clk) disable iff (in_reset)
       scale_commit_pending && !scale_commit |=> scale_commit_pending);
 
@@ -143,7 +143,7 @@ module ask_map_check
   cover property (@(posedge clk) disable iff (in_reset) scale_between);
   cover_commit_deferred :
   cover property (@(posedge clk) disable iff (in_reset)
-      scale_commit_pending && (timer_map_frame_start || scale_round_first));
+      scale_commit_pending && (csr_map_pass_start || scale_round_first));
   cover_best_effort :
   cover property (@(posedge clk) disable iff (in_reset)
       map_dba_request_valid && (map_dba_request.best_effort != '0) &&
@@ -157,7 +157,7 @@ bind ask_map ask_map_check #(
 ) u_ask_map_check (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .timer_map_frame_start(timer_map_frame_start),
+    .csr_map_pass_start   (csr_map_pass_start),
     .dba_map_sweep_valid  (dba_map_sweep_valid),
     .dba_map_sweep        (dba_map_sweep),
     .map_dba_request_valid(map_dba_request_valid),

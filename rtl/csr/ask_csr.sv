@@ -35,7 +35,10 @@ module ask_csr
     output drift_limit_t   [    NUM_PORTS-1:0] csr_tl_drift_limit,
     output tl_pops_t       [    NUM_PORTS-1:0] csr_tl_pops,
     input  tl_queues_t     [    NUM_PORTS-1:0] tl_csr_queues,
+    input  logic                               timer_csr_frame_start,
+    input  logic           [FRAME_CYCLE_W-1:0] timer_csr_frame_cycle,
     input  logic           [   FRAME_NO_W-1:0] timer_csr_frame_number,
+    output logic                               csr_all_pass_start,
     input  status_events_t                     unit_csr_status,
     input  ing_event_t     [    NUM_PORTS-1:0] ing_csr_event,
     input  logic           [    NUM_PORTS-1:0] dem_csr_report_ignored,
@@ -59,6 +62,8 @@ module ask_csr
   localparam logic [15:0] ADDR_UPLINK = 16'h001C;
   localparam logic [15:0] ADDR_HANDOVER_CYCLE = 16'h0020;
   localparam logic [15:0] ADDR_RESERVE_CELLS = 16'h0024;
+  localparam logic [15:0] ADDR_COMMIT = 16'h0028;
+  localparam logic [15:0] ADDR_COMMIT_STATUS = 16'h002C;
   localparam logic [15:0] ADDR_TBL_DATA0 = 16'h0040;
   localparam logic [15:0] ADDR_TBL_DATA3 = 16'h004C;
   localparam logic [15:0] ADDR_TBL_INDEX = 16'h0050;
@@ -72,24 +77,6 @@ module ask_csr
   localparam logic [15:0] ADDR_STAT_DATA11 = 16'h013C;
   localparam logic [15:0] PORT_BASE = 16'h1000;
 
-  localparam logic [7:0] PORT_CTRL = 8'h00;
-  localparam logic [7:0] PORT_MAX_LENGTH = 8'h04;
-  localparam logic [7:0] PORT_OVERHEAD = 8'h08;
-  localparam logic [7:0] PORT_WINDOW = 8'h0C;
-  localparam logic [7:0] PORT_QUIET = 8'h10;
-  localparam logic [7:0] PORT_ENCAP_WORDS = 8'h14;
-  localparam logic [7:0] PORT_DEADLINE = 8'h18;
-  localparam logic [7:0] PORT_FAULT_LIMIT = 8'h1C;
-  localparam logic [7:0] PORT_REPORT_LAG = 8'h20;
-  localparam logic [7:0] PORT_IDLE_WORDS = 8'h28;
-  localparam logic [7:0] PORT_DRIFT_LIMIT = 8'h24;
-  localparam logic [7:0] PORT_DRIFT_EVENT = 8'h60;
-  localparam logic [7:0] PORT_DRIFT_STATUS = 8'h64;
-  localparam logic [7:0] PORT_RANGING_EVENT = 8'h68;
-  localparam logic [7:0] PORT_RANGING_STATUS = 8'h6C;
-  localparam logic [7:0] PORT_COUNTER_BASE = 8'h40;
-
-  localparam int unsigned NUM_COUNTERS = 7;
   localparam int unsigned COUNTER_W = 32;
 
   localparam logic [31:0] BLOCK_ID = 32'h4153_4B31;
@@ -97,10 +84,33 @@ module ask_csr
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  localparam logic [FRAME_CYCLE_W-1:0] LAST_FRAME_CYCLE = FRAME_CYCLE_W'(FRAME_CYCLES - 1);
   // Leaves time to hand over a full map before the frame it belongs to
   localparam logic [FRAME_CYCLE_W-1:0] LAST_HANDOVER_CYCLE = FRAME_CYCLE_W'(38000);
-  localparam int unsigned MAX_REPORT_LAG = 1024;
+
+  localparam port_regs_t PORT_RESET = '{
+      enable: 1'b1,
+      rate_low: 1'b0,
+      max_length: LEN_W'(1522),
+      guard_words: OVERHEAD_W'(4),
+      preamble_words: OVERHEAD_W'(3),
+      delimiter_words: OVERHEAD_W'(1),
+      window_tolerance: OVERHEAD_W'(4),
+      strobe_offset: OVERHEAD_W'(1),
+      quiet_period_log: '0,
+      quiet_phase: '0,
+      quiet_length: '0,
+      encap_words: '0,
+      deadline: FRAME_CYCLE_W'(34000),
+      fault_limit: 8'd3,
+      report_lag: WORD_POS_W'(64),
+      idle_words: '0
+  };
+  localparam cfg_regs_t REGS_RESET = '{
+      port: {MAX_PORTS{PORT_RESET}},
+      handover_cycle: FRAME_CYCLE_W'(36000),
+      uplink_25g: 1'b1,
+      reserve_cells: CELL_W'(768)
+  };
 
   typedef struct packed {
     logic [31:0] value;
@@ -125,7 +135,6 @@ module ask_csr
   logic [1:0] bresp_next;
 
   // Readies are gated by reset itself, so no handshake completes while it is asserted.
-  // Readies are gated by reset itself, so no handshake completes while it is asserted
   assign s_axil_awready = rst_n && !aw_held && !s_axil_bvalid;
   assign s_axil_wready  = rst_n && !w_held && !s_axil_bvalid;
 
@@ -183,28 +192,35 @@ module ask_csr
   // REGISTERS
   logic [31:0] irq_status;
   logic [31:0] irq_enable;
-  logic uplink_25g;
-  logic [FRAME_CYCLE_W-1:0] handover_cycle;
-  logic [CELL_W-1:0] reserve_cells;
   logic [3:0][31:0] table_data;
   logic [CFG_INDEX_W-1:0] table_index;
   logic [8:0] table_command;
   logic table_busy;
   logic table_error;
-  port_regs_t [MAX_PORTS-1:0] port_regs;
-  logic [MAX_PORTS-1:0][7:0][COUNTER_W-1:0] port_counters;
   logic [COUNTER_W-1:0] vlan_invalid_drops;
   logic [COUNTER_W-1:0] admit_drops;
   logic [COUNTER_W-1:0] red_drops;
   logic [STAT_ROW_W-1:0] stat_index;
   logic [8:0] stat_command;
   logic stat_busy;
-  logic [MAX_PORTS-1:0][7:0] drift_limit;
-  tl_queues_t [MAX_PORTS-1:0] queues;
 
-  // TABLE OWNER
-  cfg_rsp_t owner_response;
-  logic [2:0] pending_owner;
+  // SHADOW REGISTERS
+  logic uplink_25g;
+  logic [FRAME_CYCLE_W-1:0] handover_cycle;
+  logic [CELL_W-1:0] reserve_cells;
+  port_regs_t [MAX_PORTS-1:0] port_regs;
+  drift_limit_t [MAX_PORTS-1:0] drift_limit;
+
+  // COMMIT
+  logic commit_pending;
+  logic [8:0] commit_rows;
+  logic commit_full;
+  cfg_req_t commit_replay;
+  drift_limit_t [MAX_PORTS-1:0] active_drift_limit;
+
+  // TABLE READ RESULT
+  logic table_read_valid;
+  logic [CFG_DATA_W-1:0] table_read_data;
 
   // WRITE DECODE
   logic write_global;
@@ -219,6 +235,10 @@ module ask_csr
   logic table_request_ok;
   logic [31:0] write_old;
   logic [31:0] write_merged;
+  logic [31:0] port_write_old;
+  logic port_write_mapped;
+  logic port_write_read_only;
+  logic port_write_range_error;
 
   assign write_port = (write_addr[15:10] == PORT_BASE[15:10]) && (32'(write_addr[9:8]) < NUM_PORTS);
   assign write_port_index = write_addr[9:8];
@@ -233,41 +253,6 @@ module ask_csr
       merged[8*b+:8] = strobes[b] ? new_value[8*b+:8] : old_value[8*b+:8];
     end
     return merged;
-  endfunction
-
-  function automatic logic [31:0] port_register(input port_regs_t regs, input logic [7:0] offset);
-    logic [31:0] value;
-    value = '0;
-    case (offset)
-      PORT_CTRL: value = {30'd0, regs.rate_low, regs.enable};
-      PORT_MAX_LENGTH: value = 32'(regs.max_length);
-      PORT_OVERHEAD: value = {8'd0, regs.delimiter_words, regs.preamble_words, regs.guard_words};
-      PORT_WINDOW: value = {16'd0, regs.strobe_offset, regs.window_tolerance};
-      PORT_QUIET: value = {regs.quiet_length, 1'b0, regs.quiet_phase, 5'd0, regs.quiet_period_log};
-      PORT_ENCAP_WORDS: value = 32'(regs.encap_words);
-      PORT_DEADLINE: value = 32'(regs.deadline);
-      PORT_FAULT_LIMIT: value = 32'(regs.fault_limit);
-      PORT_REPORT_LAG: value = 32'(regs.report_lag);
-      PORT_IDLE_WORDS: value = 32'(regs.idle_words);
-      default: value = '0;
-    endcase
-    return value;
-  endfunction
-
-  function automatic logic port_rw_offset(input logic [7:0] offset);
-    return offset inside {PORT_CTRL, PORT_MAX_LENGTH, PORT_OVERHEAD, PORT_WINDOW, PORT_QUIET,
-                          PORT_ENCAP_WORDS, PORT_DEADLINE, PORT_FAULT_LIMIT, PORT_REPORT_LAG,
-                          PORT_IDLE_WORDS};
-  endfunction
-
-  function automatic logic port_queue_offset(input logic [7:0] offset);
-    return offset inside {PORT_DRIFT_EVENT, PORT_DRIFT_STATUS, PORT_RANGING_EVENT,
-                          PORT_RANGING_STATUS};
-  endfunction
-
-  function automatic logic port_counter_offset(input logic [7:0] offset);
-    return (offset >= PORT_COUNTER_BASE) && (offset < PORT_COUNTER_BASE + 8'(4 * NUM_COUNTERS)) &&
-        (offset[1:0] == 2'b00);
   endfunction
 
   always_comb begin
@@ -288,10 +273,7 @@ module ask_csr
     end else if (write_stat && (write_addr == ADDR_STAT_INDEX)) begin
       write_old = 32'(stat_index);
     end else if (write_port) begin
-      write_old = port_register(port_regs[write_port_index], write_offset);
-      if (write_offset == PORT_DRIFT_LIMIT) begin
-        write_old = 32'(drift_limit[write_port_index]);
-      end
+      write_old = port_write_old;
     end
   end
 
@@ -303,12 +285,12 @@ module ask_csr
     if (write_global && (write_addr[1:0] == 2'b00)) begin
       case (write_addr)
         ADDR_ID, ADDR_STATUS, ADDR_FRAME_NUMBER, ADDR_PASS_CYCLES, ADDR_FREE_CELLS,
-            ADDR_VLAN_INVALID_DROPS, ADDR_ADMIT_DROPS, ADDR_RED_DROPS: begin
+            ADDR_COMMIT_STATUS, ADDR_VLAN_INVALID_DROPS, ADDR_ADMIT_DROPS, ADDR_RED_DROPS: begin
           write_mapped = 1'b1;
           write_read_only = 1'b1;
         end
         ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_UPLINK, ADDR_HANDOVER_CYCLE, ADDR_RESERVE_CELLS,
-            ADDR_TBL_INDEX, ADDR_TBL_CMD: begin
+            ADDR_COMMIT, ADDR_TBL_INDEX, ADDR_TBL_CMD: begin
           write_mapped = 1'b1;
         end
         default: begin
@@ -322,18 +304,9 @@ module ask_csr
         write_mapped = 1'b1;
         write_read_only = 1'b1;
       end
-    end else if (write_port && (write_offset[1:0] == 2'b00)) begin
-      if (port_rw_offset(write_offset)) begin
-        write_mapped = 1'b1;
-      end else if (port_counter_offset(write_offset)) begin
-        write_mapped = 1'b1;
-        write_read_only = 1'b1;
-      end else if (write_offset == PORT_DRIFT_LIMIT) begin
-        write_mapped = 1'b1;
-      end else if (port_queue_offset(write_offset)) begin
-        write_mapped = 1'b1;
-        write_read_only = 1'b1;
-      end
+    end else if (write_port) begin
+      write_mapped = port_write_mapped;
+      write_read_only = port_write_read_only;
     end
   end
 
@@ -346,80 +319,24 @@ module ask_csr
         default: write_range_error = 1'b0;
       endcase
     end else if (write_port) begin
-      case (write_offset)
-        PORT_MAX_LENGTH:
-        write_range_error = (write_merged[LEN_W-1:0] < LEN_W'(MIN_FRAME_BYTES)) ||
-            (write_merged[LEN_W-1:0] > LEN_W'(MAX_FRAME_BYTES));
-        PORT_DEADLINE: write_range_error = (write_merged[15:0] > LAST_FRAME_CYCLE);
-        PORT_REPORT_LAG: write_range_error = (write_merged[15:0] > 16'(MAX_REPORT_LAG));
-        default: write_range_error = 1'b0;
-      endcase
+      write_range_error = port_write_range_error;
     end
   end
 
-  // TABLE COMMAND CHECKS
-  logic [3:0] command_table;
-  logic command_write;
-  logic command_known;
-  logic command_read_only;
-  logic command_in_range;
-  logic [2:0] command_owner;
-
-  assign command_table = write_data[3:0];
-  assign command_write = write_data[8];
-
-  function automatic logic index_in_range(input logic [3:0] table_number,
-                                          input logic [CFG_INDEX_W-1:0] index);
-    logic in_range;
-    case (cfg_table_e'(table_number))
-      TBL_MEMBER, TBL_TERMINAL: in_range = 32'(index) < TERMS_PER_PORT * NUM_PORTS;
-      TBL_VLAN: in_range = 32'(index) < NUM_VLANS;
-      TBL_POL_CFG, TBL_POL_STATE: in_range = 32'(index) < NUM_POLICERS;
-      TBL_QUEUE_ADM, TBL_QUEUE_SCH, TBL_QUEUE_DEPTH: in_range = 32'(index) < NUM_QUEUES;
-      TBL_GROUP_ADM, TBL_GROUP_SCALE, TBL_GROUP_DEPTH: in_range = 32'(index) < NUM_GROUPS;
-      TBL_PROFILE, TBL_DEMAND: begin
-        in_range = (32'(index >> ALLOC_W) < NUM_PORTS) &&
-            (32'(index[ALLOC_W-1:0]) < ALLOCS_PER_PORT);
-      end
-      default: in_range = 1'b0;
-    endcase
-    return in_range;
-  endfunction
-
-  function automatic logic [2:0] table_owner(input logic [3:0] table_number);
-    logic [2:0] owner;
-    case (cfg_table_e'(table_number))
-      TBL_MEMBER: owner = 3'(OWN_ING);
-      TBL_VLAN: owner = 3'(OWN_CLS);
-      TBL_POL_CFG, TBL_POL_STATE: owner = 3'(OWN_POL);
-      TBL_QUEUE_ADM, TBL_GROUP_ADM, TBL_QUEUE_DEPTH, TBL_GROUP_DEPTH: owner = 3'(OWN_QM);
-      TBL_QUEUE_SCH: owner = 3'(OWN_SCH);
-      TBL_PROFILE, TBL_GROUP_SCALE: owner = 3'(OWN_MAP);
-      TBL_DEMAND: owner = 3'(OWN_DEM);
-      TBL_TERMINAL: owner = 3'(OWN_TL);
-      default: owner = 3'(OWN_ING);
-    endcase
-    return owner;
-  endfunction
-
-  assign command_known = (command_table <= TBL_POL_STATE);
-  assign command_read_only = cfg_table_e'(command_table) inside {TBL_DEMAND, TBL_QUEUE_DEPTH,
-                                                                 TBL_GROUP_DEPTH, TBL_POL_STATE};
-  assign command_in_range = index_in_range(command_table, table_index);
-  assign command_owner = table_owner(command_table);
-
-  // A VLAN row naming a policer the build does not have is refused, not wrapped.
-  logic command_policer_missing;
-  assign command_policer_missing = command_write && (cfg_table_e'(command_table) == TBL_VLAN) &&
-      (32'(table_data[0][POL_W-1:0]) >= NUM_POLICERS);
-
-  assign table_request_ok = command_known && command_in_range &&
-      !(command_write && command_read_only) && !command_policer_missing;
-
   // Data and index are frozen while a command is busy, so a read result cannot race a write.
   assign write_busy_error = table_busy && write_global && ((write_addr == ADDR_TBL_CMD) ||
-      (write_addr == ADDR_TBL_INDEX) || ((write_addr >= ADDR_TBL_DATA0) &&
-      (write_addr <= ADDR_TBL_DATA3)));
+      (write_addr == ADDR_COMMIT) || (write_addr == ADDR_TBL_INDEX) ||
+      ((write_addr >= ADDR_TBL_DATA0) && (write_addr <= ADDR_TBL_DATA3)));
+
+  // STAGING AND COMMIT CHECKS
+  logic command_staged;
+  logic write_exempt;
+  logic commit_error;
+
+  assign write_exempt = (write_global && (write_addr inside {ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE})) ||
+      (write_stat && (write_addr inside {ADDR_STAT_INDEX, ADDR_STAT_CMD}));
+  assign commit_error = (commit_pending && !write_exempt) ||
+      (write_global && (write_addr == ADDR_TBL_CMD) && command_staged && commit_full);
 
   // COUNTER COMMAND CHECKS
   logic stat_command_grant;
@@ -435,7 +352,7 @@ module ask_csr
 
   always_comb begin
     write_error = !write_mapped || write_read_only || write_range_error || write_busy_error ||
-        stat_busy_error;
+        stat_busy_error || commit_error;
     if (write_mapped && write_stat && (write_addr == ADDR_STAT_CMD) && !stat_command_in_range) begin
       write_error = 1'b1;
     end
@@ -480,9 +397,9 @@ module ask_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable <= '0;
-      uplink_25g <= 1'b1;
-      handover_cycle <= FRAME_CYCLE_W'(36000);
-      reserve_cells <= CELL_W'(768);
+      uplink_25g <= REGS_RESET.uplink_25g;
+      handover_cycle <= REGS_RESET.handover_cycle;
+      reserve_cells <= REGS_RESET.reserve_cells;
       table_index <= '0;
     end else if (write_accept && write_global) begin
       case (write_addr)
@@ -503,154 +420,90 @@ module ask_csr
     end else if (write_accept && write_global && (write_addr >= ADDR_TBL_DATA0) &&
                  (write_addr <= ADDR_TBL_DATA3)) begin
       table_data[write_addr[3:2]] <= write_merged;
-    end else if (csr_all_cfg_req.valid && owner_response.ack && !csr_all_cfg_req.write) begin
-      table_data <= owner_response.rdata;
+    end else if (table_read_valid) begin
+      table_data <= table_read_data;
     end
   end
 
-  // PORT REGISTER WRITES
-  for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port_regs
-    logic port_write;
-    assign port_write = write_accept && write_port && (32'(write_port_index) == p) &&
-        (p < NUM_PORTS);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_regs[p] <= '{
-            enable: 1'b1,
-            rate_low: 1'b0,
-            max_length: LEN_W'(1522),
-            guard_words: OVERHEAD_W'(4),
-            preamble_words: OVERHEAD_W'(3),
-            delimiter_words: OVERHEAD_W'(1),
-            window_tolerance: OVERHEAD_W'(4),
-            strobe_offset: OVERHEAD_W'(1),
-            quiet_period_log: '0,
-            quiet_phase: '0,
-            quiet_length: '0,
-            encap_words: '0,
-            deadline: FRAME_CYCLE_W'(34000),
-            fault_limit: 8'd3,
-            report_lag: WORD_POS_W'(64),
-            idle_words: '0
-        };
-      end else if (port_write) begin
-        case (write_offset)
-          PORT_CTRL: begin
-            port_regs[p].enable   <= write_merged[0];
-            port_regs[p].rate_low <= write_merged[1];
-          end
-          PORT_MAX_LENGTH: port_regs[p].max_length <= write_merged[LEN_W-1:0];
-          PORT_OVERHEAD: begin
-            port_regs[p].guard_words <= write_merged[7:0];
-            port_regs[p].preamble_words <= write_merged[15:8];
-            port_regs[p].delimiter_words <= write_merged[23:16];
-          end
-          PORT_WINDOW: begin
-            port_regs[p].window_tolerance <= write_merged[7:0];
-            port_regs[p].strobe_offset <= write_merged[15:8];
-          end
-          PORT_QUIET: begin
-            port_regs[p].quiet_period_log <= write_merged[2:0];
-            port_regs[p].quiet_phase <= write_merged[14:8];
-            port_regs[p].quiet_length <= write_merged[31:16];
-          end
-          PORT_ENCAP_WORDS: port_regs[p].encap_words <= write_merged[7:0];
-          PORT_DEADLINE: port_regs[p].deadline <= write_merged[FRAME_CYCLE_W-1:0];
-          PORT_FAULT_LIMIT: port_regs[p].fault_limit <= write_merged[7:0];
-          PORT_REPORT_LAG: port_regs[p].report_lag <= write_merged[WORD_POS_W-1:0];
-          PORT_IDLE_WORDS: port_regs[p].idle_words <= write_merged[GRANT_WORDS_W-1:0];
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // TIMELINE EVENT QUEUES
-  for (genvar p = 0; p < MAX_PORTS; p++) begin : g_queues
+  // ACTIVE DRIFT LIMITS
+  for (genvar p = 0; p < MAX_PORTS; p++) begin : g_drift_limit
     if (p < NUM_PORTS) begin : g_present
-      logic drift_limit_write;
-      assign drift_limit_write = write_accept && write_port && (32'(write_port_index) == p) &&
-          (write_offset == PORT_DRIFT_LIMIT);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          drift_limit[p] <= '0;
-        end else if (drift_limit_write) begin
-          drift_limit[p] <= write_merged[7:0];
-        end
-      end
-
-      assign queues[p] = tl_csr_queues[p];
-      assign csr_tl_drift_limit[p] = drift_limit[p];
+      assign csr_tl_drift_limit[p] = active_drift_limit[p];
     end else begin : g_absent
-      assign drift_limit[p] = '0;
-      assign queues[p] = '0;
+      logic drift_limit_unused;
+      assign drift_limit_unused = ^active_drift_limit[p];
     end
   end
 
-  function automatic logic [31:0] queue_status(input tl_queue_status_t status);
-    return {status.dropped, 8'd0, 8'(status.entries)};
-  endfunction
+  // SHADOW COPY, STAGED ROWS AND REPLAY
+  cfg_regs_t shadow_regs;
+  cfg_req_t commit_stage;
+  logic commit_arm;
 
   always_comb begin
-    csr_all_regs = '0;
-    csr_all_regs.port = port_regs;
-    csr_all_regs.handover_cycle = handover_cycle;
-    csr_all_regs.uplink_25g = uplink_25g;
-    csr_all_regs.reserve_cells = reserve_cells;
+    shadow_regs = '0;
+    shadow_regs.port = port_regs;
+    shadow_regs.handover_cycle = handover_cycle;
+    shadow_regs.uplink_25g = uplink_25g;
+    shadow_regs.reserve_cells = reserve_cells;
   end
+
+  assign commit_arm = write_accept && write_global && (write_addr == ADDR_COMMIT) && write_data[0];
+
+  ask_csr_commit #(
+      .RESET_REGS(REGS_RESET)
+  ) u_commit (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .timer_commit_frame_start(timer_csr_frame_start),
+      .timer_commit_frame_cycle(timer_csr_frame_cycle),
+      .csr_commit_stage        (commit_stage),
+      .csr_commit_arm          (commit_arm),
+      .csr_commit_regs         (shadow_regs),
+      .csr_commit_drift_limit  (drift_limit),
+      .commit_csr_pending      (commit_pending),
+      .commit_csr_rows         (commit_rows),
+      .commit_csr_full         (commit_full),
+      .commit_csr_regs         (csr_all_regs),
+      .commit_csr_drift_limit  (active_drift_limit),
+      .commit_csr_replay       (commit_replay),
+      .commit_csr_pass_start   (csr_all_pass_start)
+  );
 
   // TABLE COMMANDS
   logic tables_ready;
   logic command_pending;
+  logic table_command_valid;
 
-  always_comb begin
-    tables_ready = stat_csr_init_done;
-    for (int o = 0; o < NUM_OWNERS; o++) begin
-      tables_ready &= unit_csr_cfg_rsp[o].init_done;
-    end
-  end
+  assign table_command_valid = write_accept && write_global && (write_addr == ADDR_TBL_CMD);
 
-  assign owner_response = unit_csr_cfg_rsp[pending_owner];
-
-  // The owner's own init flag is already part of tables_ready
-  logic owner_init_unused;
-  assign owner_init_unused = owner_response.init_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_busy <= 1'b0;
-      table_error <= 1'b0;
-      table_command <= '0;
-      command_pending <= 1'b0;
-      pending_owner <= '0;
-      csr_all_cfg_req <= '0;
-    end else begin
-      if (write_accept && write_global && (write_addr == ADDR_TBL_CMD)) begin
-        table_busy <= 1'b1;
-        table_error <= 1'b0;
-        table_command <= {command_write, 4'd0, command_table};
-        pending_owner <= command_owner;
-        csr_all_cfg_req.write <= command_write;
-        csr_all_cfg_req.table_id <= cfg_table_e'(command_table);
-        csr_all_cfg_req.index <= table_index;
-        csr_all_cfg_req.data <= table_data;
-        if (tables_ready) begin
-          csr_all_cfg_req.valid <= 1'b1;
-        end else begin
-          command_pending <= 1'b1;
-        end
-      end else if (command_pending && tables_ready) begin
-        command_pending <= 1'b0;
-        csr_all_cfg_req.valid <= 1'b1;
-      end else if (csr_all_cfg_req.valid && owner_response.ack) begin
-        csr_all_cfg_req.valid <= 1'b0;
-        table_busy <= 1'b0;
-        table_error <= owner_response.error;
-      end
-    end
-  end
+  ask_csr_table #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_POLICERS   (NUM_POLICERS)
+  ) u_table (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csr_table_command_valid(table_command_valid),
+      .csr_table_command_table(write_data[3:0]),
+      .csr_table_command_write(write_data[8]),
+      .csr_table_index        (table_index),
+      .csr_table_data         (table_data),
+      .table_csr_request_ok   (table_request_ok),
+      .table_csr_staged       (command_staged),
+      .table_csr_stage        (commit_stage),
+      .table_csr_ready        (tables_ready),
+      .table_csr_busy         (table_busy),
+      .table_csr_error        (table_error),
+      .table_csr_pending      (command_pending),
+      .table_csr_command      (table_command),
+      .table_csr_read_valid   (table_read_valid),
+      .table_csr_read_data    (table_read_data),
+      .commit_table_replay    (commit_replay),
+      .csr_all_cfg_req        (csr_all_cfg_req),
+      .unit_csr_cfg_rsp       (unit_csr_cfg_rsp),
+      .stat_csr_init_done     (stat_csr_init_done)
+  );
 
   // COUNTER SNAPSHOT COMMANDS
   logic stat_command_write;
@@ -682,37 +535,7 @@ module ask_csr
     end
   end
 
-  // COUNTERS
-  for (genvar p = 0; p < MAX_PORTS; p++) begin : g_counters
-    logic [NUM_COUNTERS-1:0] counter_events;
-
-    if (p < NUM_PORTS) begin : g_present
-      assign counter_events = {
-        dem_csr_report_ignored[p],
-        ing_csr_event[p].truncated,
-        ing_csr_event[p].malformed,
-        ing_csr_event[p].not_member,
-        ing_csr_event[p].oversize,
-        ing_csr_event[p].fcs,
-        ing_csr_event[p].runt
-      };
-    end else begin : g_absent
-      assign counter_events = '0;
-    end
-
-    assign port_counters[p][7] = '0;
-
-    for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          port_counters[p][c] <= '0;
-        end else if (counter_events[c]) begin
-          port_counters[p][c] <= port_counters[p][c] + 1'b1;
-        end
-      end
-    end
-  end
-
+  // GLOBAL DROP COUNTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vlan_invalid_drops <= '0;
@@ -747,6 +570,8 @@ module ask_csr
   logic read_port;
   logic [PORT_W-1:0] read_port_index;
   logic [7:0] read_offset;
+  logic [31:0] port_read_value;
+  logic port_read_mapped;
 
   assign s_axil_arready = rst_n && !s_axil_rvalid;
   assign read_addr = s_axil_araddr;
@@ -754,15 +579,39 @@ module ask_csr
   assign read_port_index = read_addr[9:8];
   assign read_offset = read_addr[7:0];
 
-  // A read pops in its AR handshake cycle and returns the head of that cycle.
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pops
-    logic pop_read;
-    assign pop_read = s_axil_arvalid && s_axil_arready && read_port && (32'(read_port_index) == p);
-    assign csr_tl_pops[p].drift = pop_read && (read_offset == PORT_DRIFT_EVENT) &&
-        queues[p].drift.valid;
-    assign csr_tl_pops[p].ranging = pop_read && (read_offset == PORT_RANGING_EVENT) &&
-        queues[p].ranging.valid;
-  end
+  // PORT WINDOWS
+  logic port_write_valid;
+  logic port_read_fire;
+
+  assign port_write_valid = write_accept && write_port;
+  assign port_read_fire   = s_axil_arvalid && s_axil_arready && read_port;
+
+  ask_csr_ports #(
+      .NUM_PORTS (NUM_PORTS),
+      .RESET_PORT(PORT_RESET)
+  ) u_ports (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .csr_ports_write_valid      (port_write_valid),
+      .csr_ports_write_port       (write_port_index),
+      .csr_ports_write_offset     (write_offset),
+      .csr_ports_write_data       (write_merged),
+      .ports_csr_write_old        (port_write_old),
+      .ports_csr_write_mapped     (port_write_mapped),
+      .ports_csr_write_read_only  (port_write_read_only),
+      .ports_csr_write_range_error(port_write_range_error),
+      .csr_ports_read_fire        (port_read_fire),
+      .csr_ports_read_port        (read_port_index),
+      .csr_ports_read_offset      (read_offset),
+      .ports_csr_read_value       (port_read_value),
+      .ports_csr_read_mapped      (port_read_mapped),
+      .ports_csr_regs             (port_regs),
+      .ports_csr_drift_limit      (drift_limit),
+      .csr_tl_pops                (csr_tl_pops),
+      .tl_csr_queues              (tl_csr_queues),
+      .ing_csr_event              (ing_csr_event),
+      .dem_csr_report_ignored     (dem_csr_report_ignored)
+  );
 
   always_comb begin
     read_value  = '0;
@@ -780,6 +629,8 @@ module ask_csr
         ADDR_UPLINK: read_value = {31'd0, uplink_25g};
         ADDR_HANDOVER_CYCLE: read_value = 32'(handover_cycle);
         ADDR_RESERVE_CELLS: read_value = 32'(reserve_cells);
+        ADDR_COMMIT: read_value = '0;
+        ADDR_COMMIT_STATUS: read_value = {7'd0, commit_rows, 15'd0, commit_pending};
         ADDR_TBL_INDEX: read_value = 32'(table_index);
         ADDR_TBL_CMD: read_value = 32'(table_command);
         ADDR_VLAN_INVALID_DROPS: read_value = vlan_invalid_drops;
@@ -807,25 +658,9 @@ module ask_csr
           read_value = stat_csr_data[k];
         end
       end
-    end else if (read_port && (read_offset[1:0] == 2'b00)) begin
-      if (port_rw_offset(read_offset)) begin
-        read_mapped = 1'b1;
-        read_value  = port_register(port_regs[read_port_index], read_offset);
-      end else if (port_counter_offset(read_offset)) begin
-        read_mapped = 1'b1;
-        read_value  = port_counters[read_port_index][read_offset[4:2]];
-      end else if (read_offset == PORT_DRIFT_LIMIT) begin
-        read_mapped = 1'b1;
-        read_value  = 32'(drift_limit[read_port_index]);
-      end else if (port_queue_offset(read_offset)) begin
-        read_mapped = 1'b1;
-        case (read_offset)
-          PORT_DRIFT_EVENT: read_value = queues[read_port_index].drift;
-          PORT_DRIFT_STATUS: read_value = queue_status(queues[read_port_index].drift_status);
-          PORT_RANGING_EVENT: read_value = queues[read_port_index].ranging;
-          default: read_value = queue_status(queues[read_port_index].ranging_status);
-        endcase
-      end
+    end else if (read_port) begin
+      read_value  = port_read_value;
+      read_mapped = port_read_mapped;
     end
   end
 

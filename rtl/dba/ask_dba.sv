@@ -7,7 +7,7 @@ module ask_dba
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
-    input  logic                              timer_dba_frame_start,
+    input  logic                              csr_dba_pass_start,
     input  logic          [FRAME_CYCLE_W-1:0] timer_dba_frame_cycle,
     input  logic          [   FRAME_NO_W-1:0] timer_dba_frame_number,
     input  cfg_regs_t                         csr_dba_regs,
@@ -111,7 +111,7 @@ module ask_dba
     phase_d = phase_q;
     unique case (phase_q)
       PH_IDLE: begin
-        if (timer_dba_frame_start) begin
+        if (csr_dba_pass_start) begin
           phase_d = PH_SETUP;
         end
       end
@@ -216,7 +216,7 @@ module ask_dba
     if (!rst_n) begin
       map_frame_q <= '0;
       plan_q <= '0;
-    end else if (pass_idle && timer_dba_frame_start) begin
+    end else if (pass_idle && csr_dba_pass_start) begin
       map_frame_q <= map_frame_d;
       plan_q <= plan_d;
     end

@@ -1,4 +1,4 @@
-// Congestion scale per group: scaling rows, their divider and the frame-start sample.
+// Congestion scale per group: scaling rows, their divider and the pass-start sample.
 module ask_map_scale
   import ask_pkg::*;
 #(
@@ -9,6 +9,7 @@ module ask_map_scale
 
     // TIMEBASE AND DEPTHS
     input logic                               timer_scale_frame_start,
+    input logic                               csr_scale_pass_start,
     input logic [NUM_GROUPS-1:0][BYTES_W-1:0] qm_scale_group_yellow,
 
     // GROUP SCALING TABLE
@@ -156,7 +157,7 @@ module ask_map_scale
   // its multiplier are taken, so that one pass never mixes an old row with a new one.
   logic commit_now;
 
-  assign commit_now = commit_pending_q && !timer_scale_frame_start && !round_first_q;
+  assign commit_now = commit_pending_q && !csr_scale_pass_start && !round_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,7 +180,23 @@ module ask_map_scale
   assign scale_map_cfg_error = error_q;
   assign scale_map_cfg_rdata = CFG_DATA_W'(rdata_q);
 
-  // FRAME-START SAMPLE
+  // DEPTHS AT FRAME START
+  // Depths are taken in the frame's first cycle even when an apply delays the pass, and the
+  // pass compares them with the rows the apply left.
+  logic [NUM_GROUPS-1:0][BYTES_W-1:0] yellow_q;
+  logic [NUM_GROUPS-1:0][BYTES_W-1:0] pass_yellow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yellow_q <= '0;
+    end else if (timer_scale_frame_start) begin
+      yellow_q <= qm_scale_group_yellow;
+    end
+  end
+
+  assign pass_yellow = timer_scale_frame_start ? qm_scale_group_yellow : yellow_q;
+
+  // PASS-START SAMPLE
   // Each multiplier has operand registers of its own. The sample loads them with its first
   // group and holds the second group aside, which the next cycle moves in.
   typedef struct packed {
@@ -204,7 +221,7 @@ module ask_map_scale
       round_first_q  <= 1'b0;
       round_second_q <= 1'b0;
     end else begin
-      round_first_q  <= timer_scale_frame_start;
+      round_first_q  <= csr_scale_pass_start;
       round_second_q <= round_first_q;
     end
   end
@@ -224,9 +241,9 @@ module ask_map_scale
         operand_q <= '{headroom: '0, kind: KIND_FULL};
         second_q <= '{headroom: '0, kind: KIND_FULL};
         reciprocal_operand_q <= '0;
-      end else if (timer_scale_frame_start) begin
-        operand_q <= sample (row_q[LOW], qm_scale_group_yellow[LOW]);
-        second_q <= sample (row_q[HIGH], qm_scale_group_yellow[HIGH]);
+      end else if (csr_scale_pass_start) begin
+        operand_q <= sample (row_q[LOW], pass_yellow[LOW]);
+        second_q <= sample (row_q[HIGH], pass_yellow[HIGH]);
         reciprocal_operand_q <= reciprocal_q[LOW];
       end else if (round_first_q) begin
         operand_q <= second_q;

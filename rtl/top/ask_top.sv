@@ -80,6 +80,7 @@ module ask_top
   logic [FRAME_NO_W-1:0] timer_all_frame_number;
 
   // CONTROL
+  logic csr_all_pass_start;
   cfg_req_t csr_all_cfg_req;
   cfg_regs_t csr_all_regs;
   cfg_rsp_t [NUM_OWNERS-1:0] unit_csr_cfg_rsp;
@@ -436,6 +437,7 @@ module ask_top
       .clk                  (clk),
       .rst_n                (rst_n),
       .timer_map_frame_start(timer_all_frame_start),
+      .csr_map_pass_start   (csr_all_pass_start),
       .dba_map_sweep_valid  (dba_map_sweep_valid),
       .dba_map_sweep        (dba_map_sweep),
       .dba_map_frame        (dba_map_frame),
@@ -460,7 +462,7 @@ module ask_top
   ) u_dba (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .timer_dba_frame_start (timer_all_frame_start),
+      .csr_dba_pass_start    (csr_all_pass_start),
       .timer_dba_frame_cycle (timer_all_frame_cycle),
       .timer_dba_frame_number(timer_all_frame_number),
       .csr_dba_regs          (csr_all_regs),
@@ -568,7 +570,10 @@ module ask_top
       .csr_tl_drift_limit    (csr_tl_drift_limit),
       .csr_tl_pops           (csr_tl_pops),
       .tl_csr_queues         (tl_csr_queues),
+      .timer_csr_frame_start (timer_all_frame_start),
+      .timer_csr_frame_cycle (timer_all_frame_cycle),
       .timer_csr_frame_number(timer_all_frame_number),
+      .csr_all_pass_start    (csr_all_pass_start),
       .unit_csr_status       (unit_csr_status),
       .ing_csr_event         (ing_csr_event),
       .dem_csr_report_ignored(dem_csr_report_ignored),

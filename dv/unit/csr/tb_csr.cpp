@@ -1,4 +1,4 @@
-// Unit test of the register block: register access, write channel ordering, errors and table commands.
+// Unit test of the register block: register access, write channel ordering, errors, table commands and commits.
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -6,7 +6,9 @@
 #include <functional>
 #include <map>
 #include <deque>
+#include <set>
 #include <string>
+#include <vector>
 
 #include "Vask_csr.h"
 #include "verilated.h"
@@ -15,7 +17,8 @@ namespace {
 
 constexpr uint32_t kId = 0x41534B31u;
 constexpr uint16_t kStatus = 0x0004, kIrqStatus = 0x0014, kIrqEnable = 0x0018, kUplink = 0x001C;
-constexpr uint16_t kHandover = 0x0020, kReserve = 0x0024, kData0 = 0x0040, kIndex = 0x0050;
+constexpr uint16_t kHandover = 0x0020, kReserve = 0x0024, kCommit = 0x0028, kCommitStatus = 0x002C;
+constexpr uint16_t kData0 = 0x0040, kIndex = 0x0050;
 constexpr uint16_t kCmd = 0x0054, kStatIndex = 0x0100, kStatCmd = 0x0104, kStatData0 = 0x0110;
 constexpr uint16_t kDriftLimit = 0x24, kIdleWords = 0x28, kDriftEvent = 0x60, kDriftStatus = 0x64;
 constexpr uint16_t kRangingEvent = 0x68, kRangingStatus = 0x6C;
@@ -24,6 +27,64 @@ constexpr int kOwners = 8;
 constexpr int kQueueBits = 106;  // drift head and status, ranging head and status
 constexpr int kReqBits = 1 + 1 + 4 + 16 + 128;
 constexpr int kRspBits = 1 + 1 + 1 + 128;
+constexpr uint64_t kFrameCycles = 38880;
+constexpr int kQueueRows = 256;
+
+// Shadowed registers with their reset values and the bits they keep, from the register tables.
+struct ShadowInfo {
+  uint16_t address;  // global address, or port offset when port is true
+  bool port;
+  uint32_t reset;
+  uint32_t mask;
+};
+const ShadowInfo kShadowed[] = {
+    {kUplink, false, 1, 0x1},         {kHandover, false, 36000, 0xFFFF},
+    {kReserve, false, 768, 0x1FFF},   {0x00, true, 1, 0x3},
+    {0x04, true, 1522, 0x3FFF},       {0x08, true, 0x010304, 0xFFFFFF},
+    {0x0C, true, 0x0104, 0xFFFF},     {0x10, true, 0, 0xFFFF7F07},
+    {0x14, true, 0, 0xFF},            {0x18, true, 34000, 0xFFFF},
+    {0x1C, true, 3, 0xFF},            {0x20, true, 64, 0xFFFF},
+    {0x24, true, 0, 0xFF},            {0x28, true, 0, 0xFFFF},
+};
+
+// Register values the block runs with, kept as the firmware sees them.
+struct RegSet {
+  std::map<uint16_t, uint32_t> value;
+
+  void reset() {
+    value.clear();
+    for (const auto& info : kShadowed) {
+      if (!info.port) {
+        value[info.address] = info.reset;
+      } else {
+        for (int p = 0; p < kPorts; ++p) value[0x1000 + 0x100 * p + info.address] = info.reset;
+      }
+    }
+  }
+  static const ShadowInfo* find(uint16_t address) {
+    for (const auto& info : kShadowed) {
+      if (!info.port && info.address == address) return &info;
+      if (info.port && address >= 0x1000 && address < 0x1000 + 0x100 * kPorts &&
+          (address & 0xFF) == info.address)
+        return &info;
+    }
+    return nullptr;
+  }
+};
+
+struct Request {
+  uint64_t cycle;  // first cycle with valid high
+  uint32_t table;
+  uint32_t index;
+  bool write;
+  std::array<uint32_t, 4> data;
+};
+
+struct StagedRow {
+  uint32_t table;
+  uint32_t index;
+  std::array<uint32_t, 4> data;
+};
 
 struct Bench {
   VerilatedContext context;
@@ -50,6 +111,19 @@ struct Bench {
   int stat_delay = -1;
   int stat_wait = -1;
   uint32_t stat_words[12] = {};
+  // Owner answers with an error for these table and index keys.
+  std::set<uint64_t> error_keys;
+  // Shadow and active register model, the apply cycle and the snapshot it installs.
+  RegSet shadow;
+  RegSet active;
+  RegSet apply_snapshot;
+  uint64_t apply_at = UINT64_MAX;
+  // Requests and pass starts seen on the outputs.
+  std::vector<Request> requests;
+  std::vector<uint64_t> pass_starts;
+  bool request_valid_before = false;
+  uint64_t last_write_cycle = 0;
+  uint64_t last_read_cycle = 0;
 
   void check(bool ok, const std::string& what, uint64_t expected, uint64_t seen) {
     ++checks;
@@ -137,12 +211,13 @@ struct Bench {
     if (owner_wait == 0 && req_valid()) {
       int owner = owner_of(req_table());
       uint64_t key = ((uint64_t)req_table() << 16) | req_index();
+      bool error = owner_error || error_keys.count(key) != 0;
       set_bits(rsp, owner * kRspBits + kRspBits - 2, 1, 1);
-      set_bits(rsp, owner * kRspBits + kRspBits - 3, 1, owner_error ? 1 : 0);
-      if (!owner_error && !req_write()) {
+      set_bits(rsp, owner * kRspBits + kRspBits - 3, 1, error ? 1 : 0);
+      if (!error && !req_write()) {
         auto& row = rows[key];
         for (int w = 0; w < 4; ++w) set_bits(rsp, owner * kRspBits + w * 32, 32, row[w]);
-      } else if (!owner_error) {
+      } else if (!error) {
         std::array<uint32_t, 4> row{};
         for (int w = 0; w < 4; ++w) row[w] = bits(top.csr_all_cfg_req.data(), w * 32, 32);
         rows[key] = row;
@@ -155,17 +230,88 @@ struct Bench {
     return table < 13 ? owners[table] : 0;
   }
 
+  // Frame timer stand-in, with cycles counted from reset.
+  void drive_timer() {
+    top.timer_csr_frame_cycle = (uint16_t)(cycle % kFrameCycles);
+    top.timer_csr_frame_start = (cycle % kFrameCycles) == 0;
+  }
+
+  // Active registers packed as the block's run-time register struct: ports 3 to 0, then
+  // handover cycle, uplink rate and reserved cells in the low 30 bits.
+  void pack_active(uint32_t* words, int count) {
+    std::memset(words, 0, sizeof(uint32_t) * count);
+    auto& v = active.value;
+    set_bits(words, 0, 13, v[kReserve]);
+    set_bits(words, 13, 1, v[kUplink]);
+    set_bits(words, 14, 16, v[kHandover]);
+    for (int p = 0; p < kPorts; ++p) {
+      int base = 30 + 146 * p;
+      uint16_t port = 0x1000 + 0x100 * p;
+      set_bits(words, base + 0, 16, v[port + 0x28]);
+      set_bits(words, base + 16, 16, v[port + 0x20]);
+      set_bits(words, base + 32, 8, v[port + 0x1C]);
+      set_bits(words, base + 40, 16, v[port + 0x18]);
+      set_bits(words, base + 56, 8, v[port + 0x14]);
+      set_bits(words, base + 64, 16, v[port + 0x10] >> 16);
+      set_bits(words, base + 80, 7, v[port + 0x10] >> 8);
+      set_bits(words, base + 87, 3, v[port + 0x10]);
+      set_bits(words, base + 90, 8, v[port + 0x0C] >> 8);
+      set_bits(words, base + 98, 8, v[port + 0x0C]);
+      set_bits(words, base + 106, 8, v[port + 0x08] >> 16);
+      set_bits(words, base + 114, 8, v[port + 0x08] >> 8);
+      set_bits(words, base + 122, 8, v[port + 0x08]);
+      set_bits(words, base + 130, 14, v[port + 0x04]);
+      set_bits(words, base + 144, 1, v[port + 0x00] >> 1);
+      set_bits(words, base + 145, 1, v[port + 0x00]);
+    }
+  }
+
+  // The active copy only changes at an apply, and the timeline sees the active drift limits.
+  void monitor() {
+    if (cycle == apply_at) {
+      active = apply_snapshot;
+      apply_at = UINT64_MAX;
+    }
+    constexpr int kRegBits = 30 + 146 * kPorts;
+    constexpr int kWords = (kRegBits + 31) / 32;
+    uint32_t expected[kWords];
+    pack_active(expected, kWords);
+    const uint32_t* seen = top.csr_all_regs.data();
+    bool same = true;
+    for (int w = 0; w < kWords; ++w) {
+      uint32_t mask = (w == kWords - 1 && kRegBits % 32) ? ((1u << (kRegBits % 32)) - 1) : ~0u;
+      if ((expected[w] ^ seen[w]) & mask) same = false;
+    }
+    if (!same) check(false, "active registers", expected[0], seen[0]);
+    for (int p = 0; p < kPorts; ++p) {
+      uint32_t limit = (top.csr_tl_drift_limit >> (8 * p)) & 0xFF;
+      uint32_t want = active.value[0x1000 + 0x100 * p + 0x24];
+      if (limit != want) check(false, "active drift limit of port " + std::to_string(p), want, limit);
+    }
+    if (top.csr_all_pass_start) pass_starts.push_back(cycle);
+    bool valid = req_valid();
+    if (valid && !request_valid_before) {
+      Request request{cycle, req_table(), req_index(), req_write(), {}};
+      for (int w = 0; w < 4; ++w) request.data[w] = bits(top.csr_all_cfg_req.data(), w * 32, 32);
+      requests.push_back(request);
+    }
+    request_valid_before = valid;
+  }
+
   void step() {
     drive_owners();
     drive_queues();
     drive_stat();
+    drive_timer();
     top.clk = 0;
     top.eval();
     sample_queues();
     sample_stat();
+    monitor();
     top.clk = 1;
     top.eval();
     ++cycle;
+    drive_timer();
     if (req_valid()) {
       if (owner_wait < 0) owner_wait = owner_delay;
       else if (owner_wait == 0) owner_wait = -1;
@@ -175,16 +321,43 @@ struct Bench {
     }
   }
 
+  // The frame timer restarts with the block, as the whole block shares one reset.
   void reset() {
     top.rst_n = 0;
     top.s_axil_awvalid = top.s_axil_wvalid = top.s_axil_arvalid = 0;
     top.s_axil_bready = top.s_axil_rready = 1;
     top.clk = 0;
     top.eval();
-    step();
-    step();
+    for (int i = 0; i < 2; ++i) {
+      drive_owners();
+      top.clk = 0;
+      top.eval();
+      top.clk = 1;
+      top.eval();
+    }
     top.rst_n = 1;
     cycle = 0;
+    shadow.reset();
+    active.reset();
+    apply_at = UINT64_MAX;
+    requests.clear();
+    pass_starts.clear();
+    request_valid_before = false;
+    owner_wait = -1;
+    drive_timer();
+  }
+
+  void run_until(uint64_t target) {
+    while (cycle < target) step();
+  }
+
+  void run_to_frame_cycle(uint64_t frame_cycle) {
+    while (cycle % kFrameCycles != frame_cycle) step();
+  }
+
+  // First frame start that a COMMIT written in cycle w can use.
+  static uint64_t apply_frame(uint64_t w) {
+    return (w + 3 + kFrameCycles - 1) / kFrameCycles * kFrameCycles;
   }
 
   // One write with AW and W presented in the same cycle; returns BRESP.
@@ -199,6 +372,7 @@ struct Bench {
       top.eval();
       bool aw_fire = top.s_axil_awvalid && top.s_axil_awready;
       bool w_fire = top.s_axil_wvalid && top.s_axil_wready;
+      last_write_cycle = cycle;
       step();
       if (aw_fire) { aw_done = true; top.s_axil_awvalid = 0; }
       if (w_fire) { w_done = true; top.s_axil_wvalid = 0; }
@@ -222,6 +396,7 @@ struct Bench {
     for (int guard = 0; guard < 100; ++guard) {
       top.eval();
       bool fire = top.s_axil_arready;
+      last_read_cycle = cycle;
       step();
       if (fire) break;
     }
@@ -241,12 +416,7 @@ struct Bench {
   }
 };
 
-}  // namespace
-
-int main(int argc, char** argv) {
-  Bench bench;
-  bench.context.commandArgs(argc, argv);
-  bench.reset();
+void register_tests(Bench& bench) {
   uint32_t resp = 0;
 
   // Reset values, including an access in the first cycle after reset
@@ -381,9 +551,9 @@ int main(int argc, char** argv) {
   // Drift limit and idle words
   bench.write(0x1224, 0xFFFFFF81);
   bench.check(bench.read(0x1224) == 0x81, "DRIFT_LIMIT keeps bits 7:0", 0x81, bench.read(0x1224));
-  bench.check(((bench.top.csr_tl_drift_limit >> 16) & 0xFF) == 0x81,
-              "port 2 drift limit to the timeline",
-              0x81, (bench.top.csr_tl_drift_limit >> 16) & 0xFF);
+  bench.check(((bench.top.csr_tl_drift_limit >> 16) & 0xFF) == 0,
+              "port 2 drift limit waits for an apply",
+              0, (bench.top.csr_tl_drift_limit >> 16) & 0xFF);
   bench.write(0x1224, 0x00000500, 0x2);
   bench.check(bench.read(0x1224) == 0x81, "DRIFT_LIMIT ignores byte 1", 0x81, bench.read(0x1224));
   bench.write(0x1224, 0);
@@ -511,20 +681,441 @@ int main(int argc, char** argv) {
   // An owner's error answer sets table_error until the next command
   {
     bench.write(kIndex, 6);
-    bench.write(kData0, 100u | (50u << 21));
+    bench.write(kData0, 100u | (50u << 12));
     bench.write(kData0 + 4, 0);
     bench.owner_error = true;
-    bench.check(bench.write(kCmd, 0x100 | 7) == 0, "group scaling write answered by the owner", 0, 2);
+    bench.check(bench.write(kCmd, 0x100 | 1) == 0, "VLAN write answered by the owner", 0, 2);
     for (int i = 0; i < 10; ++i) bench.step();
     bench.owner_error = false;
     bench.check((bench.read(kStatus) & 7) == 5, "table_error after an error answer", 5,
                 bench.read(kStatus) & 7);
-    bench.check(bench.write(kCmd, 7) == 0, "group scaling read", 0, 2);
+    bench.check(bench.write(kCmd, 1) == 0, "VLAN read", 0, 2);
     for (int i = 0; i < 10; ++i) bench.step();
     bench.check((bench.read(kStatus) & 7) == 1, "table_error cleared by the next command", 1,
                 bench.read(kStatus) & 7);
   }
 
+}
+
+// COMMIT TESTS
+// Expected cycles follow the interface note: a COMMIT written in W applies at the first frame
+// start F >= W + 3, row k acts as a table command written in W_k with W_0 = F - 1 and slots of
+// 48 cycles for group scaling rows and 16 for the others, and the pass starts in W_n + 1.
+
+struct Commit {
+  uint64_t written;  // W
+  uint64_t frame;    // F
+  std::vector<StagedRow> rows;
+  std::vector<uint64_t> row_cycles;  // W_k
+  uint64_t pass;                     // P
+};
+
+struct CommitBench {
+  Bench& bench;
+  std::vector<StagedRow> staged;
+  std::set<uint64_t> frames_with_rows;  // frame starts whose pass waits for a replay
+  std::map<uint64_t, uint64_t> pass_after;  // frame start to its late pass start
+
+  explicit CommitBench(Bench& b) : bench(b) {}
+
+  static uint64_t slot(uint32_t table) { return table == 7 ? 48 : 16; }
+
+  uint32_t write_shadow(uint16_t address, uint32_t value) {
+    uint32_t resp = bench.write(address, value);
+    const ShadowInfo* info = RegSet::find(address);
+    if (resp == 0 && info) bench.shadow.value[address] = value & info->mask;
+    return resp;
+  }
+
+  void check_shadow(const std::string& when) {
+    for (auto& [address, value] : bench.shadow.value) {
+      uint32_t seen = bench.read(address);
+      bench.check(seen == value, when + ": read of shadow " + std::to_string(address), value, seen);
+    }
+  }
+
+  uint32_t commit_status() { return bench.read(kCommitStatus); }
+
+  // Writes the table window and a write command; an accepted command is staged.
+  uint32_t stage(uint32_t table, uint32_t index, std::array<uint32_t, 4> data) {
+    for (int w = 0; w < 4; ++w) bench.write(kData0 + 4 * w, data[w]);
+    bench.write(kIndex, index);
+    uint32_t resp = bench.write(kCmd, 0x100 | table);
+    if (resp == 0) staged.push_back({table, index, data});
+    return resp;
+  }
+
+  // Arms a commit in the current cycle and records what it must do.
+  Commit commit() {
+    Commit c;
+    uint32_t resp = bench.write(kCommit, 1);
+    bench.check(resp == 0, "COMMIT accepted", 0, resp);
+    c.written = bench.last_write_cycle;
+    c.frame = Bench::apply_frame(c.written);
+    c.rows = staged;
+    staged.clear();
+    uint64_t w = c.frame - 1;
+    for (const auto& row : c.rows) {
+      c.row_cycles.push_back(w);
+      w += slot(row.table);
+    }
+    c.pass = w + 1;
+    bench.apply_snapshot = bench.shadow;
+    bench.apply_at = c.frame;
+    if (!c.rows.empty()) {
+      frames_with_rows.insert(c.frame);
+      pass_after[c.frame] = c.pass;
+    }
+    return c;
+  }
+
+  // Every replayed row on the bus in W_k + 1 with its own fields, and nothing else in between.
+  void check_replay(const Commit& c) {
+    std::vector<Request> seen;
+    for (const auto& request : bench.requests) {
+      if (request.cycle >= c.frame - 1 && request.cycle <= c.pass) seen.push_back(request);
+    }
+    bench.check(seen.size() == c.rows.size(), "replayed rows of the commit at " +
+                std::to_string(c.written), c.rows.size(), seen.size());
+    for (size_t k = 0; k < c.rows.size() && k < seen.size(); ++k) {
+      const auto& row = c.rows[k];
+      const auto& request = seen[k];
+      std::string what = "replayed row " + std::to_string(k);
+      bench.check(request.cycle == c.row_cycles[k] + 1, what + " on the bus in W_k + 1",
+                  c.row_cycles[k] + 1, request.cycle);
+      bench.check(request.write && request.table == row.table && request.index == row.index,
+                  what + " table and index", (row.table << 16) | row.index,
+                  (request.table << 16) | request.index);
+      bench.check(request.data == row.data, what + " data", row.data[0], request.data[0]);
+    }
+  }
+
+  // One pass start in every frame so far: in F, or in P for a frame whose apply replays rows.
+  void check_pass_starts() {
+    uint64_t frames = bench.cycle / kFrameCycles + 1;
+    std::vector<uint64_t> expected;
+    for (uint64_t f = 0; f < frames; ++f) {
+      uint64_t start = f * kFrameCycles;
+      expected.push_back(pass_after.count(start) ? pass_after[start] : start);
+    }
+    while (!expected.empty() && expected.back() >= bench.cycle) expected.pop_back();
+    bench.check(bench.pass_starts == expected, "pass starts, one per frame",
+                expected.empty() ? 0 : expected.back(),
+                bench.pass_starts.empty() ? 0 : bench.pass_starts.back());
+    if (bench.pass_starts != expected) {
+      size_t n = std::max(expected.size(), bench.pass_starts.size());
+      for (size_t i = 0; i < n; ++i) {
+        std::printf("  pass %zu expected %lld seen %lld\n", i,
+                    i < expected.size() ? (long long)expected[i] : -1LL,
+                    i < bench.pass_starts.size() ? (long long)bench.pass_starts[i] : -1LL);
+      }
+    }
+  }
+};
+
+std::array<uint32_t, 4> row_data(uint32_t seed) {
+  return {0x11110000u ^ seed * 0x9E3779B9u, 0x22220000u ^ seed * 0x85EBCA6Bu,
+          0x33330000u ^ seed * 0xC2B2AE35u, 0x44440000u ^ seed * 0x27D4EB2Fu};
+}
+
+// A group scaling row with Lo and Up in bytes (Lo in 20:0, Up in 41:21).
+std::array<uint32_t, 4> scaling_row(uint32_t lower, uint32_t upper) {
+  uint64_t bits = (uint64_t)lower | ((uint64_t)upper << 21);
+  return {(uint32_t)bits, (uint32_t)(bits >> 32), 0, 0};
+}
+
+void commit_tests(Bench& bench) {
+  CommitBench cb(bench);
+  bench.owner_init_done = true;
+  for (int i = 0; i < 20; ++i) bench.step();
+
+  // Shadows change at once and the active copy waits
+  {
+    bench.check(cb.commit_status() == 0, "COMMIT_STATUS after reset", 0, 0);
+    bench.check(bench.read(kCommit) == 0, "COMMIT reads as zero", 0, 0);
+    cb.write_shadow(kUplink, 0);
+    cb.write_shadow(kHandover, 30000);
+    cb.write_shadow(kReserve, 1000);
+    const uint32_t port_values[] = {3, 2000, 0x020508, 0x0206, 0x00400103, 5,
+                                    33000, 7, 100, 0x33, 0x1234};
+    const uint16_t offsets[] = {0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24, 0x28};
+    for (int i = 0; i < 11; ++i) {
+      uint16_t address = 0x1100 + offsets[i];
+      bench.check(cb.write_shadow(address, port_values[i]) == 0, "shadow write", 0, 1);
+    }
+    cb.write_shadow(0x1224, 0x44);
+    cb.write_shadow(0x1328, 0xABCD);
+    cb.check_shadow("before any commit");
+
+    // A staging write clears table_error, stays idle and puts nothing on the bus.
+    bench.error_keys.insert((1ull << 16) | 9);
+    bench.write(kData0, 5);
+    bench.write(kIndex, 9);
+    bench.write(kCmd, 0x101);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.error_keys.clear();
+    bench.check((bench.read(kStatus) & 6) == 4, "table_error from an immediate VLAN write", 4,
+                bench.read(kStatus) & 6);
+    size_t requests = bench.requests.size();
+    bench.check(cb.stage(7, 3, scaling_row(1000, 5000)) == 0, "staged group scaling write", 0, 2);
+    bench.check((bench.read(kStatus) & 6) == 0, "staging clears table_error and leaves busy low", 0,
+                bench.read(kStatus) & 6);
+    bench.check(cb.stage(2, 100, row_data(1)) == 0, "staged policer write", 0, 2);
+    bench.check(cb.stage(6, 513, row_data(2)) == 0, "staged profile write", 0, 2);
+    bench.check(cb.stage(11, 200, row_data(3)) == 0, "staged terminal write", 0, 2);
+    bench.check(cb.stage(7, 31, scaling_row(0, 0)) == 0, "staged group scaling write", 0, 2);
+    bench.check(cb.stage(2, 4095, row_data(4)) == 0, "staged policer write", 0, 2);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.check(bench.requests.size() == requests, "staging puts nothing on the bus", requests,
+                bench.requests.size());
+    bench.check(bench.read(kCmd) == 0x102, "TBL_CMD returns the last staged command", 0x102,
+                bench.read(kCmd));
+    bench.check(cb.commit_status() == (6u << 16), "COMMIT_STATUS counts staged rows", 6u << 16,
+                cb.commit_status());
+
+    // Read commands of staged tables are immediate.
+    bench.rows[(6ull << 16) | 513] = {0xA, 0xB, 0xC, 0xD};
+    bench.write(kIndex, 513);
+    bench.check(bench.write(kCmd, 6) == 0, "profile read while rows are staged", 0, 2);
+    uint64_t read_written = bench.last_write_cycle;
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.check(!bench.requests.empty() && bench.requests.back().cycle == read_written + 1 &&
+                    !bench.requests.back().write,
+                "profile read on the bus in W + 1", read_written + 1,
+                bench.requests.empty() ? 0 : bench.requests.back().cycle);
+    bench.check(bench.read(kData0) == 0xA, "read returns the active row", 0xA, bench.read(kData0));
+
+    // COMMIT with bit 0 clear does nothing.
+    bench.check(bench.write(kCommit, 0x2) == 0, "COMMIT with bit 0 clear", 0, 2);
+    bench.check(cb.commit_status() == (6u << 16), "nothing armed", 6u << 16, cb.commit_status());
+
+    // Nothing moves at the next frame start without a COMMIT.
+    bench.run_until(kFrameCycles + 100);
+    bench.check(cb.commit_status() == (6u << 16), "rows wait for a COMMIT", 6u << 16,
+                cb.commit_status());
+    cb.check_shadow("a frame later");
+  }
+
+  // COMMIT in F - 2 waits a frame, and everything but the four window registers is refused
+  {
+    bench.run_to_frame_cycle(kFrameCycles - 2);
+    Commit c = cb.commit();
+    bench.check(c.frame == c.written + 2 + kFrameCycles, "COMMIT in F - 2 applies a frame later",
+                c.written + 2 + kFrameCycles, c.frame);
+    bench.check(cb.commit_status() == ((6u << 16) | 1), "COMMIT_STATUS pending", (6u << 16) | 1,
+                cb.commit_status());
+
+    // Pending refusals
+    size_t requests = bench.requests.size();
+    uint32_t status_before = bench.read(kStatus);
+    const uint16_t refused[] = {kUplink, kHandover, kReserve, 0x1000, 0x1104, 0x1208, 0x130C,
+                                0x1010, 0x1114, 0x1218, 0x131C, 0x1020, 0x1124, 0x1228,
+                                kData0, kData0 + 4, kData0 + 8, kData0 + 12, kIndex, kCommit};
+    for (uint16_t address : refused) {
+      bench.check(bench.write(address, 0x5) == 2,
+                  "write while pending is SLVERR at " + std::to_string(address), 2, 0);
+    }
+    bench.check(bench.write(kCmd, 0x101) == 2, "immediate table command while pending", 2, 0);
+    bench.check(bench.write(kCmd, 0x106) == 2, "staged table command while pending", 2, 0);
+    bench.check(bench.write(kCmd, 0x006) == 2, "table read command while pending", 2, 0);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.check(bench.requests.size() == requests, "refused commands reach no owner", requests,
+                bench.requests.size());
+    bench.check(bench.read(kStatus) == status_before, "STATUS unchanged", status_before,
+                bench.read(kStatus));
+    bench.check(cb.commit_status() == ((6u << 16) | 1), "refusals stage nothing", (6u << 16) | 1,
+                cb.commit_status());
+    cb.check_shadow("refused writes");
+
+    // The four exceptions act as usual.
+    bench.check(bench.write(kIrqEnable, 0x00100001) == 0, "IRQ_ENABLE while pending", 0, 2);
+    bench.check(bench.read(kIrqEnable) == 0x00100001, "IRQ_ENABLE written", 0x00100001,
+                bench.read(kIrqEnable));
+    bench.top.unit_csr_status = 1u << 8;  // red_drop, IRQ_STATUS bit 18
+    bench.step();
+    bench.top.unit_csr_status = 0;
+    bench.check(bench.read(kIrqStatus) == (1u << 18), "event while pending", 1u << 18,
+                bench.read(kIrqStatus));
+    bench.check(bench.write(kIrqStatus, 1u << 18) == 0, "IRQ_STATUS while pending", 0, 2);
+    bench.check(bench.read(kIrqStatus) == 0, "IRQ_STATUS cleared", 0, bench.read(kIrqStatus));
+    bench.write(kIrqEnable, 0);
+    bench.check(bench.write(kStatIndex, 12) == 0, "STAT_INDEX while pending", 0, 2);
+    bench.check(bench.read(kStatIndex) == 12, "STAT_INDEX written", 12, bench.read(kStatIndex));
+    int commands = bench.stat_commands;
+    bench.stat_delay = 4;
+    bench.check(bench.write(kStatCmd, 0) == 0, "STAT_CMD while pending", 0, 2);
+    bench.check(bench.stat_commands == commands + 1, "counter command issued", commands + 1,
+                bench.stat_commands);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.stat_delay = -1;
+
+    // The frame start between W and F is a plain one.
+    bench.run_until(c.frame - 4);
+    bench.check(bench.requests.size() == requests, "no row before the apply", requests,
+                bench.requests.size());
+
+    // COMMIT_STATUS from F - 4 to past P, one read after another.
+    int reads = 0;
+    while (bench.cycle < c.pass + 3) {
+      uint32_t value = cb.commit_status();
+      uint64_t at = bench.last_read_cycle;
+      uint32_t fallen = 0;
+      for (uint64_t w : c.row_cycles) fallen += (w < at) ? 1 : 0;
+      uint32_t rows = at >= c.pass ? 0 : (uint32_t)c.rows.size() - fallen;
+      uint32_t pending = (at >= c.written + 1 && at <= c.pass - 1) ? 1 : 0;
+      bench.check(value == ((rows << 16) | pending),
+                  "COMMIT_STATUS read in cycle " + std::to_string(at), (rows << 16) | pending,
+                  value);
+      ++reads;
+    }
+    bench.check(reads > 60, "COMMIT_STATUS read through the replay", 60, reads);
+    cb.check_replay(c);
+    cb.check_shadow("after the apply");
+  }
+
+  // Staging just before a COMMIT in F - 3, and a write in P
+  {
+    bench.run_to_frame_cycle(kFrameCycles - 60);
+    cb.write_shadow(kReserve, 555);
+    cb.write_shadow(0x1310, 0x12340502);
+    cb.stage(11, 3, row_data(5));
+    for (int w = 0; w < 4; ++w) bench.write(kData0 + 4 * w, row_data(6)[w]);
+    bench.write(kIndex, 7);
+    bench.run_to_frame_cycle(kFrameCycles - 5);
+    bench.check(bench.write(kCmd, 0x106) == 0, "profile staged in F - 5", 0, 2);
+    cb.staged.push_back({6, 7, row_data(6)});
+    bench.check(bench.cycle % kFrameCycles == kFrameCycles - 3, "next write in F - 3",
+                kFrameCycles - 3, bench.cycle % kFrameCycles);
+    Commit c = cb.commit();
+    bench.check(c.frame == c.written + 3, "COMMIT in F - 3 applies at F", c.written + 3, c.frame);
+    bench.run_until(c.pass);
+    bench.check(bench.write(kReserve, 777) == 0, "write in P", 0, 2);
+    bench.check(bench.last_write_cycle == c.pass, "that write acted in P", c.pass,
+                bench.last_write_cycle);
+    bench.shadow.value[kReserve] = 777;
+    cb.check_replay(c);
+  }
+
+  // COMMIT in F - 1 and in F, with no rows: the pass stays at F
+  {
+    bench.run_to_frame_cycle(kFrameCycles - 20);
+    cb.write_shadow(kUplink, 1);
+    bench.run_to_frame_cycle(kFrameCycles - 1);
+    Commit c = cb.commit();
+    bench.check(c.frame == c.written + 1 + kFrameCycles, "COMMIT in F - 1 applies a frame later",
+                c.written + 1 + kFrameCycles, c.frame);
+    bench.run_until(c.frame + 10);
+    cb.write_shadow(0x1000, 0);
+    bench.run_to_frame_cycle(0);
+    Commit d = cb.commit();
+    bench.check(d.frame == d.written + kFrameCycles, "COMMIT in F applies at the next F",
+                d.written + kFrameCycles, d.frame);
+    bench.run_until(d.frame + 10);
+    bench.check(cb.commit_status() == 0, "COMMIT_STATUS idle", 0, cb.commit_status());
+  }
+
+  // COMMIT while a table command is busy is refused and arms nothing
+  {
+    bench.owner_delay = 12;
+    bench.write(kIndex, 1);
+    bench.write(kCmd, 1);
+    bench.check(bench.write(kCommit, 1) == 2, "COMMIT while table_busy", 2, 0);
+    bench.check(cb.commit_status() == 0, "nothing armed", 0, cb.commit_status());
+    bench.owner_delay = 3;
+    for (int i = 0; i < 20; ++i) bench.step();
+    cb.write_shadow(kHandover, 12345);
+    cb.stage(2, 1, row_data(7));
+    uint64_t next = (bench.cycle / kFrameCycles + 1) * kFrameCycles;
+    size_t requests = bench.requests.size();
+    bench.run_until(next + 200);
+    bench.check(bench.requests.size() == requests, "no replay without an accepted COMMIT",
+                requests, bench.requests.size());
+    bench.check(cb.commit_status() == (1u << 16), "row still staged", 1u << 16,
+                cb.commit_status());
+  }
+
+  // An owner error on a replayed row sets table_error and the replay goes on
+  {
+    bench.error_keys.insert((7ull << 16) | 9);
+    bench.error_keys.insert((7ull << 16) | 10);
+    cb.stage(7, 9, scaling_row(50, 10));
+    cb.stage(6, 2, row_data(8));
+    cb.stage(7, 10, scaling_row(70, 60));
+    bench.run_to_frame_cycle(1000);
+    Commit c = cb.commit();
+    bench.run_until(c.pass + 5);
+    cb.check_replay(c);
+    bench.check((bench.read(kStatus) & 6) == 4, "table_error after the refused last row", 4,
+                bench.read(kStatus) & 6);
+    bench.error_keys.clear();
+  }
+
+  // Full queue
+  {
+    for (int k = 0; k < kQueueRows; ++k) {
+      uint32_t resp = cb.stage(7, k % 32, scaling_row(k, k + 1 + 1000 * (k % 3)));
+      if (resp != 0) bench.check(false, "staging row " + std::to_string(k), 0, resp);
+    }
+    bench.check(cb.commit_status() == (256u << 16), "queue holds 256 rows", 256u << 16,
+                cb.commit_status());
+    bench.check(bench.write(kCmd, 0x102) == 2, "staging into a full queue", 2, 0);
+    bench.check(bench.write(kCmd, 0x10B) == 2, "terminal row into a full queue", 2, 0);
+    bench.check(cb.commit_status() == (256u << 16), "still 256 rows", 256u << 16,
+                cb.commit_status());
+    bench.check(bench.write(kCmd, 0x001) == 0, "immediate command beside a full queue", 0, 2);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.run_to_frame_cycle(kFrameCycles - 400);
+    Commit c = cb.commit();
+    bench.check(c.pass == c.frame + 12288, "256 group scaling rows take 12,288 cycles",
+                c.frame + 12288, c.pass);
+    bench.run_until(c.pass + 5);
+    cb.check_replay(c);
+    bench.check(cb.commit_status() == 0, "queue empty after the apply", 0, cb.commit_status());
+  }
+
+  cb.check_pass_starts();
+
+  // Reset in the middle of a replay
+  {
+    for (int k = 0; k < 5; ++k) cb.stage(2, 10 + k, row_data(20 + k));
+    cb.write_shadow(kReserve, 100);
+    bench.run_to_frame_cycle(kFrameCycles - 300);
+    Commit c = cb.commit();
+    bench.run_until(c.row_cycles[2] + 5);
+    size_t seen = 0;
+    for (const auto& request : bench.requests) seen += request.cycle >= c.frame - 1 ? 1 : 0;
+    bench.check(seen == 3, "three rows before the reset", 3, seen);
+    bench.reset();
+    cb.staged.clear();
+    cb.frames_with_rows.clear();
+    cb.pass_after.clear();
+    bench.run_until(200);
+    bench.check(bench.requests.empty(), "no row after the reset", 0, bench.requests.size());
+    bench.check(cb.commit_status() == 0, "reset empties the queue", 0, cb.commit_status());
+    cb.check_shadow("after reset");
+
+    // The next commit replays only rows staged after the reset.
+    cb.stage(11, 1, row_data(30));
+    Commit d = cb.commit();
+    bench.run_until(d.pass + 100);
+    cb.check_replay(d);
+    bench.check(bench.requests.size() == 1, "one row after the reset", 1, bench.requests.size());
+    cb.check_pass_starts();
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench;
+  bench.context.commandArgs(argc, argv);
+  bench.reset();
+  std::string test = bench.context.commandArgsPlusMatch("test=");
+  if (test == "+test=commit") {
+    commit_tests(bench);
+  } else {
+    register_tests(bench);
+  }
   std::printf("%d checks, %d failures\n", bench.checks, bench.failures);
   bench.top.final();
   return (bench.failures == 0 && bench.checks > 0) ? 0 : 1;

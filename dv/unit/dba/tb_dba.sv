@@ -130,7 +130,7 @@ module tb_dba
   ) u_dba (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .timer_dba_frame_start (timer_frame_start),
+      .csr_dba_pass_start    (timer_frame_start),
       .timer_dba_frame_cycle (frame_cycle),
       .timer_dba_frame_number(frame_number),
       .csr_dba_regs          (regs),

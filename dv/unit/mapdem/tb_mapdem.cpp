@@ -221,6 +221,7 @@ class Bench {
 
   void clear_inputs() {
     top_->frame_start = 0;
+    top_->pass_start = 0;
     top_->sweep_valid = 0;
     top_->budget_valid = 0;
     top_->report_valid = 0;
@@ -249,6 +250,7 @@ class Bench {
   // TIMEBASE
   void drive_timebase() {
     top_->frame_start = (cycle_ % frame_len_) == 0;
+    top_->pass_start = (cycle_ % frame_len_) == pass_delay_;
     top_->frame_number = static_cast<uint32_t>(cycle_ / frame_len_);
   }
 
@@ -344,7 +346,7 @@ class Bench {
       scale_refused_ += refused;
       if (refused) return;
       scale_writes_.push_back({cycle, group, row});
-      scale_acks_at_start_ += frame_cycle(cycle) <= 1;
+      scale_acks_at_start_ += (frame_cycle(cycle) + frame_len_ - pass_delay_) % frame_len_ <= 1;
     };
     cfg_queue_.push_back(command);
   }
@@ -368,6 +370,7 @@ class Bench {
   std::mt19937_64 rng_{12345};
   uint64_t cycle_ = 0;
   uint64_t frame_len_ = 400;
+  uint64_t pass_delay_ = 0;  // pass start in this frame cycle, after a commit's replay
   long checks_ = 0;
   long failures_ = 0;
   std::deque<CfgCommand> cfg_queue_;
@@ -502,8 +505,9 @@ int Bench::run_map() {
 
   // YELLOW DEPTHS AND SCALES
   // Depths move every few cycles. The scales of each frame come from the rows acknowledged
-  // before its first cycle and the depths driven in that cycle.
+  // before its pass start and the depths driven in its first cycle.
   std::vector<uint32_t> yellow(kGroups, 0);
+  std::vector<uint32_t> yellow_at_start(kGroups, 0);
   std::map<uint64_t, std::vector<uint32_t>> frame_scales;
   long scale_full = 0;
   long scale_zero = 0;
@@ -539,19 +543,21 @@ int Bench::run_map() {
     }
   };
 
-  // The scale model runs in the monitor phase of every frame's first cycle.
+  // The scale model runs in the monitor phase of every pass start.
   auto sample_scales = [&]() {
-    if (frame_cycle(cycle_) != 0) return;
+    if (frame_cycle(cycle_) == 0) yellow_at_start = yellow;
+    if (frame_cycle(cycle_) != pass_delay_) return;
     const std::vector<ScaleRow> rows = scale_rows_before(cycle_);
     std::vector<uint32_t> scales(kGroups);
     for (int group = 0; group < kGroups; group++) {
-      scales[group] = group_scale(rows[group], yellow[group]);
+      scales[group] = group_scale(rows[group], yellow_at_start[group]);
       scale_off += rows[group].upper == 0;
       scale_full += scales[group] == 65536;
       scale_zero += scales[group] == 0;
       scale_between += scales[group] > 0 && scales[group] < 65536;
       uint32_t span = rows[group].upper > rows[group].lower ? rows[group].upper - rows[group].lower : 0;
-      bool between = yellow[group] > rows[group].lower && yellow[group] < rows[group].upper;
+      bool between = yellow_at_start[group] > rows[group].lower &&
+                     yellow_at_start[group] < rows[group].upper;
       scale_span_one += span == 1;
       scale_span_two += span == 2 && between;
       scale_span_large += span >= (1u << 20) && between;
@@ -705,8 +711,8 @@ int Bench::run_map() {
 
     std::size_t next = 0;
     while (next < ids.size() || !expected.empty() || !budget_writes.empty() || !cfg_idle()) {
-      // No sweep in the first two cycles of a frame, as the engine never sweeps there.
-      bool sweep_now = next < ids.size() && !chance(10) && frame_cycle(cycle_) >= 2;
+      // No sweep in the first two cycles of a pass, as the engine never sweeps there.
+      bool sweep_now = next < ids.size() && !chance(10) && frame_cycle(cycle_) >= pass_delay_ + 2;
       int sweep_port = sweep_now ? ids[next].first : 0;
       int sweep_alloc = sweep_now ? ids[next].second : 0;
       bool budget_now = !budget_writes.empty() && budget_writes.front().first <= cycle_;
@@ -717,9 +723,9 @@ int Bench::run_map() {
       }
       if (chance(5)) move_yellow();
 
-      // A row written 35 cycles before a frame starts is acknowledged in the frame's first or
+      // A row written 35 cycles before a pass starts is acknowledged in the pass's first or
       // second cycle, and must wait for the next pass.
-      uint64_t before_start = frame_len_ - frame_cycle(cycle_);
+      uint64_t before_start = (frame_len_ + pass_delay_ - frame_cycle(cycle_)) % frame_len_;
       if (cfg_idle() && frame % 2 == 0 && (before_start == 35 || before_start == 34)) {
         ScaleRow row;
         row.lower = random(1u << 18);
@@ -809,7 +815,9 @@ int Bench::run_map() {
   // takes its demand from the tracker, which answers zero.
   top_->demand_from_tb = 0;
   write_profile(ids[0].first, ids[0].second, random_profile(3));
-  while (frame_cycle(cycle_) < 2 || frame_cycle(cycle_) > frame_len_ - 4) step(nullptr, nullptr);
+  while (frame_cycle(cycle_) < pass_delay_ + 2 || frame_cycle(cycle_) > frame_len_ - 4) {
+    step(nullptr, nullptr);
+  }
   for (int i = 0; i < 3; i++) {
     step([&]() {
       top_->sweep_valid = 1;
@@ -856,7 +864,9 @@ int Bench::run_map() {
   for (int i = 0; i < 8; i++) read_profile(ids[i].first, ids[i].second);
   wait_cfg_idle();
   for (std::size_t i = 0; i < ids.size(); i++) {
-    while (frame_cycle(cycle_) < 2 || frame_cycle(cycle_) > frame_len_ - 6) step(nullptr, nullptr);
+    while (frame_cycle(cycle_) < pass_delay_ + 2 || frame_cycle(cycle_) > frame_len_ - 6) {
+      step(nullptr, nullptr);
+    }
     Request want = model_request(ids[i].first, ids[i].second, 77, 0, 65536);
     step([&]() {
       top_->sweep_valid = 1;
@@ -882,7 +892,7 @@ int Bench::run_map() {
               sweeps, opened, polls, probes, clipped, suppressed_seen, assured_granted,
               assured_carried, non_assured_scaled, best_effort_seen, best_effort_capped);
   std::printf("map: group scales per frame: %ld off, %ld full, %ld zero, %ld between; "
-              "%ld rows acknowledged in a frame's first two cycles\n",
+              "%ld rows acknowledged in a pass's first two cycles\n",
               scale_off, scale_full, scale_zero, scale_between, scale_acks_at_start_);
   std::printf("map: %ld group scaling rows refused; spans of 1: %ld, of 2 with the depth "
               "between: %ld, of 2^20 or more with the depth between: %ld\n",
@@ -1351,6 +1361,8 @@ int main(int argc, char** argv) {
   Bench bench(argc, argv);
   const char* arg = bench.context_->commandArgsPlusMatch("test=");
   std::string test = (arg && std::strlen(arg) > 6) ? std::string(arg + 6) : std::string();
+  const char* delay = bench.context_->commandArgsPlusMatch("pass_delay=");
+  if (delay && std::strlen(delay) > 12) bench.pass_delay_ = std::strtoull(delay + 12, nullptr, 10);
   if (test == "map") return bench.run_map();
   if (test == "dem") return bench.run_dem();
   std::printf("FAIL unknown test '%s'\n", test.c_str());

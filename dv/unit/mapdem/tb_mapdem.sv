@@ -10,6 +10,7 @@ module tb_mapdem
 
     // TIMEBASE
     input logic                  frame_start,
+    input logic                  pass_start,
     input logic [FRAME_NO_W-1:0] frame_number,
 
     // SWEEP AND BUDGET
@@ -169,6 +170,7 @@ module tb_mapdem
       .clk                  (clk),
       .rst_n                (rst_n),
       .timer_map_frame_start(frame_start),
+      .csr_map_pass_start   (pass_start),
       .dba_map_sweep_valid  (sweep_valid),
       .dba_map_sweep        (sweep),
       .dba_map_frame        (sweep_frame),

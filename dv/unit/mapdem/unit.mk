@@ -1,4 +1,5 @@
 UNIT_TESTS += unit-mapdem-map unit-mapdem-map-random unit-mapdem-dem unit-mapdem-dem-random
+UNIT_TESTS += unit-mapdem-map-pass-delay
 
 MAPDEM_BUILD := $(BUILD)/unit-mapdem
 MAPDEM_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
@@ -15,6 +16,10 @@ unit-mapdem-map: $(MAPDEM_BUILD)/Vtb
 
 unit-mapdem-map-random: $(MAPDEM_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=map $(call SIM_RANDOM_INIT,11)
+
+# The pass starts 37 cycles into each frame, as after a replay of staged rows
+unit-mapdem-map-pass-delay: $(MAPDEM_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=map +pass_delay=37
 
 unit-mapdem-dem: $(MAPDEM_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=dem

@@ -1,0 +1,172 @@
+Register block (ask_csr)
+========================
+
+The register block is the AXI4-Lite slave of the design. It decodes every
+write in the cycle ``W`` of its later handshake, answers reads from the
+registers of the AR handshake cycle, drives the configuration bus for table
+commands, starts counter snapshots, counts the global and per-port drops and
+raises ``irq``. Three modules sit below it. ``ask_csr_ports`` holds the
+per-port register windows with their drop counters and event-queue reads,
+``ask_csr_table`` checks table commands and drives the configuration bus, and
+``ask_csr_commit`` holds what a commit needs: the active copy of the shadowed
+registers, the staged-write queue and the replay. It also gives the
+allocation pass its start pulse.
+
+Firmware reads and writes the shadowed registers in ``ask_csr``, and the
+rest of the block sees only the active copy on ``csr_all_regs`` and
+``csr_tl_drift_limit``. A table command to a staged table is checked as any
+other and then pushed into the queue instead of onto the bus. At the apply
+the replay puts each staged row into the same request register that a
+firmware command uses, so an owner cannot tell a replayed row from a written
+one.
+
+Ports
+-----
+
+Only the ports that the commit added are listed. The others are described in
+the interface note and in ``ask_top``.
+
+========================== ===== ==========================================================
+port                       dir   use
+========================== ===== ==========================================================
+``timer_csr_frame_start``  in    the timer's frame start, passed on as the pass start
+``timer_csr_frame_cycle``  in    frame cycle, the apply starts in cycle 38,878
+``csr_all_pass_start``     out   one cycle per frame, ``P``, to the engine and the mapper
+``csr_all_regs``           out   active registers, changed only at the end of ``F - 1``
+``csr_tl_drift_limit``     out   active drift limits, changed with ``csr_all_regs``
+========================== ===== ==========================================================
+
+Write checks
+------------
+
+A commit adds three refusals to the write decode. While ``COMMIT_STATUS``
+shows pending, every write gets SLVERR except ``IRQ_STATUS``, ``IRQ_ENABLE``,
+``STAT_INDEX`` and ``STAT_CMD``, which keep their own checks. A write command
+to a staged table gets SLVERR when the queue holds 256 rows, and ``COMMIT``
+joins ``TBL_CMD``, ``TBL_INDEX`` and the data registers in the refusals while
+``STATUS.table_busy`` is set. A staged command clears ``STATUS.table_error``
+and updates the ``TBL_CMD`` read-back, but leaves ``table_busy`` low and the
+bus idle.
+
+Staged-write queue
+------------------
+
+A row is the table number, the index and ``TBL_DATA0`` to ``TBL_DATA3``, 148
+bits, in a 256-row ``ask_ram_1p``. The row count rises in the staging cycle,
+and the row itself reaches the RAM one cycle later from a push register, so
+that the RAM write does not hang on the write decode. The queue always drains
+completely at an apply, so the count is the write address and the replay
+reads from row 0. No pointer wraps.
+
+Pushes stop once a commit is pending, and reads happen only in the replay.
+One port is therefore enough. The last push can fall in the ``COMMIT`` cycle
+``W`` (a row staged in ``W - 1``), and the first read is in ``F - 2 >= W + 1``.
+
+Apply
+-----
+
+============= ==============================================================
+cycle         action
+============= ==============================================================
+``W``         ``COMMIT`` with bit 0 accepted, pending from ``W + 1``
+``F - 2``     pending seen in frame cycle 38,878, replay starts, row 0 read
+``F - 1``     shadows copied to the active registers, which the block uses
+              from ``F``; this is also ``W_0``
+``W_k``       row ``k`` goes into the request register, the row count falls by
+              one and the slot counter loads 15, or 47 for a group scaling row
+``W_k + 15``  row ``k + 1`` read ahead (``W_k + 47`` after a group scaling row)
+``W_n``       no row left, pending cleared
+``P``         pass start, ``W_n + 1``
+============= ==============================================================
+
+The rule that ``F >= W + 3`` needs no arithmetic of its own. A ``COMMIT``
+written in ``F - 3`` or earlier is pending in ``F - 2``, and one written in
+``F - 2`` or ``F - 1`` is not yet, so it waits for the next frame.
+
+The pass start is the timer's frame start unless the replay is running in
+``F``, or a registered pulse in the cycle after ``W_n``. With nothing staged
+``W_n`` is ``F - 1``, and both fall in ``F``, so a frame without staged rows
+starts its pass exactly as before. The engine counts ``PASS_CYCLES`` on the
+timer's frame cycle, so the apply is included.
+
+A replayed row picks its owner as a firmware command does, but sets neither
+``table_busy`` nor clears ``table_error``. An error answer to it sets
+``table_error``, which stays set through the rest of the replay, so firmware
+sees after the apply whether any row was refused. Because writes are refused
+while pending and ``COMMIT`` is refused while a command is busy, the bus is
+idle in ``F - 1`` and nothing else meets a replayed row. A reset clears the
+count, the pending flag and the replay, and the RAM contents are dropped with
+the count.
+
+Replay latency
+--------------
+
+Measured from ``W_k`` to the owner's ack in a run of the whole block. The
+request is on the bus from ``W_k + 1`` and must be off it by ``W_(k+1)``.
+
+======================================== ====== ============
+row                                      slot   ack
+======================================== ====== ============
+policer configuration                    16     ``W_k + 13``
+profile                                  16     ``W_k + 2``
+terminal                                 16     ``W_k + 2``
+group scaling, ``Up > Lo`` (divide)      48     ``W_k + 36``
+group scaling, ``Up = 0``                48     ``W_k + 3``
+group scaling, refused                   48     ``W_k + 2``
+======================================== ====== ============
+
+Every ``W_k`` is 3 mod 4, because ``F`` is a multiple of 16 and both slots
+are multiples of 4, so a policer row always meets its maintenance op in
+``W_k + 5`` and is acknowledged 8 cycles later. A group scaling row commits
+its row and reciprocal in the cycle of its ack, 12 cycles before the next
+``W``. A profile row waits for a cycle without a sweep. The sweep of the
+previous frame's pass has ended by ``F - 1`` unless that pass ran into the
+next frame, which the pass time target excludes.
+
+RAMs and flops
+--------------
+
+=========== ====== ===== ============== ===========================================
+RAM         rows   width wrapper        macro at both sizes
+=========== ====== ===== ============== ===========================================
+queue       256    148   ``ask_ram_1p`` one ``fakeram7_256x256``
+=========== ====== ===== ============== ===========================================
+
+The active copy adds 614 flops of registers and 32 of drift limits, the push
+register 157 and the replay control 27.
+
+Verification
+------------
+
+The bound checker asserts that every replayed row is off the bus with no
+command waiting at each ``W_k`` and at ``W_n``, that the request after a
+replayed row carries exactly that row, that rows are replayed only while
+pending and the count falls by one with each, a queue depth of at most 256,
+the copy in frame cycle 38,879, and that only the four exempt registers are
+written while pending. It also asserts one pass start per frame, in ``F``
+unless the apply replays rows, and otherwise in the cycle after the last
+slot. Cover points count replayed group scaling rows, a full queue and
+passes started after a replay.
+
+================================= ==============================================================
+test                              what it covers
+================================= ==============================================================
+``unit-csr``                      register access, strobes, errors, event queues, counter and
+                                  table commands, with the active copy held at reset values
+``unit-csr-commit``               shadows read back at once and the active copy compared every
+                                  cycle, staged rows that clear ``table_error`` and stay off the
+                                  bus, immediate read commands of staged tables, ``COMMIT`` with
+                                  bit 0 clear, rows waiting a frame without ``COMMIT``, ``COMMIT``
+                                  in ``F - 3``, ``F - 2``, ``F - 1`` and ``F``, every kind of write
+                                  refused while pending and the four exceptions, a staging write
+                                  two cycles before ``COMMIT``, a write accepted in ``P``,
+                                  ``COMMIT_STATUS`` read every other cycle through a replay,
+                                  every row on the bus in ``W_k + 1`` in slots of 16 and 48,
+                                  ``COMMIT`` refused while busy, owner errors on replayed rows, a
+                                  full queue of 256 group scaling rows (12,288 cycles), a reset
+                                  in mid-replay and the pass start of every frame
+``unit-csr-random-init``           ``unit-csr`` from a random initial state
+``unit-csr-commit-random-init``   ``unit-csr-commit`` from a random initial state
+``unit-csr-table-commands``       acceptance of every table number and index edge, with write
+                                  commands to staged tables accepted and kept off the bus
+================================= ==============================================================
