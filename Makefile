@@ -20,6 +20,8 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/review.mk
 -include dv/top/stats.mk
 -include dv/top/delim.mk
+-include dv/top/commit.mk
+-include dv/top/modes.mk
 -include dv/coverage/coverage.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk

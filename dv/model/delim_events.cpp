@@ -39,6 +39,7 @@ void DelimEvents::reset() {
   rows_.assign(ports, std::vector<TerminalDrift>(kTerminalsPerPort));
   queues_.assign(ports, std::vector<Queue>(2));
   pending_.clear();
+  clears_.clear();
   irq_events_.clear();
   irq_clears_.clear();
   pushed_[0] = pushed_[1] = 0;
@@ -77,6 +78,12 @@ void DelimEvents::tick(uint64_t cycle) {
         reports_[p].erase(reports_[p].begin());
       }
     }
+  }
+
+  // A clear in the cycle an outcome reaches the row goes first.
+  while (!clears_.empty() && clears_.front().cycle <= cycle) {
+    rows_[clears_.front().port][clears_.front().terminal] = TerminalDrift();
+    clears_.pop_front();
   }
 
   // Outcomes landing together apply the earlier frame first.
@@ -149,9 +156,8 @@ bool DelimEvents::outcome_due(uint64_t first, uint64_t last) const {
   return false;
 }
 
-void DelimEvents::terminal_cleared(int port, int terminal, uint64_t cycle) {
-  (void)cycle;
-  rows_[port][terminal] = TerminalDrift();
+void DelimEvents::terminal_cleared(int port, int terminal, uint64_t write_cycle) {
+  clears_.push_back({port, terminal, write_cycle + 1});
 }
 
 // EVENT QUEUES

@@ -34,7 +34,8 @@ class DelimEvents {
   // Called after the grant model has ticked the same cycle.
   void tick(uint64_t cycle);
   void delimiter_report(int port, int tag, uint32_t word, uint64_t cycle);
-  void terminal_cleared(int port, int terminal, uint64_t cycle);
+  // A terminal row written in cycle W, which clears the row in W + 1.
+  void terminal_cleared(int port, int terminal, uint64_t write_cycle);
   void irq_cleared(uint32_t bits, uint64_t cycle);
 
   // REGISTER READS
@@ -80,6 +81,11 @@ class DelimEvents {
     uint32_t bits;
     uint64_t cycle;
   };
+  struct Clear {
+    int port;
+    int terminal;
+    uint64_t cycle;  // W + 1
+  };
 
   void close(const Pending& pending);
   void push(int port, DelimQueue queue, const Push& entry);
@@ -94,6 +100,7 @@ class DelimEvents {
   std::vector<std::vector<TerminalDrift>> rows_;
   std::vector<std::vector<Queue>> queues_;
   std::deque<Pending> pending_;
+  std::deque<Clear> clears_;
   std::vector<IrqEvent> irq_events_;
   std::map<int, uint64_t> irq_clears_;
   uint64_t pushed_[2] = {0, 0};

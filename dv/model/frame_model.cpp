@@ -33,6 +33,7 @@ void FrameModel::reset() {
   selected_.clear();
   next_selection_ = 0;
   awaiting_first_beat_ = false;
+  reserve_waiting_ = false;
   counters_ = FrameCounters();
   counters_.port.resize(sizes_.num_ports);
   irq_bits_ = 0;
@@ -254,6 +255,11 @@ void FrameModel::tick(uint64_t cycle) {
     frame->select_cycle = cycle;
     selected_.push_back(frame);
     awaiting_first_beat_ = true;
+  }
+
+  if (reserve_waiting_) {
+    admission_.set_reserve(reserve_);
+    reserve_waiting_ = false;
   }
 }
 

@@ -50,7 +50,12 @@ class FrameModel {
   // CONFIGURATION
   void set_port_enable(int port, bool enable) { ports_[port].enable = enable; }
   void set_max_length(int port, uint32_t length) { ports_[port].max_length = length; }
-  void set_reserve(uint32_t reserve) { admission_.set_reserve(reserve); }
+  // An apply copies RESERVE_CELLS in cycle F - 1 before that cycle's
+  // admissions run, so the value waits for the end of the next tick.
+  void set_reserve(uint32_t reserve) {
+    reserve_ = reserve;
+    reserve_waiting_ = true;
+  }
   void write_table(int table, uint32_t index, const Row& row, uint64_t write_cycle);
   const Row& vlan_row(int vid) const { return vlan_rows_[vid]; }
 
@@ -109,6 +114,9 @@ class FrameModel {
   std::deque<Frame*> selected_;
   uint64_t next_selection_ = 0;
   bool awaiting_first_beat_ = false;
+
+  uint32_t reserve_ = 0;
+  bool reserve_waiting_ = false;
 
   FrameCounters counters_;
   uint32_t irq_bits_ = 0;

@@ -9,8 +9,8 @@ namespace ask {
 namespace {
 
 constexpr uint64_t kIrqMargin = 16;
-constexpr uint64_t kExposedWindow = kPassTarget + 1000;
 constexpr uint32_t kFaultCountMax = 255;
+constexpr uint64_t kRowDelay = 5;  // an outcome due in T reaches the terminal row in T + 5
 
 }  // namespace
 
@@ -49,13 +49,16 @@ Profile Profile::from_row(const Row& row) {
   return profile;
 }
 
-PortConfig PortConfig::read(const RegisterModel& registers, int port) {
+PortConfig PortConfig::read(const RegisterModel& registers, int port, bool shadows) {
   PortConfig config;
   uint32_t base = port_base(port);
-  uint32_t control = registers.value(base + kPortCtrl);
-  uint32_t overhead = registers.value(base + kPortOverhead);
-  uint32_t window = registers.value(base + kPortWindow);
-  uint32_t quiet = registers.value(base + kPortQuiet);
+  auto value = [&](uint32_t offset) {
+    return shadows ? registers.shadow(base + offset) : registers.value(base + offset);
+  };
+  uint32_t control = value(kPortCtrl);
+  uint32_t overhead = value(kPortOverhead);
+  uint32_t window = value(kPortWindow);
+  uint32_t quiet = value(kPortQuiet);
   config.enable = control & 1;
   config.rate_low = (control >> 1) & 1;
   config.guard = overhead & 0xFF;
@@ -66,10 +69,10 @@ PortConfig PortConfig::read(const RegisterModel& registers, int port) {
   config.quiet_period_log = int(quiet & 0x7);
   config.quiet_phase = (quiet >> 8) & 0x7F;
   config.quiet_length = quiet >> 16;
-  config.deadline = registers.value(base + kPortDeadline);
-  config.fault_limit = registers.value(base + kPortFaultLimit);
-  config.report_lag = registers.value(base + kPortReportLag);
-  config.idle_words = registers.value(base + kPortIdleWords) & 0xFFFF;
+  config.deadline = value(kPortDeadline);
+  config.fault_limit = value(kPortFaultLimit);
+  config.report_lag = value(kPortReportLag);
+  config.idle_words = value(kPortIdleWords) & 0xFFFF;
   return config;
 }
 
@@ -164,6 +167,8 @@ void GrantModel::reset() {
   forced_.assign(ports, {});
   delimiters_.assign(ports, {});
   outcomes_.clear();
+  clears_.clear();
+  pass_starts_.clear();
   ignored_.assign(ports, 0);
   irq_events_.clear();
   irq_clears_.clear();
@@ -199,13 +204,23 @@ bool GrantModel::profile_enabled(int port, int alloc) const {
   return Profile::from_row(row).enable;
 }
 
+uint64_t GrantModel::pass_start(uint64_t frame) const {
+  uint64_t frame_start = frame * kFrameCycles;
+  auto found = pass_starts_.find(frame_start);
+  return found == pass_starts_.end() ? frame_start : found->second;
+}
+
+void GrantModel::apply(uint64_t frame_start, uint64_t pass_start) {
+  pass_starts_[frame_start] = pass_start;
+  while (pass_starts_.size() > 4) pass_starts_.erase(pass_starts_.begin());
+}
+
 // CYCLE EVENTS
 void GrantModel::tick(uint64_t cycle) {
   uint64_t frame = frame_of(cycle);
   uint64_t frame_cycle = cycle % kFrameCycles;
 
   if (frame_cycle == 0) {
-    run_pass(frame, cycle);
     for (int p = 0; p < sizes_.num_ports; p++) {
       const PortMap* current = map(p, frame);
       if (current == nullptr || !current->built) continue;
@@ -213,15 +228,24 @@ void GrantModel::tick(uint64_t cycle) {
         if (current->selection == Selection::Empty) break;
         const Burst& burst = current->bursts[k];
         uint64_t lag = current->config.report_lag;
-        uint64_t record = cycle + (uint64_t(burst.span_last) + 1 + lag) * current->config.step();
-        outcomes_.push_back({p, frame, int(k), record});
+        uint64_t words = uint64_t(burst.span_last) + 1 + lag;
+        uint64_t due = cycle + words * current->config.step() - 1;
+        outcomes_.push_back({p, frame, int(k), due + kRowDelay});
       }
     }
   }
+  if (cycle == pass_start(frame)) run_pass(frame, cycle);
 
   for (int p = 0; p < sizes_.num_ports; p++) {
     uint32_t deadline = registers_.value(port_base(p) + kPortDeadline);
     if (frame_cycle == deadline) select(p, frame + 2, cycle);
+  }
+
+  // A clear in the cycle an outcome reaches the row goes first.
+  while (!clears_.empty() && clears_.front().cycle <= cycle) {
+    const PendingClear& clear = clears_.front();
+    terminals_[clear.port][clear.terminal] = TerminalState();
+    clears_.pop_front();
   }
 
   while (!outcomes_.empty()) {
@@ -357,6 +381,7 @@ PortMap GrantModel::build_map(int port, uint64_t map_frame, uint64_t pass_cycle)
   map.config = PortConfig::read(registers_, port);
   const PortConfig& config = map.config;
   uint64_t pass_frame = map_frame - 2;
+  map.pass_delay = uint32_t(pass_cycle - pass_frame * kFrameCycles);
   int64_t overhead = int64_t(config.overhead());
 
   // QUIET WINDOW
@@ -567,7 +592,7 @@ void GrantModel::select(int port, uint64_t frame, uint64_t cycle) {
   Selection selection = Selection::Full;
   if (forced != forced_[port].end()) {
     selection = forced->second;
-  } else if (selected->config.deadline < kPassTarget) {
+  } else if (selected->config.deadline < kPassTarget + selected->pass_delay) {
     selection = Selection::Either;
   }
   selected->choose(selection);
@@ -662,10 +687,11 @@ bool GrantModel::demand_row(int port, int alloc, uint64_t frame, uint32_t* repor
 void GrantModel::record_outcome(const PendingOutcome& pending) {
   const PortMap* owner = map(pending.port, pending.frame);
   const Burst& burst = owner->bursts[pending.burst];
+  uint64_t due = pending.cycle - kRowDelay;  // T
   bool seen = false;
   bool on_time = false;
   for (const DelimiterSeen& report : delimiters_[pending.port][pending.frame]) {
-    if (report.cycle >= pending.cycle) continue;
+    if (report.cycle >= due) continue;
     if (report.word < burst.span_first || report.word > burst.span_last) continue;
     seen = true;
     uint32_t tolerance = owner->config.tolerance;
@@ -684,7 +710,7 @@ void GrantModel::record_outcome(const PendingOutcome& pending) {
   uint32_t limit = registers_.value(port_base(pending.port) + kPortFaultLimit);
   if (limit != 0 && state.faults >= limit) {
     state.suppressed = true;
-    add_irq(irq_delim_fault(pending.port), pending.cycle, pending.cycle + 4 * kIrqMargin);
+    add_irq(irq_delim_fault(pending.port), due, pending.cycle + 4 * kIrqMargin);
   }
 }
 
@@ -695,17 +721,8 @@ bool GrantModel::outcome_due(uint64_t first, uint64_t last) const {
   return false;
 }
 
-void GrantModel::profile_written(int port, int index, uint64_t cycle) {
-  (void)index;
-  if (cycle % kFrameCycles >= kExposedWindow) return;
-  PortMap* built = map(port, frame_of(cycle) + 2);
-  if (built != nullptr) built->exposed = true;
-}
-
-void GrantModel::terminal_cleared(int port, int terminal, uint64_t cycle) {
-  TerminalState& state = terminals_[port][terminal];
-  (void)cycle;
-  state = TerminalState();
+void GrantModel::terminal_cleared(int port, int terminal, uint64_t write_cycle) {
+  clears_.push_back({port, terminal, write_cycle + 1});
 }
 
 // INTERRUPTS

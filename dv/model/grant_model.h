@@ -73,7 +73,8 @@ struct PortConfig {
   uint32_t overhead() const { return guard + preamble + delimiter; }
   uint32_t words() const { return rate_low ? kWordsLow : kWordsHigh; }
   uint32_t step() const { return rate_low ? 4 : 1; }
-  static PortConfig read(const RegisterModel& registers, int port);
+  // The active registers, or the shadows that the next apply will make active.
+  static PortConfig read(const RegisterModel& registers, int port, bool shadows = false);
 };
 
 struct Grant {
@@ -135,10 +136,11 @@ struct AllocPass {
 struct PortMap {
   uint64_t frame = 0;
   bool built = false;    // false for the empty maps of frames 0 and 1
-  bool exposed = false;  // a profile write met its pass, so only invariants hold
+  bool exposed = false;  // a demand it used is not settled yet, so only invariants hold
   bool clipped = false;
   bool oversubscribed = false;  // a request was still not met after the fill
   uint32_t unallocated = 0;     // F - e
+  uint32_t pass_delay = 0;      // P - F of the pass that built it
   PortConfig config;
   uint32_t quiet = 0;
   std::vector<Grant> grants;  // the selected map, in start order
@@ -197,8 +199,10 @@ class GrantModel {
   // Yellow depth Y of a congestion group, as the next pass samples it.
   void set_group_yellow(int group, uint64_t bytes) { group_yellow_[group] = bytes; }
   void delimiter_report(int port, int tag, uint32_t word, uint64_t cycle);
-  void profile_written(int port, int index, uint64_t cycle);
-  void terminal_cleared(int port, int terminal, uint64_t cycle);
+  // An apply at frame start F whose rows hold the pass back to cycle P.
+  void apply(uint64_t frame_start, uint64_t pass_start);
+  // A terminal row written in cycle W, which clears the row in W + 1.
+  void terminal_cleared(int port, int terminal, uint64_t write_cycle);
   void irq_cleared(uint32_t bits, uint64_t cycle);
 
   // Deadline outcome that a test forces for one port and map frame.
@@ -231,13 +235,20 @@ class GrantModel {
   bool outcome_due(uint64_t first, uint64_t last) const;
 
   uint64_t frame_of(uint64_t cycle) const { return cycle / kFrameCycles; }
+  // Cycle P in which the pass of a frame starts.
+  uint64_t pass_start(uint64_t frame) const;
 
  private:
   struct PendingOutcome {
     int port;
     uint64_t frame;
     int burst;
-    uint64_t cycle;
+    uint64_t cycle;  // T + 5, when the outcome reaches the terminal row
+  };
+  struct PendingClear {
+    int port;
+    int terminal;
+    uint64_t cycle;  // W + 1
   };
   struct DelimiterSeen {
     uint32_t word;
@@ -274,6 +285,8 @@ class GrantModel {
   std::vector<std::map<uint64_t, Selection>> forced_;
   std::vector<std::map<uint64_t, std::vector<DelimiterSeen>>> delimiters_;
   std::deque<PendingOutcome> outcomes_;
+  std::deque<PendingClear> clears_;
+  std::map<uint64_t, uint64_t> pass_starts_;  // frame start F to P
   std::vector<uint32_t> ignored_;
   std::vector<IrqEvent> irq_events_;
   std::map<uint32_t, uint64_t> irq_clears_;  // bit to the cycle of its last clear

@@ -15,6 +15,9 @@ const RegisterInfo kGlobal[] = {
     {kRegUplink, "UPLINK", Access::ReadWrite, 1, 0x1, 0, 0xFFFFFFFF, false},
     {kRegHandoverCycle, "HANDOVER_CYCLE", Access::ReadWrite, 36000, 0xFFFF, 0, 38000, false},
     {kRegReserveCells, "RESERVE_CELLS", Access::ReadWrite, 768, 0x1FFF, 0, 0xFFFFFFFF, false},
+    {kRegCommit, "COMMIT", Access::Command, 0, 0x1, 0, 0xFFFFFFFF, false},
+    {kRegCommitStatus, "COMMIT_STATUS", Access::ReadOnly, 0, kCommitRowsMask | kCommitPending, 0,
+     0xFFFFFFFF, true},
     {kRegTableData0, "TBL_DATA0", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
     {kRegTableData0 + 4, "TBL_DATA1", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
     {kRegTableData0 + 8, "TBL_DATA2", Access::ReadWrite, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, false},
@@ -147,6 +150,34 @@ bool table_index_valid(int table, uint32_t index, const Sizes& sizes) {
     return int(index % 512) < sizes.allocs_per_port;
   }
   return true;
+}
+
+bool register_shadowed(uint32_t address, const Sizes& sizes) {
+  if (address == kRegUplink || address == kRegHandoverCycle || address == kRegReserveCells) {
+    return true;
+  }
+  int port = -1;
+  const RegisterInfo* info = find_register(address, sizes, &port);
+  return info != nullptr && port >= 0 && info->access == Access::ReadWrite;
+}
+
+bool commit_exempt(uint32_t address) {
+  return address == kRegIrqStatus || address == kRegIrqEnable || address == kRegStatIndex ||
+         address == kRegStatCommand;
+}
+
+bool table_staged(int table) {
+  return table == kTablePolicerConfig || table == kTableProfile || table == kTableGroupScaling ||
+         table == kTableTerminal;
+}
+
+uint64_t staged_row_cycles(int table) {
+  return table == kTableGroupScaling ? kScalingRowCycles : kStagedRowCycles;
+}
+
+uint64_t commit_frame_start(uint64_t commit_cycle) {
+  uint64_t earliest = commit_cycle + kCommitLead;
+  return (earliest + kFrameCycles - 1) / kFrameCycles * kFrameCycles;
 }
 
 bool stat_row_valid(bool per_id, uint32_t row, const Sizes& sizes) {

@@ -27,6 +27,8 @@ constexpr uint32_t kRegIrqEnable = 0x0018;
 constexpr uint32_t kRegUplink = 0x001C;
 constexpr uint32_t kRegHandoverCycle = 0x0020;
 constexpr uint32_t kRegReserveCells = 0x0024;
+constexpr uint32_t kRegCommit = 0x0028;
+constexpr uint32_t kRegCommitStatus = 0x002C;
 constexpr uint32_t kRegTableData0 = 0x0040;
 constexpr uint32_t kRegTableIndex = 0x0050;
 constexpr uint32_t kRegTableCommand = 0x0054;
@@ -49,6 +51,16 @@ constexpr uint32_t kStatClear = 1u << 8;
 constexpr uint32_t kStatVlanRows = 4096;
 constexpr uint64_t kStatVlanBusyCycles = 5;  // stat_busy reads zero from W + 6
 constexpr uint64_t kStatIdBusyCycles = 515;  // and from W + 516 per ID
+
+// COMMIT
+constexpr uint32_t kCommitArm = 1u << 0;
+constexpr uint32_t kCommitPending = 1u << 0;
+constexpr int kCommitRowsShift = 16;
+constexpr uint32_t kCommitRowsMask = 0x1FFu << kCommitRowsShift;
+constexpr int kStagedQueueRows = 256;
+constexpr uint64_t kCommitLead = 3;         // F >= W + 3
+constexpr uint64_t kStagedRowCycles = 16;   // replay slot of a staged row
+constexpr uint64_t kScalingRowCycles = 48;  // and of a group scaling row
 
 constexpr uint32_t kIrqVlanInvalid = 1u << 16;
 constexpr uint32_t kIrqAdmitDrop = 1u << 17;
@@ -130,6 +142,13 @@ const RegisterInfo* port_registers(int* count);
 const RegisterInfo* find_register(uint32_t address, const Sizes& sizes, int* port);
 const TableInfo& table_info(int table);
 bool table_index_valid(int table, uint32_t index, const Sizes& sizes);
+
+// Shadowed registers, staged tables and the first frame start an apply can use.
+bool register_shadowed(uint32_t address, const Sizes& sizes);
+bool commit_exempt(uint32_t address);
+bool table_staged(int table);
+uint64_t staged_row_cycles(int table);
+uint64_t commit_frame_start(uint64_t commit_cycle);
 
 // How the block answers a table write of a given row.
 enum class RowVerdict {

@@ -1,6 +1,8 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
+#include <functional>
 #include <map>
 #include <vector>
 
@@ -21,6 +23,10 @@ struct ExpectedRead {
 // AXI4-Lite view of the registers and tables, forwarding settings to the frame model.
 class RegisterModel {
  public:
+  using RowListener =
+      std::function<void(int table, uint32_t index, const Row& row, uint64_t write_cycle)>;
+  using ApplyListener = std::function<void(uint64_t frame_start, uint64_t pass_start)>;
+
   RegisterModel(const Sizes& sizes, FrameModel* frames);
 
   void reset();
@@ -32,21 +38,53 @@ class RegisterModel {
                  bool observed_okay);
   ExpectedRead read(uint32_t address, uint64_t read_cycle) const;
 
+  // Once per cycle out of reset, after the agents have sampled.
+  void advance(uint64_t cycle);
+
   // A STATUS read that showed no command busy.
   void table_idle_seen() { table_busy_ = false; }
 
-  uint32_t value(uint32_t address) const;
+  // ACTIVE AND SHADOW VALUES
+  uint32_t value(uint32_t address) const;   // what the block uses
+  uint32_t shadow(uint32_t address) const;  // what a read returns
   Row table_row(int table, uint32_t index) const;
 
+  // Rows are reported when they reach their table, replayed or immediate.
+  // Rows that the owner refuses are not reported.
+  void add_row_listener(RowListener listener) { row_listeners_.push_back(std::move(listener)); }
+  void add_apply_listener(ApplyListener listener) {
+    apply_listeners_.push_back(std::move(listener));
+  }
+
+  // COMMIT
+  bool commit_armed() const { return armed_; }
+  uint64_t armed_frame_start() const { return frame_start_; }
+  uint64_t armed_pass_start() const { return pass_start_; }
+  int staged_rows() const { return int(staged_.size()); }
+  bool commit_pending(uint64_t cycle) const;
+  uint32_t commit_status(uint64_t cycle) const;
+
  private:
+  struct StagedRow {
+    int table;
+    uint32_t index;
+    Row row;
+    uint64_t staged_cycle;  // the TBL_CMD write
+    uint64_t replay_cycle;  // W_k once armed
+  };
+
   Response table_command(uint32_t command, uint64_t write_cycle, bool observed_okay);
   Response stat_command(uint32_t command, uint64_t write_cycle);
+  Response commit_command(uint32_t command, uint64_t write_cycle, bool observed_okay);
+  void write_row(int table, uint32_t index, const Row& data, uint64_t write_cycle);
+  void apply_shadows();
   bool data_register(uint32_t address) const;
   bool stat_busy_possible(uint64_t cycle) const;
 
   Sizes sizes_;
   FrameModel* frames_;
-  std::map<uint32_t, uint32_t> values_;
+  std::map<uint32_t, uint32_t> values_;  // shadows and unshadowed registers
+  std::map<uint32_t, uint32_t> active_;  // shadowed registers only
   uint32_t irq_cleared_ = 0;
   bool table_busy_ = false;
   bool table_error_ = false;
@@ -54,6 +92,20 @@ class RegisterModel {
   uint64_t stat_busy_until_ = 0;  // first cycle it must read as zero
   std::map<uint64_t, Row> rows_;
   Row data_;
+
+  // Staged rows, the armed apply and its replay
+  std::deque<StagedRow> staged_;
+  std::vector<uint64_t> replayed_cycles_;  // W_k of the rows of the current apply already gone
+  bool armed_ = false;
+  uint64_t frame_start_ = 0;    // F
+  uint64_t pass_start_ = 0;     // P
+  uint64_t pending_from_ = 1;   // W + 1 of the latest COMMIT
+  uint64_t pending_until_ = 0;  // P of the latest COMMIT
+  uint64_t replay_from_ = 0;    // F - 1 of the latest apply with rows
+  bool shadows_applied_ = false;
+
+  std::vector<RowListener> row_listeners_;
+  std::vector<ApplyListener> apply_listeners_;
 };
 
 }  // namespace ask

@@ -9,6 +9,7 @@ GRANT_TESTS += top-grant-delimiter-ranging top-grant-delimiter-suppress
 GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
 GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
 GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time
+GRANT_TESTS += top-commit-rate top-commit-pass-start
 TOP_TESTS += $(GRANT_TESTS)
 
 .PHONY: grant-build grant-test
@@ -67,3 +68,7 @@ top-grant-intervals-assured: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_intervals_assured +seed=5
 top-grant-pass-time: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_pass_time +seed=2
+top-commit-rate: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=commit_rate +seed=1
+top-commit-pass-start: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=commit_pass_start +seed=1

@@ -12,9 +12,10 @@ namespace ask {
 
 namespace {
 
-constexpr uint32_t kQuietTimeFirst = kPassTarget + 1000;
-constexpr uint32_t kQuietTimeLast = kFrameCycles - 500;
 constexpr uint64_t kOutcomeClearance = 300;
+// The default DEADLINE less the pass target. An apply that delays the pass by more leaves the
+// full map of its frame late, so the bench commits before a row would exceed it.
+constexpr uint64_t kApplyBudget = 4000;
 
 const char* selection_name(Selection selection) {
   switch (selection) {
@@ -65,6 +66,15 @@ GrantBench::GrantBench(Harness& harness)
   held_.resize(harness.sizes().num_ports);
   expected_.resize(harness.sizes().num_ports);
   harness_.add_monitor([this](uint64_t cycle) { monitor(cycle); });
+  harness_.registers().add_apply_listener(
+      [this](uint64_t frame_start, uint64_t pass_start) { model_.apply(frame_start, pass_start); });
+  harness_.registers().add_row_listener(
+      [this](int table, uint32_t index, const Row& row, uint64_t write_cycle) {
+        (void)row;
+        if (table != kTableTerminal) return;
+        model_.terminal_cleared(int(index / kTerminalsPerPort), int(index % kTerminalsPerPort),
+                                write_cycle);
+      });
 }
 
 int GrantBench::ports() const { return harness_.sizes().num_ports; }
@@ -80,6 +90,7 @@ void GrantBench::reset(bool wait_init) {
   holding_.assign(ports(), false);
   releases_.clear();
   next_out_ = nullptr;
+  staged_cycles_ = 0;
   harness_.set_grant_ready(~uint64_t(0));
   if (wait_init) harness_.wait_init_done();
 }
@@ -234,12 +245,12 @@ void GrantBench::finish_map(int port, uint64_t frame) {
   check_invariants(port, *expected, seen);
   if (!expected->exposed && expected->selection != Selection::Empty) measure(port, *expected);
   if (expected->exposed) {
-    adopt(port, expected, seen);
+    adopt(expected, seen);
     return;
   }
   // After a difference the model follows the records that went out, so the demand charges,
   // estimates, strobes and delimiters of later frames do not repeat it.
-  if (compare(port, *expected, seen) > 0) adopt(port, expected, seen);
+  if (compare(port, *expected, seen) > 0) adopt(expected, seen);
 }
 
 int GrantBench::compare(int port, const PortMap& map, const std::vector<GrantRecord>& seen) {
@@ -318,11 +329,7 @@ void GrantBench::check_invariants(int port, const PortMap& map,
                     (unsigned long long)map.frame, i, grant.alloc, grant.size);
       continue;
     }
-    int terminal = map.exposed
-                       ? Profile::from_row(harness_.registers().table_row(
-                                               kTableProfile, uint32_t(512 * port + grant.alloc)))
-                             .terminal
-                       : map.alloc_terminal[grant.alloc];
+    int terminal = map.alloc_terminal[grant.alloc];
     uint64_t gap_needed = terminal != previous_terminal ? overhead : 0;
     if (grant.start < end + gap_needed) {
       harness_.fail(cycle, "port %d frame %llu: grant of alloc %d at word %u overlaps the "
@@ -343,16 +350,16 @@ void GrantBench::check_invariants(int port, const PortMap& map,
   }
 }
 
-// A map whose pass met a profile write takes the records seen, so the burst checks follow them.
-void GrantBench::adopt(int port, PortMap* map, const std::vector<GrantRecord>& seen) {
+// A map that differs or is not settled takes the records seen, so the burst checks follow them.
+void GrantBench::adopt(PortMap* map, const std::vector<GrantRecord>& seen) {
   if (map->selection == Selection::Empty) return;
   map->grants.clear();
   for (size_t i = 1; i < seen.size(); i++) {
     Grant grant;
     grant.alloc = seen[i].alloc;
-    grant.terminal = Profile::from_row(harness_.registers().table_row(
-                                           kTableProfile, uint32_t(512 * port + seen[i].alloc)))
-                         .terminal;
+    grant.terminal = seen[i].alloc < int(map->alloc_terminal.size())
+                         ? map->alloc_terminal[seen[i].alloc]
+                         : 0;
     grant.size = seen[i].size;
     grant.report_req = seen[i].report_req;
     map->grants.push_back(grant);
@@ -435,31 +442,57 @@ void GrantBench::close_frame(int port, uint64_t frame) {
 }
 
 // CONFIGURATION
-void GrantBench::wait_quiet_time() {
-  uint32_t now = frame_cycle();
-  if (now >= kQuietTimeFirst && now < kQuietTimeLast) return;
-  uint64_t target = frame() * kFrameCycles + kQuietTimeFirst;
-  if (now >= kQuietTimeFirst) target += kFrameCycles;
-  harness_.run(target - harness_.cycle());
+void GrantBench::stage_row(int table, uint32_t index, const Row& row) {
+  uint64_t slot = staged_row_cycles(table);
+  if (harness_.registers().staged_rows() >= kStagedQueueRows ||
+      staged_cycles_ + slot > kApplyBudget) {
+    commit();
+  }
+  uint32_t response = harness_.table_write(table, index, row);
+  harness_.check(response == 0, "table %d row %u refused", table, index);
+  staged_cycles_ += slot;
 }
 
-void GrantBench::write_profile(int port, int index, const Profile& profile, bool anywhere) {
-  if (!anywhere) wait_quiet_time();
-  uint32_t response =
-      harness_.table_write(kTableProfile, uint32_t(512 * port + index), profile.row());
-  harness_.check(response == 0, "profile write %d.%d refused", port, index);
-  model_.profile_written(port, index, harness_.last_table_command_cycle());
+void GrantBench::write_profile(int port, int index, const Profile& profile) {
+  stage_row(kTableProfile, uint32_t(512 * port + index), profile.row());
+}
+
+void GrantBench::write_group_scaling(int group, uint32_t lower, uint32_t upper) {
+  Row row;
+  row.set(0, 21, lower);
+  row.set(21, 21, upper);
+  stage_row(kTableGroupScaling, uint32_t(group), row);
 }
 
 void GrantBench::write_port(int port, uint32_t offset, uint32_t value) {
-  wait_quiet_time();
   write_register(port_base(port) + offset, value);
 }
 
 void GrantBench::clear_terminal(int port, int terminal) {
-  wait_quiet_time();
-  harness_.table_write(kTableTerminal, uint32_t(kTerminalsPerPort * port + terminal), Row());
-  model_.terminal_cleared(port, terminal, harness_.last_table_command_cycle());
+  stage_row(kTableTerminal, uint32_t(kTerminalsPerPort * port + terminal), Row());
+}
+
+uint64_t GrantBench::commit(uint64_t cycle, bool wait) {
+  staged_cycles_ = 0;
+  if (cycle == 0 && wait) {
+    harness_.commit_and_wait();
+    return harness_.last_apply_frame_start() / kFrameCycles;
+  }
+
+  uint32_t response = cycle == 0 ? harness_.commit()
+                                 : harness_.write_at(cycle, kRegCommit, kCommitArm);
+  harness_.check(response == 0, "COMMIT refused with response %u", response);
+  const RegisterModel& registers = harness_.registers();
+  if (!registers.commit_armed()) return frame();
+  uint64_t frame_start = registers.armed_frame_start();
+  uint64_t pass_start = registers.armed_pass_start();
+  if (wait) {
+    harness_.run(pass_start + 1 - std::min(harness_.cycle(), pass_start + 1));
+    uint32_t status = harness_.read(kRegCommitStatus);
+    harness_.check(status == 0, "COMMIT_STATUS reads 0x%08x after the pass start %llu", status,
+                   (unsigned long long)pass_start);
+  }
+  return frame_start / kFrameCycles;
 }
 
 uint64_t GrantBench::write_register(uint32_t address, uint32_t data) {
@@ -672,6 +705,25 @@ uint64_t GrantBench::schedule_report_collision(uint64_t frame, int colliding_ter
     }
   }
   return collide;
+}
+
+// NOTES
+std::string compared_note(const GrantBench& bench) {
+  char note[128];
+  snprintf(note, sizeof(note), "%llu maps (%llu clipped) with %llu grants compared",
+           (unsigned long long)bench.maps_compared(), (unsigned long long)bench.clipped_compared(),
+           (unsigned long long)bench.grants_compared());
+  return note;
+}
+
+std::string worst_note(const GrantBench& bench) {
+  char note[160];
+  if (bench.worst_unallocated_port() < 0) return "no map over capacity";
+  snprintf(note, sizeof(note), "worst unallocated %lld words (port %d frame %llu) over %llu maps "
+           "over capacity", (long long)bench.worst_unallocated(), bench.worst_unallocated_port(),
+           (unsigned long long)bench.worst_unallocated_frame(),
+           (unsigned long long)bench.oversubscribed_maps());
+  return note;
 }
 
 }  // namespace ask

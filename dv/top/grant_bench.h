@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <map>
 #include <memory>
+#include <string>
 #include <vector>
 
 #include "grant_framer.h"
@@ -34,11 +35,16 @@ class GrantBench {
   uint32_t frame_cycle() const;
 
   // CONFIGURATION
-  // Writes land between the end of the pass and the next frame start, unless anywhere is set.
-  void wait_quiet_time();
-  void write_profile(int port, int index, const Profile& profile, bool anywhere = false);
+  // Rows are staged and port registers written to their shadows, and all of it reaches the
+  // block at the next commit. A full staged-write queue is committed before the next row.
+  void write_profile(int port, int index, const Profile& profile);
+  void write_group_scaling(int group, uint32_t lower, uint32_t upper);
   void write_port(int port, uint32_t offset, uint32_t value);
   void clear_terminal(int port, int terminal);
+  void stage_row(int table, uint32_t index, const Row& row);
+  // Writes COMMIT, in the cycle given when it is not zero, and runs past the pass start of the
+  // apply unless told not to wait. Returns the frame of the apply.
+  uint64_t commit(uint64_t cycle = 0, bool wait = true);
   uint64_t write_register(uint32_t address, uint32_t data);
 
   // RUNNING
@@ -87,7 +93,7 @@ class GrantBench {
   void finish_map(int port, uint64_t frame);
   int compare(int port, const PortMap& map, const std::vector<GrantRecord>& seen);
   void check_invariants(int port, const PortMap& map, const std::vector<GrantRecord>& seen);
-  void adopt(int port, PortMap* map, const std::vector<GrantRecord>& seen);
+  void adopt(PortMap* map, const std::vector<GrantRecord>& seen);
   void expect_frame(int port, uint64_t frame);
   void check_burst_signals(int port, uint64_t cycle);
   void close_frame(int port, uint64_t frame);
@@ -111,6 +117,7 @@ class GrantBench {
   int worst_port_ = -1;
   uint64_t worst_frame_ = 0;
   uint64_t oversubscribed_maps_ = 0;
+  uint64_t staged_cycles_ = 0;  // replay slots of the rows staged since the last commit
   struct Release {
     uint64_t cycle;
     int group;
@@ -119,5 +126,9 @@ class GrantBench {
   std::vector<Release> releases_;  // yellow first beats of the last few cycles
   const Frame* next_out_ = nullptr;  // selected frame awaiting its first beat
 };
+
+// NOTES
+std::string compared_note(const GrantBench& bench);
+std::string worst_note(const GrantBench& bench);  // maps over capacity
 
 }  // namespace ask

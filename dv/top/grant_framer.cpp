@@ -21,6 +21,23 @@ FramerWord queue_report_word(int terminal, int alloc, int frame_tag, uint32_t wo
   return word;
 }
 
+DelimiterBehaviour shifted(int offset, uint64_t first, uint64_t last) {
+  DelimiterBehaviour behaviour;
+  behaviour.kind = DelimiterKind::Shifted;
+  behaviour.offset = offset;
+  behaviour.first = first;
+  behaviour.last = last;
+  return behaviour;
+}
+
+DelimiterBehaviour absent(uint64_t first, uint64_t last) {
+  DelimiterBehaviour behaviour;
+  behaviour.kind = DelimiterKind::Absent;
+  behaviour.first = first;
+  behaviour.last = last;
+  return behaviour;
+}
+
 FramerWord delimiter_report_word(int terminal, int frame_tag, uint32_t word_position) {
   FramerWord word;
   word.kind = 2;

@@ -24,6 +24,9 @@ struct DelimiterBehaviour {
   uint64_t last = ~uint64_t(0);
 };
 
+DelimiterBehaviour shifted(int offset, uint64_t first = 0, uint64_t last = ~uint64_t(0));
+DelimiterBehaviour absent(uint64_t first, uint64_t last);
+
 // Report side of one port's framer: the delimiter found for each burst of
 // the current map, and reports that a test places on given cycles.
 class GrantFramer {

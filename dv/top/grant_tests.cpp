@@ -83,14 +83,6 @@ std::vector<int> distinct_indices(std::mt19937& random, int count, int allocs) {
   return std::vector<int>(chosen.begin(), chosen.end());
 }
 
-std::string compared_note(GrantBench& bench) {
-  char note[128];
-  snprintf(note, sizeof(note), "%llu maps (%llu clipped) with %llu grants compared",
-           (unsigned long long)bench.maps_compared(), (unsigned long long)bench.clipped_compared(),
-           (unsigned long long)bench.grants_compared());
-  return note;
-}
-
 // Reads IRQ_STATUS after the pass and clears the clipped bits for the next frame.
 void check_irq_after_pass(GrantBench& bench, uint64_t frame) {
   bench.run_to(frame, kAfterPass);
@@ -109,23 +101,6 @@ void delimiter_setup(GrantBench& bench, const DelimiterSetup& setup) {
   for (size_t i = 0; i < setup.terminals.size(); i++) {
     bench.write_profile(setup.port, int(i + 1), fixed_profile(setup.terminals[i], setup.sizes[i]));
   }
-}
-
-DelimiterBehaviour shifted(int offset, uint64_t first = 0, uint64_t last = ~uint64_t(0)) {
-  DelimiterBehaviour behaviour;
-  behaviour.kind = DelimiterKind::Shifted;
-  behaviour.offset = offset;
-  behaviour.first = first;
-  behaviour.last = last;
-  return behaviour;
-}
-
-DelimiterBehaviour absent(uint64_t first, uint64_t last) {
-  DelimiterBehaviour behaviour;
-  behaviour.kind = DelimiterKind::Absent;
-  behaviour.first = first;
-  behaviour.last = last;
-  return behaviour;
 }
 
 void check_rows(GrantBench& bench, int port, const std::vector<int>& terminals) {
@@ -159,8 +134,10 @@ int test_maps(Harness& harness) {
   }
   // One large interval on port 3 overbooks the frames where it opens.
   bench.write_profile(3, allocs - 1, fixed_profile(5, 60000, 1, 0, 0));
-
-  for (uint64_t frame = 2; frame < 5; frame++) check_irq_after_pass(bench, frame);
+  uint64_t applied = bench.commit();
+  for (uint64_t frame = applied + 1; frame < applied + 4; frame++) {
+    check_irq_after_pass(bench, frame);
+  }
 
   // Profile changes while intervals are open.
   for (int p = 0; p < bench.ports(); p++) {
@@ -172,8 +149,9 @@ int test_maps(Harness& harness) {
       bench.write_profile(p, index, profile);
     }
   }
-  for (uint64_t frame = 5; frame < 9; frame++) check_irq_after_pass(bench, frame);
-  bench.run_to(9, 100);
+  applied = bench.commit();
+  for (uint64_t frame = applied; frame < applied + 4; frame++) check_irq_after_pass(bench, frame);
+  bench.run_to(applied + 4, 100);
 
   return harness.finish("grant_maps", compared_note(bench));
 }
@@ -214,7 +192,7 @@ int test_intervals(Harness& harness) {
   for (int k = 0; k < 5; k++) entries.push_back({3, 30 + k, fixed_profile(60 + k, 28000, 2, k, 1)});
 
   for (const Entry& entry : entries) bench.write_profile(entry.port, entry.alloc, entry.profile);
-  uint64_t first = bench.frame() + 3;
+  uint64_t first = bench.commit() + 2;
   uint64_t last = first + 8;
 
   for (uint64_t frame = first; frame <= last; frame++) check_irq_after_pass(bench, frame);
@@ -244,13 +222,14 @@ int test_all_ids(Harness& harness) {
   int allocs = harness.sizes().allocs_per_port;
   int per_terminal = std::max(1, allocs / kTerminalsPerPort);
 
-  // Every interval is one frame, so a pass that meets a profile write is settled by the next one.
+  // The bench commits the profiles in chunks as the staged-write queue fills.
   for (int p = 0; p < bench.ports(); p++) {
     for (int i = 0; i < allocs; i++) {
       Profile profile = fixed_profile(i / per_terminal, 8 + random() % 64, 0, 0, int(random() % 2));
-      bench.write_profile(p, i, profile, true);
+      bench.write_profile(p, i, profile);
     }
   }
+  bench.commit();
 
   auto random_reports = [&](uint64_t frame) {
     for (int p = 0; p < bench.ports(); p++) {
@@ -277,7 +256,7 @@ int test_all_ids(Harness& harness) {
   }
 
   for (int p = 0; p < bench.ports(); p++) bench.write_port(p, kPortCtrl, 3);
-  uint64_t switched = bench.frame() + 1;
+  uint64_t switched = bench.commit() + 1;
   for (uint64_t frame = switched; frame < switched + 3; frame++) {
     random_reports(frame);
     bench.run_to(frame, kAfterPass);
@@ -308,7 +287,7 @@ int test_report_collision(Harness& harness) {
     bench.write_profile(p, other, fixed_profile(11, 500, 1, 0, 0));
   }
   uint64_t collide =
-      bench.schedule_report_collision(bench.frame() + 2, 10, colliding, 11, other, 20000);
+      bench.schedule_report_collision(bench.commit() + 2, 10, colliding, 11, other, 20000);
   for (int p = 0; p < bench.ports(); p++) {
     bench.framer(p).schedule(collide * kFrameCycles + 33000,
                              queue_report_word(12, disabled, int(collide & 3), 123));
@@ -361,7 +340,7 @@ int test_strobes(Harness& harness) {
       bench.write_profile(p, 3 * k + p, fixed_profile(4 * k + p, fixed, 0, 0, int(random() % 2)));
     }
   }
-  bench.run_to(8, 100);
+  bench.run_to(bench.commit() + 7, 100);
 
   char note[96];
   snprintf(note, sizeof(note), "%llu port cycles of burst signals checked",
@@ -380,18 +359,22 @@ int test_rate_switch(Harness& harness) {
     }
   }
   bench.write_profile(0, 100, fixed_profile(30, 20000, 2, 0, 0));
+  uint64_t applied = bench.commit();
 
-  bench.run_to(3, kAfterPass);
+  bench.run_to(applied + 2, kAfterPass);
   bench.write_port(0, kPortCtrl, 3);
-  bench.run_to(5, kAfterPass);
+  bench.commit();
+  bench.run_to(applied + 4, kAfterPass);
   bench.write_port(1, kPortCtrl, 3);
-  bench.run_to(6, kAfterPass);
+  bench.commit();
+  bench.run_to(applied + 5, kAfterPass);
   bench.write_port(0, kPortCtrl, 1);
-  bench.run_to(10, kRowCheckCycle);
+  bench.commit();
+  bench.run_to(applied + 9, kRowCheckCycle);
 
   check_rows(bench, 0, {1, 3, 5, 7, 9, 11, 30});
   check_rows(bench, 1, {1, 3, 5, 7, 9, 11});
-  for (uint64_t frame = 4; frame < 10; frame++) {
+  for (uint64_t frame = applied + 3; frame < applied + 9; frame++) {
     for (int p = 0; p < 2; p++) {
       const PortMap* map = bench.model().map(p, frame);
       printf("port %d frame %llu: map at %s rate\n", p, (unsigned long long)frame,
@@ -411,51 +394,58 @@ int test_deadline(Harness& harness) {
       bench.write_profile(p, 10 * k, fixed_profile(k, 500 + 50 * k, 0, 0, 0));
     }
   }
+  uint64_t measured = bench.commit() + 2;
   for (int p = 0; p < bench.ports(); p++) {
-    bench.framer(p).schedule(3 * kFrameCycles + 20000, queue_report_word(1, 10, 3, 40000));
+    bench.framer(p).schedule(measured * kFrameCycles + 20000,
+                             queue_report_word(1, 10, int(measured & 3), 40000));
   }
-  bench.run_to(3, kAfterPass);
+  bench.run_to(measured, kAfterPass);
   uint32_t pass = bench.read_pass_cycles();
   printf("PASS_CYCLES %u\n", pass);
   harness.check(pass > 2 && pass <= kPassTarget, "PASS_CYCLES %u out of range", pass);
 
-  // Set after the old deadline of this frame has passed, so frame 4 uses the new values.
+  // Committed after the deadline of this frame, so the next frame selects with the new values.
   uint32_t late = pass > 2 ? pass - 2 : 0;
-  bench.run_to(3, 34500);
+  uint64_t missed = measured + 3;
+  bench.run_to(measured, 34500);
   bench.write_register(port_base(3) + kPortDeadline, late);
   bench.write_register(port_base(1) + kPortDeadline, 64);
-  bench.model().expect_selection(3, 6, Selection::Either);
-  bench.model().expect_selection(1, 6, Selection::Either);
+  bench.commit();
+  bench.model().expect_selection(3, missed, Selection::Either);
+  bench.model().expect_selection(1, missed, Selection::Either);
 
-  bench.run_to(4, 34500);
+  bench.run_to(measured + 1, 34500);
   bench.write_register(port_base(3) + kPortDeadline, 34000);
   bench.write_register(port_base(1) + kPortDeadline, 34000);
-  bench.run_to(6, 100);
+  bench.commit();
+  bench.run_to(missed, 100);
 
   for (int p : {1, 3}) {
-    const std::vector<GrantRecord>* seen = bench.records(p, 6);
+    const std::vector<GrantRecord>* seen = bench.records(p, missed);
     bool marked = seen != nullptr && !seen->empty() && seen->front().fallback;
-    harness.check(marked, "port %d: the map for frame 6 was selected after a missed deadline but "
-                  "is not marked fallback", p);
+    harness.check(marked, "port %d: the map for frame %llu was selected after a missed deadline "
+                  "but is not marked fallback", p, (unsigned long long)missed);
   }
   for (int p : {0, 2}) {
-    const std::vector<GrantRecord>* seen = bench.records(p, 6);
+    const std::vector<GrantRecord>* seen = bench.records(p, missed);
     harness.check(seen != nullptr && !seen->empty() && !seen->front().fallback,
-                  "port %d: the map for frame 6 is marked fallback", p);
+                  "port %d: the map for frame %llu is marked fallback", p,
+                  (unsigned long long)missed);
   }
   bench.check_irq();
   bench.clear_irq(0xF);
 
   // The demand tracker charges the map that went out, so nothing for an empty one.
-  bench.run_to(6, kRowCheckCycle);
+  bench.run_to(missed, kRowCheckCycle);
   for (int p = 0; p < bench.ports(); p++) bench.check_demand_row(p, 10);
-  bench.run_to(8, kAfterPass);
+  bench.run_to(missed + 2, kAfterPass);
   bench.check_irq();
   return harness.finish("grant_deadline", "");
 }
 
 // RESET IN MID-OPERATION
-void reset_setup(GrantBench& bench, uint32_t seed) {
+// Returns the frame of the apply.
+uint64_t reset_setup(GrantBench& bench, uint32_t seed) {
   bench.write_port(1, kPortCtrl, 3);
   bench.write_port(2, kPortQuiet, quiet_value(0, 0, 250));
   for (int p = 0; p < bench.ports(); p++) {
@@ -464,30 +454,32 @@ void reset_setup(GrantBench& bench, uint32_t seed) {
                                                              int(seed), int(k & 1)));
     }
   }
+  return bench.commit();
 }
 
 int test_reset(Harness& harness) {
   GrantBench bench(harness);
   bench.reset();
-  reset_setup(bench, 1);
+  uint64_t applied = reset_setup(bench, 1);
   for (int p = 0; p < bench.ports(); p++) {
-    bench.framer(p).schedule(2 * kFrameCycles + 900, queue_report_word(3 + p, 8, 2, 5555));
+    bench.framer(p).schedule((applied + 1) * kFrameCycles + 900,
+                             queue_report_word(3 + p, 8, int((applied + 1) & 3), 5555));
   }
 
-  // During the handover of the map for frame 4.
-  bench.run_to(3, 36010);
+  // During a handover.
+  bench.run_to(applied + 2, 36010);
   bench.reset(false);
   bench.check_irq();
   harness.wait_init_done();
-  reset_setup(bench, 2);
+  applied = reset_setup(bench, 2);
 
   // During the pass, with bursts and windows running.
-  bench.run_to(3, 3000);
+  bench.run_to(applied + 2, 3000);
   bench.reset(false);
   bench.check_irq();
   harness.wait_init_done();
-  reset_setup(bench, 3);
-  bench.run_to(5, kRowCheckCycle);
+  applied = reset_setup(bench, 3);
+  bench.run_to(applied + 4, kRowCheckCycle);
   for (int p = 0; p < bench.ports(); p++) check_rows(bench, p, {p, 3 + p, 6 + p});
   bench.check_irq();
   return harness.finish("grant_reset", compared_note(bench));
@@ -499,7 +491,7 @@ int test_delimiter_on_time(Harness& harness) {
   bench.reset();
   DelimiterSetup setup;
   delimiter_setup(bench, setup);
-  uint64_t first = bench.frame() + 3;
+  uint64_t first = bench.commit() + 2;
   bench.framer(0).set_behaviour(3, shifted(4));
   bench.framer(0).set_behaviour(7, shifted(-4));
   bench.framer(0).set_behaviour(20, absent(first, first));
@@ -519,7 +511,7 @@ int test_delimiter_outside(Harness& harness) {
   bench.reset();
   DelimiterSetup setup;
   delimiter_setup(bench, setup);
-  uint64_t first = bench.frame() + 3;
+  uint64_t first = bench.commit() + 2;
   bench.framer(0).set_behaviour(3, shifted(-5, first, first));
   bench.framer(0).set_behaviour(7, shifted(5, first, first));
   bench.framer(0).set_behaviour(13, shifted(6, first + 1, first + 1));
@@ -541,7 +533,7 @@ int test_delimiter_late_short(Harness& harness) {
   DelimiterSetup setup;
   bench.write_port(0, kPortWindow, window_value(5, 1));
   delimiter_setup(bench, setup);
-  uint64_t first = bench.frame() + 3;
+  uint64_t first = bench.commit() + 2;
   bench.framer(0).set_behaviour(12, shifted(4));
   bench.framer(0).set_behaviour(13, absent(first + 1, first + 1));
 
@@ -566,7 +558,7 @@ int test_delimiter_missing(Harness& harness) {
   bench.reset();
   DelimiterSetup setup;
   delimiter_setup(bench, setup);
-  uint64_t first = bench.frame() + 3;
+  uint64_t first = bench.commit() + 2;
   bench.framer(0).set_behaviour(13, absent(first, first + 1));
 
   // A delimiter on its word but presented after the outcome was recorded.
@@ -596,7 +588,7 @@ int test_delimiter_ranging(Harness& harness) {
   bench.write_port(1, kPortQuiet, quiet_value(0, 0, 400));
   bench.write_profile(1, 9, fixed_profile(5, 100));
   bench.write_profile(1, 10, fixed_profile(6, 100));
-  uint64_t first = bench.frame() + 3;
+  uint64_t first = bench.commit() + 2;
 
   uint64_t base = first * kFrameCycles;
   bench.framer(1).schedule(base + 152, delimiter_report_word(0, int(first & 3), 150));
@@ -621,7 +613,7 @@ int test_delimiter_suppress(Harness& harness) {
   DelimiterSetup setup;
   bench.write_port(0, kPortFaultLimit, 2);
   delimiter_setup(bench, setup);
-  uint64_t first = bench.frame() + 3;
+  uint64_t first = bench.commit() + 2;
   bench.framer(0).set_behaviour(7, absent(first, first + 6));
 
   for (uint64_t frame = first; frame < first + 4; frame++) {
@@ -633,6 +625,7 @@ int test_delimiter_suppress(Harness& harness) {
   bench.run_to(first + 4, kAfterPass);
   bench.check_terminal_row(0, 7);
   bench.clear_terminal(0, 7);
+  bench.commit();
   bench.clear_irq(irq_delim_fault(0));
   bench.check_irq();
   bench.check_terminal_row(0, 7);
@@ -675,7 +668,8 @@ bool run_grant_test(const std::string& name, Harness& harness, int* status) {
     }
   }
   return run_grant_class_test(name, harness, status) ||
-         run_grant_traffic_test(name, harness, status);
+         run_grant_traffic_test(name, harness, status) ||
+         run_commit_grant_test(name, harness, status);
 }
 
 }  // namespace ask

@@ -1,5 +1,6 @@
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <stdexcept>
 
@@ -33,6 +34,10 @@ Harness::Harness(int argc, char** argv, const Sizes& sizes, uint32_t seed)
   top_->clk = 1;
   top_->rst_n = 1;
   top_->eval();
+  registers_.add_apply_listener([this](uint64_t frame_start, uint64_t pass_start) {
+    last_apply_frame_start_ = frame_start;
+    last_apply_pass_start_ = pass_start;
+  });
 }
 
 Harness::~Harness() {
@@ -59,6 +64,8 @@ void Harness::reset(uint32_t low_cycles) {
   uplink_.reset();
   cycle_ = 0;
   last_table_command_ = 0;
+  last_apply_frame_start_ = 0;
+  last_apply_pass_start_ = 0;
   last_end_cycle_ = 0;
 
   // Released just after a rising edge, so cycle 0 is the first cycle with rst_n high.
@@ -129,6 +136,7 @@ void Harness::step() {
       }
     }
     uplink_.sample(top_, cycle_);
+    registers_.advance(cycle_);
     model_.tick(cycle_);
     for (auto& monitor : monitors_) monitor(cycle_);
 
@@ -196,6 +204,29 @@ uint32_t Harness::read(uint32_t address, uint32_t* response) {
   return read->data;
 }
 
+uint32_t Harness::write_at(uint64_t cycle, uint32_t address, uint32_t data) {
+  check(cycle_ <= cycle, "write of 0x%04x wanted in cycle %llu, already %llu", address,
+        (unsigned long long)cycle, (unsigned long long)cycle_);
+  while (cycle_ < cycle) step();
+  auto write = axil_.post_write(address, data);
+  wait_until([&] { return write->done; }, 2000, "a write response");
+  check(write->write_cycle == cycle, "write of 0x%04x took effect in cycle %llu, wanted %llu",
+        address, (unsigned long long)write->write_cycle, (unsigned long long)cycle);
+  return write->response;
+}
+
+uint32_t Harness::read_at(uint64_t cycle, uint32_t address, uint32_t* response) {
+  check(cycle_ <= cycle, "read of 0x%04x wanted in cycle %llu, already %llu", address,
+        (unsigned long long)cycle, (unsigned long long)cycle_);
+  while (cycle_ < cycle) step();
+  auto read = axil_.post_read(address);
+  wait_until([&] { return read->done; }, 2000, "a read response");
+  check(read->read_cycle == cycle, "read of 0x%04x accepted in cycle %llu, wanted %llu", address,
+        (unsigned long long)read->read_cycle, (unsigned long long)cycle);
+  if (response != nullptr) *response = read->response;
+  return read->data;
+}
+
 bool Harness::wait_table_idle(uint64_t limit) {
   uint64_t start = cycle_;
   while (cycle_ - start < limit) {
@@ -226,8 +257,23 @@ uint32_t Harness::table_write(int table, uint32_t index, const Row& row) {
   for (int i = 0; i < 4; i++) write(kRegTableData0 + 4 * i, row.word[i]);
   write(kRegTableIndex, index);
   uint32_t response = write(kRegTableCommand, uint32_t(table) | kTableWrite);
-  wait_table_idle();
+  if (!table_staged(table)) wait_table_idle();
   return response;
+}
+
+// COMMIT
+uint32_t Harness::commit() { return write(kRegCommit, kCommitArm); }
+
+void Harness::commit_and_wait() {
+  wait_table_idle();
+  uint32_t response = commit();
+  check(response == 0, "COMMIT refused with response %u", response);
+  if (response != 0 || !registers_.commit_armed()) return;
+  uint64_t pass_start = registers_.armed_pass_start();
+  run(pass_start + 1 - std::min(cycle_, pass_start + 1));
+  uint32_t status = read(kRegCommitStatus);
+  check(status == 0, "COMMIT_STATUS reads 0x%08x after the apply's pass start %llu", status,
+        (unsigned long long)pass_start);
 }
 
 Row Harness::table_read(int table, uint32_t index, uint32_t* response) {
@@ -238,6 +284,28 @@ Row Harness::table_read(int table, uint32_t index, uint32_t* response) {
   Row row;
   for (int i = 0; i < 4; i++) row.word[i] = read(kRegTableData0 + 4 * i);
   return row;
+}
+
+// Reads need two cycles each, so the edge is seen from both channels.
+void Harness::check_pass_edge(uint64_t pass_start) {
+  check(cycle_ + 1 <= pass_start, "pass start %llu wanted, already in cycle %llu",
+        (unsigned long long)pass_start, (unsigned long long)cycle_);
+  while (cycle_ + 1 < pass_start) step();
+  auto edge_read = axil_.post_read(kRegCommitStatus);
+  step();
+  auto edge_write = axil_.post_write(kRegTableIndex, 0x1F);
+  wait_until([&] { return edge_read->done && edge_write->done; }, 200,
+             "COMMIT_STATUS and TBL_INDEX");
+  check(edge_read->read_cycle + 1 == pass_start && edge_read->data == kCommitPending,
+        "COMMIT_STATUS reads 0x%08x in cycle %llu, expected pending with no rows in P - 1 = %llu",
+        edge_read->data, (unsigned long long)edge_read->read_cycle,
+        (unsigned long long)(pass_start - 1));
+  check(edge_write->write_cycle == pass_start && edge_write->response == 0,
+        "TBL_INDEX write in cycle %llu answered %u, expected OKAY in P = %llu",
+        (unsigned long long)edge_write->write_cycle, edge_write->response,
+        (unsigned long long)pass_start);
+  uint32_t status = read(kRegCommitStatus);
+  check(status == 0, "COMMIT_STATUS reads 0x%08x after P", status);
 }
 
 // CHECKS

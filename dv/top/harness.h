@@ -52,13 +52,25 @@ class Harness {
   // REGISTER ACCESS
   uint32_t write(uint32_t address, uint32_t data, uint32_t strobes = 0xF);
   uint32_t read(uint32_t address, uint32_t* response = nullptr);
+  // Accesses whose W or AR handshake falls in a chosen cycle, checked to have done so.
+  uint32_t write_at(uint64_t cycle, uint32_t address, uint32_t data);
+  uint32_t read_at(uint64_t cycle, uint32_t address, uint32_t* response = nullptr);
   bool wait_table_idle(uint64_t limit = 10000);
   bool wait_init_done();
+  // A row of a staged table only joins the queue, so nothing waits for table_busy.
   uint32_t table_write(int table, uint32_t index, const Row& row);
   Row table_read(int table, uint32_t index, uint32_t* response = nullptr);
   void note_table_command(uint64_t cycle) { last_table_command_ = cycle; }
   uint64_t last_table_command_cycle() const { return last_table_command_; }
   bool uplink_25g() const { return registers_.value(kRegUplink) & 1; }
+
+  // COMMIT
+  uint32_t commit();
+  void commit_and_wait();
+  uint64_t last_apply_frame_start() const { return last_apply_frame_start_; }
+  uint64_t last_apply_pass_start() const { return last_apply_pass_start_; }
+  // Checks COMMIT_STATUS pending in P - 1 and a TBL_INDEX write taken in P.
+  void check_pass_edge(uint64_t pass_start);
 
   // CHECKS
   void fail(uint64_t cycle, const char* format, ...);
@@ -92,6 +104,8 @@ class Harness {
   uint64_t checks_ = 0;
   uint64_t failures_ = 0;
   uint64_t last_table_command_ = 0;
+  uint64_t last_apply_frame_start_ = 0;
+  uint64_t last_apply_pass_start_ = 0;
   bool in_reset_ = false;
   bool hung_ = false;
 };

@@ -4,9 +4,11 @@
 #include <stdexcept>
 #include <string>
 
+#include "commit_tests.h"
 #include "delim_tests.h"
 #include "grant_tests.h"
 #include "harness.h"
+#include "modes_tests.h"
 #include "review_tests.h"
 #include "stats_tests.h"
 #include "tests.h"
@@ -75,7 +77,10 @@ int main(int argc, char** argv) {
     } else if (!ask::run_grant_test(test, harness, &status) &&
                !ask::run_review_test(test, harness, &status) &&
                !ask::run_stats_test(test, harness, &status) &&
-               !ask::run_delim_test(test, harness, &status)) {
+               !ask::run_delim_test(test, harness, &status) &&
+               !ask::run_commit_test(test, harness, &status) &&
+               !ask::run_commit_frame_test(test, harness, &status) &&
+               !ask::run_modes_test(test, harness, &status)) {
       printf("unknown test '%s'\n", test.c_str());
       return 2;
     }

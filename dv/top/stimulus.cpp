@@ -18,6 +18,15 @@ void put16(std::vector<uint8_t>& bytes, uint32_t value) {
 
 uint64_t next_frame_id() { return ++frame_counter; }
 
+FrameSpec tagged(int vid, uint32_t length, int terminal) {
+  FrameSpec spec;
+  spec.format = TagFormat::Dot1q;
+  spec.vid = vid;
+  spec.length = length;
+  spec.terminal = terminal;
+  return spec;
+}
+
 std::vector<uint8_t> build_frame(const FrameSpec& spec, std::mt19937& random) {
   std::vector<uint8_t> bytes;
   for (int i = 0; i < 12; i++) bytes.push_back(uint8_t(random()));

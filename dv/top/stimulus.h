@@ -28,6 +28,7 @@ std::vector<uint8_t> build_frame(const FrameSpec& spec, std::mt19937& random);
 FramerItem frame_item(const FrameSpec& spec, const std::vector<uint8_t>& bytes,
                       uint32_t idle_before = 0);
 FramerItem stray_words(int count, std::mt19937& random);
+FrameSpec tagged(int vid, uint32_t length, int terminal = 0);  // 802.1Q, PCP 0
 
 // ROW BUILDERS
 Row membership_row(int lo, int hi, int default_vid, int default_pcp);
@@ -46,6 +47,7 @@ constexpr uint64_t kBurstMax = (uint64_t(1) << 24) - 1;
 
 // Opens every terminal to every VID, gives every queue and group the whole
 // buffer and one level, and makes the listed VIDs valid on green policers.
+// The policer rows are only staged, so traffic must wait for a commit.
 struct OpenSetup {
   std::vector<int> vids = {1};
   int policers = 1;        // VID i uses policer i % policers

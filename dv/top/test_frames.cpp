@@ -14,15 +14,7 @@ namespace ask {
 namespace {
 
 constexpr uint64_t kBytesPerCycle = uint64_t(1) << 32;
-
-FrameSpec tagged(int vid, uint32_t length, int terminal = 0) {
-  FrameSpec spec;
-  spec.format = TagFormat::Dot1q;
-  spec.vid = vid;
-  spec.length = length;
-  spec.terminal = terminal;
-  return spec;
-}
+constexpr uint64_t kCommitWindow = 3000;  // cycles before a frame start for a COMMIT
 
 std::vector<int> vid_range(int first, int count) {
   std::vector<int> vids;
@@ -77,6 +69,7 @@ int test_line_rate(Harness& harness, bool one_context) {
                         policer_row(6 * kBytesPerCycle, 12 * kBytesPerCycle, 4096, 8192, true,
                                     false, true));
   }
+  harness.commit_and_wait();
 
   const int frames_per_port = 2000;
   std::mt19937& random = harness.random();
@@ -114,14 +107,21 @@ int test_line_rate(Harness& harness, bool one_context) {
 
 // POLICER REWRITE
 int test_policer_rewrite(Harness& harness) {
+  constexpr int kContext = 5;
+  constexpr int kRewrites = 28;
+  constexpr int kRewritesPerCommit = 4;
+  constexpr int kRowsBetween = 48;  // rows for idle contexts between two rewrites of one apply
+  constexpr int kBursts = 12;
+  constexpr int kAnchorBurst = 6;
+
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
   setup.vids = {10};
-  setup.policers = 6;
+  setup.policers = kContext + 1;
   setup.remark_dei = true;
   open_setup(harness, setup);
-  harness.table_write(kTableVlan, 10, vlan_row(5, 0, 0, 0, true, false));
+  harness.table_write(kTableVlan, 10, vlan_row(kContext, 0, 0, 0, true, false));
 
   std::mt19937& random = harness.random();
   struct Rates {
@@ -140,63 +140,122 @@ int test_policer_rewrite(Harness& harness) {
       {3 * kBytesPerCycle + 77, 7 * kBytesPerCycle, 5000, 20000},
       {0, kBytesPerCycle / 3, 0, 1000},
   };
-  harness.table_write(kTablePolicerConfig, 5,
+  harness.table_write(kTablePolicerConfig, kContext,
                       policer_row(steps[0].cir, steps[0].pir, steps[0].cbs, steps[0].pbs, false,
                                   false, true));
+  harness.commit_and_wait();
 
+  std::vector<uint64_t> replays;
+  harness.registers().add_row_listener(
+      [&replays](int table, uint32_t index, const Row&, uint64_t write_cycle) {
+        if (table == kTablePolicerConfig && index == kContext) replays.push_back(write_cycle);
+      });
+  Row idle_row =
+      policer_row(kRateUnlimited, kRateUnlimited, kBurstMax, kBurstMax, false, false, true);
+
+  int timed_planned = 0;
   int timed_rewrites = 0;
-  for (int round = 0; round < 28; round++) {
-    // Four frames end together, one per port, so the context sees consecutive slots.
-    for (int burst = 0; burst < 12; burst++) {
-      uint32_t length = 64 + uint32_t(random() % 3) * 4;
-      for (int p = 0; p < ports; p++) {
-        FrameSpec spec = tagged(10, length, p);
-        spec.dei = random() % 3 == 0;
-        send_frame(harness, p, spec, burst == 0 ? 0 : 20);
+  for (int round = 0; round < kRewrites; round += kRewritesPerCommit) {
+    // STAGE
+    // Rows for idle contexts space the rewrites of one apply by 784 cycles.
+    int position = 0;
+    std::vector<int> positions;
+    int lead = int(random() % 4);
+    for (int i = 0; i < lead; i++) {
+      harness.table_write(kTablePolicerConfig, uint32_t(i), idle_row);
+      position++;
+    }
+    for (int j = 0; j < kRewritesPerCommit; j++) {
+      for (int i = 0; j > 0 && i < kRowsBetween; i++) {
+        harness.table_write(kTablePolicerConfig, uint32_t(i % kContext), idle_row);
+        position++;
+      }
+      int rewrite = round + j;
+      const Rates& rates = steps[size_t(rewrite + 1) % steps.size()];
+      bool red_drop = (rewrite / 3) % 2;
+      bool color_aware = rewrite % 5 >= 3;
+      bool fill = rewrite % 4 == 0;
+      harness.table_write(kTablePolicerConfig, kContext,
+                          policer_row(rates.cir, rates.pir, rates.cbs, rates.pbs, red_drop,
+                                      color_aware, fill));
+      positions.push_back(position++);
+    }
+
+    // COMMIT
+    uint64_t to_frame_start = kFrameCycles - harness.cycle() % kFrameCycles;
+    if (to_frame_start < 1000) harness.run(to_frame_start + 1);
+    harness.check(harness.commit() == 0, "COMMIT of rewrites %d to %d refused", round,
+                  round + kRewritesPerCommit - 1);
+    uint64_t frame_start = harness.registers().armed_frame_start();
+    size_t first_replay = replays.size();
+
+    // TRAFFIC
+    // Four frames end together, one per port, so the context sees consecutive
+    // slots. In a timed rewrite the middle burst puts port 1's slot on the
+    // maintenance op, so that the next frame op comes two cycles after it.
+    FrameTimer timer(harness);
+    std::vector<uint64_t> config_cycles;
+    std::vector<std::vector<uint64_t>> ids(kRewritesPerCommit);
+    for (int j = 0; j < kRewritesPerCommit; j++) {
+      uint64_t write_cycle = frame_start - 1 + kStagedRowCycles * uint64_t(positions[j]);
+      uint64_t config = PolicerModel::config_cycle(write_cycle);
+      config_cycles.push_back(config);
+      bool timed = (round + j) % 2 == 1;
+      timed_planned += timed;
+
+      uint32_t lengths[kBursts];
+      for (uint32_t& length : lengths) length = 64 + uint32_t(random() % 3) * 4;
+      uint64_t ends[kBursts];
+      ends[kAnchorBurst] = timed ? config - 4 - random() % 16 : config - 100 + random() % 200;
+      for (int b = kAnchorBurst - 1; b >= 0; b--) {
+        ends[b] = ends[b + 1] - (lengths[b + 1] + 3) / 4 - 20;
+      }
+      for (int b = kAnchorBurst + 1; b < kBursts; b++) {
+        ends[b] = ends[b - 1] + 20 + (lengths[b] + 3) / 4;
+      }
+      for (int b = 0; b < kBursts; b++) {
+        for (int p = 0; p < ports; p++) {
+          FrameSpec spec = tagged(10, lengths[b], p);
+          spec.dei = random() % 3 == 0;
+          ids[j].push_back(timer.send_ending(p, spec, ends[b]));
+        }
       }
     }
-    harness.run(120 + random() % 40);
-    const Rates& rates = steps[size_t(round + 1) % steps.size()];
-    bool red_drop = (round / 3) % 2;
-    bool color_aware = round % 5 >= 3;
-    bool fill = round % 4 == 0;
-    Row row = policer_row(rates.cir, rates.pir, rates.cbs, rates.pbs, red_drop, color_aware, fill);
-    if (round % 2 == 0) {
-      harness.table_write(kTablePolicerConfig, 5, row);
-    } else {
-      // Time the command so that its maintenance op lands two cycles before
-      // the policer op of the next frame to end.
-      for (int i = 0; i < 4; i++) harness.write(kRegTableData0 + 4 * i, row.word[i]);
-      harness.write(kRegTableIndex, 5);
-      uint64_t police = 0;
-      uint64_t target = 0;
-      for (int attempt = 0; attempt < 20 && target <= harness.cycle(); attempt++) {
-        uint64_t before = harness.last_end_cycle();
-        harness.wait_until([&] { return harness.last_end_cycle() != before; }, 2000, "a frame end");
-        police = harness.model().slot_cycle(harness.last_end_port(), harness.last_end_cycle()) + 2;
-        target = police - 4 - random() % 4;
+    harness.wait_until([&] { return harness.traffic_idle(); }, 60000, "the framers");
+    wait_applied(harness);
+
+    // TIMING
+    harness.check(replays.size() == first_replay + kRewritesPerCommit,
+                  "%zu rewrites of the context replayed, %d staged",
+                  replays.size() - first_replay, kRewritesPerCommit);
+    for (int j = 0; j < kRewritesPerCommit && first_replay + size_t(j) < replays.size(); j++) {
+      uint64_t expected = frame_start - 1 + kStagedRowCycles * uint64_t(positions[j]);
+      harness.check(replays[first_replay + size_t(j)] == expected,
+                    "rewrite %d replayed in cycle %llu, expected W_k = %llu", round + j,
+                    (unsigned long long)replays[first_replay + size_t(j)],
+                    (unsigned long long)expected);
+      if ((round + j) % 2 == 0) continue;
+      bool hit = false;
+      for (uint64_t id : ids[j]) {
+        Frame* frame = harness.model().frame_by_id(id);
+        hit = hit || (frame != nullptr && frame->police_cycle == config_cycles[j] + 2);
       }
-      if (target > harness.cycle()) harness.run(target - harness.cycle());
-      auto command = harness.axil().post_write(kRegTableCommand, kTablePolicerConfig | kTableWrite);
-      harness.wait_until([&] { return command->done; }, 100, "the table command");
-      if (PolicerModel::config_cycle(command->write_cycle) + 2 == police) timed_rewrites++;
-      harness.wait_table_idle();
+      timed_rewrites += hit;
     }
-    harness.wait_until([&] { return harness.traffic_idle(); }, 20000, "the framers");
-    if (round % 7 == 6) {
-      harness.run(40);
-      check_policer_state(harness, 5);
-    }
+    harness.run(40);
+    check_policer_state(harness, kContext);
   }
   drain(harness);
-  check_policer_state(harness, 5);
+  check_policer_state(harness, kContext);
   check_counters(harness);
 
   const FrameCounters& counters = harness.model().counters();
   harness.check(counters.red > 0 && counters.colors[0] > 0 && counters.colors[1] > 0 &&
                     counters.colors[2] > 0,
                 "the rewrite test did not see every color and a red drop");
-  harness.check(timed_rewrites >= 10, "only %d rewrites landed right before a frame op", timed_rewrites);
+  harness.check(timed_rewrites == timed_planned,
+                "only %d of %d timed rewrites landed right before a frame op", timed_rewrites,
+                timed_planned);
   return harness.finish("policer_rewrite",
                         color_note(harness) + ", " + std::to_string(timed_rewrites) + " timed rewrites");
 }
@@ -229,6 +288,7 @@ int test_tags(Harness& harness) {
   harness.table_write(kTableVlan, 14, vlan_row(0, 0, 0, 7, false, true));
   for (int q = 0; q < 3; q++) harness.table_write(kTableQueueScheduling, uint32_t(q), scheduling_row(9600, q));
   if (ports > 1) harness.write(port_base(1) + kPortMaxLength, 9600);
+  harness.commit_and_wait();
 
   std::vector<int> vids = {10, 13, 14, 15, 20, 21, 35, 100, 300, 4095, 0};
   for (int i = 0; i < 500; i++) {
@@ -288,6 +348,7 @@ int test_errors(Harness& harness) {
   setup.vids = vid_range(20, 4);
   setup.queues = 2;
   open_setup(harness, setup);
+  harness.commit_and_wait();
   std::mt19937& random = harness.random();
 
   for (int round = 0; round < 30; round++) {
@@ -324,10 +385,12 @@ int test_errors(Harness& harness) {
     // A disabled port ignores every word.
     if (round == 10 && ports > 1) {
       harness.write(port_base(ports - 1) + kPortCtrl, 0);
+      harness.commit_and_wait();
     }
     if (round == 14 && ports > 1) {
       harness.run(40);
       harness.write(port_base(ports - 1) + kPortCtrl, 1);
+      harness.commit_and_wait();
     }
   }
 
@@ -358,6 +421,7 @@ int test_truncation(Harness& harness) {
   setup.queues = 4;
   open_setup(harness, setup);
   harness.write(kRegReserveCells, 0);
+  harness.commit_and_wait();
   harness.model().set_truncation_possible(true);
   harness.uplink().set_mode(ReadyMode::Stalled);
   std::mt19937& random = harness.random();
@@ -431,12 +495,17 @@ int test_uplink(Harness& harness) {
     harness.table_write(kTablePolicerConfig, uint32_t(i),
                         policer_row(kBytesPerCycle, 3 * kBytesPerCycle, 3000, 6000, false, true, true));
   }
+  harness.write(kRegUplink, 1);
+  harness.commit_and_wait();
   harness.uplink().set_mode(ReadyMode::Random);
   harness.uplink().set_ready_percent(60);
   harness.axil().set_random_ready(true);
 
   for (int phase = 0; phase < 2; phase++) {
-    harness.write(kRegUplink, phase == 0 ? 1 : 0);
+    if (phase == 1) {
+      harness.write(kRegUplink, 0);
+      harness.commit_and_wait();
+    }
     harness.uplink().set_rate_25g(phase == 0);
     harness.uplink().set_mode(phase == 0 ? ReadyMode::Random : ReadyMode::LineRate);
     for (int i = 0; i < 700; i++) {
@@ -454,6 +523,7 @@ int test_uplink(Harness& harness) {
   // New levels, quanta and thresholds written while every queue in use is
   // backlogged behind a stalled uplink, so they apply from each queue's next join.
   harness.write(kRegUplink, 1);
+  harness.commit_and_wait();
   harness.uplink().set_rate_25g(true);
   harness.uplink().set_mode(ReadyMode::Stalled);
   auto burst = [&](int count) {
@@ -490,6 +560,7 @@ int test_uplink_rate(Harness& harness) {
   OpenSetup setup;
   setup.vids = {90};
   open_setup(harness, setup);
+  harness.commit_and_wait();
 
   // Minimum frames from every port keep one queue backlogged, so the pacer alone sets the spacing.
   struct Phase {
@@ -500,7 +571,10 @@ int test_uplink_rate(Harness& harness) {
   Phase phases[] = {{true, 84.0 / (658436.0 / 65536.0), 1600}, {false, 84.0 / (263374.0 / 65536.0), 600}};
   std::string note;
   for (const Phase& phase : phases) {
-    harness.write(kRegUplink, phase.fast ? 1 : 0);
+    if (harness.registers().value(kRegUplink) != uint32_t(phase.fast)) {
+      harness.write(kRegUplink, phase.fast ? 1 : 0);
+      harness.commit_and_wait();
+    }
     harness.uplink().clear_spacing();
     for (int i = 0; i < phase.frames; i++) send_frame(harness, i % ports, tagged(90, 64, 0));
     harness.wait_until([&] { return harness.traffic_idle(); }, 200000, "the framers");
@@ -564,8 +638,18 @@ int test_reset(Harness& harness) {
         harness.check(harness.table_read(kTableQueueDepth, uint32_t(q)) == Row(),
                       "queue %d depth not zero after reset", q);
       }
+      uint32_t reserve = harness.read(kRegReserveCells);
+      harness.check(reserve == 768, "RESERVE_CELLS %u after reset, expected its reset value 768",
+                    reserve);
+      uint32_t status = harness.read(kRegCommitStatus);
+      harness.check(status == 0, "COMMIT_STATUS 0x%08x after reset", status);
     }
     open_setup(harness, setup);
+    uint32_t staged = harness.read(kRegCommitStatus);
+    harness.check(staged == uint32_t(setup.policers) << kCommitRowsShift,
+                  "COMMIT_STATUS 0x%08x after staging %d rows in round %d", staged, setup.policers,
+                  round);
+    harness.commit_and_wait();
     harness.uplink().set_mode(ReadyMode::Random);
     for (int i = 0; i < 300; i++) {
       int port = int(random() % uint32_t(ports));
@@ -575,6 +659,12 @@ int test_reset(Harness& harness) {
     if (round < 2) {
       // Reset lands mid-frame, with writes and reads in flight.
       harness.run(3000 + random() % 2000);
+      if (round == 1) {
+        // A shadow, a staged row and an armed commit that the reset must drop.
+        harness.write(kRegReserveCells, uint32_t(harness.sizes().num_cells) - 1);
+        harness.table_write(kTablePolicerConfig, 0, policer_row(0, 0, 0, 0, true, false, true));
+        harness.check(harness.commit() == 0, "COMMIT before the reset refused");
+      }
       harness.axil().post_write(kRegTableData0, random());
       harness.axil().post_read(kRegTableData0);
       harness.run(1);
@@ -629,6 +719,7 @@ int test_random(Harness& harness, int variant) {
   for (int i = 0; i < 8; i++) random_policer(i);
   for (int vid = 60; vid < 76; vid++) random_vlan(vid);
   harness.write(kRegUplink, random() % 2);
+  harness.commit_and_wait();
 
   // Uneven arrivals: one port back to back, one slow, one at the low rate.
   harness.uplink().set_mode(ReadyMode::Random);
@@ -648,6 +739,9 @@ int test_random(Harness& harness, int variant) {
   }
 
   std::vector<uint32_t> reports(size_t(ports), 0);
+  int policer_rows = 0;
+  int vlan_rows = 0;
+  int commits = 0;
   while (!harness.traffic_idle()) {
     // Queue reports for disabled IDs land between frame words and are only counted.
     for (int i = 0; i < 3; i++) {
@@ -668,10 +762,20 @@ int test_random(Harness& harness, int variant) {
     harness.framer(int(random() % uint32_t(ports))).send_side_word(delimiter);
     harness.run(500 + random() % 1500);
     if (config_traffic) {
+      // Policer rows gather in the queue and are committed late in a frame, which
+      // keeps short the pending window that refuses the VLAN writes.
+      wait_applied(harness);
       if (random() % 2) {
         random_policer(int(random() % 8));
+        policer_rows++;
       } else {
         random_vlan(60 + int(random() % 16));
+        vlan_rows++;
+      }
+      if (harness.registers().staged_rows() > 0 &&
+          harness.cycle() % kFrameCycles > kFrameCycles - kCommitWindow) {
+        harness.check(harness.commit() == 0, "COMMIT of policer rows refused");
+        commits++;
       }
     }
   }
@@ -683,7 +787,12 @@ int test_random(Harness& harness, int variant) {
                   reports[size_t(p)], seen);
   }
   const char* names[] = {"random", "random_config", "random_short"};
-  return harness.finish(names[variant], color_note(harness));
+  std::string note = color_note(harness);
+  if (config_traffic) {
+    note += ", " + std::to_string(policer_rows) + " policer rows in " + std::to_string(commits) +
+            " commits, " + std::to_string(vlan_rows) + " VLAN rows";
+  }
+  return harness.finish(names[variant], note);
 }
 
 }  // namespace ask

@@ -83,24 +83,6 @@ uint32_t words_of(const std::vector<GrantRecord>& records, int alloc) {
   return words;
 }
 
-std::string compared_note(GrantBench& bench) {
-  char note[128];
-  snprintf(note, sizeof(note), "%llu maps (%llu clipped) with %llu grants compared",
-           (unsigned long long)bench.maps_compared(), (unsigned long long)bench.clipped_compared(),
-           (unsigned long long)bench.grants_compared());
-  return note;
-}
-
-std::string worst_note(GrantBench& bench) {
-  char note[160];
-  if (bench.worst_unallocated_port() < 0) return "no map over capacity";
-  snprintf(note, sizeof(note), "worst unallocated %lld words (port %d frame %llu) over %llu maps "
-           "over capacity", (long long)bench.worst_unallocated(), bench.worst_unallocated_port(),
-           (unsigned long long)bench.worst_unallocated_frame(),
-           (unsigned long long)bench.oversubscribed_maps());
-  return note;
-}
-
 void check_irq_after_pass(GrantBench& bench, uint64_t frame) {
   bench.run_to(frame, kAfterPass);
   bench.check_irq();
@@ -127,8 +109,6 @@ int test_classes(Harness& harness) {
   bench.set_ready_percent(60);
   bench.reset();
   int allocs = harness.sizes().allocs_per_port;
-  uint64_t first = bench.frame() + 3;
-  uint64_t last = first + 8;
 
   // Port 0: the non-assured shares meet the weight-255 and weight-2 requests exactly in the
   // first round and leave the weight-5 request one word short for the second. What the
@@ -193,6 +173,9 @@ int test_classes(Harness& harness) {
   waiting.maximum = 2000;
   waiting.weight = 1;
   bench.write_profile(3, 400, class_profile(waiting));
+  // Reports from the frame of the apply are used from the pass of the next.
+  uint64_t first = bench.commit() + 3;
+  uint64_t last = first + 8;
 
   for (int p = 0; p < bench.ports(); p++) {
     for (int i = 0; i < allocs; i++) {
@@ -249,6 +232,7 @@ int test_classes(Harness& harness) {
     request.maximum = 6000;
     bench.write_profile(1, 200 + k, class_profile(request));
   }
+  bench.commit();
   for (uint64_t frame = first + 5; frame <= last; frame++) check_irq_after_pass(bench, frame);
   bench.run_to(last + 1, 100);
 
@@ -293,8 +277,7 @@ struct Reporter {
   uint32_t offset;
 };
 
-// Reports start in the frame after every profile write, so none meets the write of its own
-// profile.
+// Reports start in the frame after the apply of the profiles.
 void start_reports(GrantBench& bench, const std::vector<Reporter>& reporters, uint64_t last) {
   uint64_t first = bench.frame() + 1;
   for (const Reporter& reporter : reporters) {
@@ -344,7 +327,6 @@ int test_unallocated(Harness& harness) {
   bench.write_port(0, kPortOverhead, overhead_value(6, 5, 3));
   bench.write_port(2, kPortOverhead, overhead_value(2, 2, 1));
 
-  uint64_t end = bench.frame() + 20;
   std::vector<Reporter> reporters;
   std::vector<int> port0;
   for (int p = 0; p < bench.ports(); p++) {
@@ -353,10 +335,9 @@ int test_unallocated(Harness& harness) {
     std::vector<int> indices = random_load(bench, p, shape, &reporters);
     if (p == 0) port0 = indices;
   }
-  start_reports(bench, reporters, end);
 
-  // A report two cycles after the write of its ID's profile has completed. The ID is enabled
-  // by then, so the report counts.
+  // A report two cycles after the commit's wait has passed the pass start of the apply. The
+  // ID is enabled by then, so the report counts.
   int fresh = 0;
   while (std::find(port0.begin(), port0.end(), fresh) != port0.end()) fresh++;
   ClassRequest request;
@@ -364,6 +345,8 @@ int test_unallocated(Harness& harness) {
   request.maximum = 900;
   request.weight = 5;
   bench.write_profile(0, fresh, class_profile(request));
+  uint64_t end = bench.commit() + 20;
+  start_reports(bench, reporters, end);
   bench.framer(0).schedule(harness.cycle() + 2,
                            queue_report_word(100, fresh, int(bench.frame() & 3), 4321));
   uint64_t fresh_frame = bench.frame() + 1;
@@ -373,7 +356,7 @@ int test_unallocated(Harness& harness) {
   harness.check(ignored == bench.model().reports_ignored(0),
                 "port 0 REPORTS_IGNORED %u, expected %u", ignored,
                 bench.model().reports_ignored(0));
-  printf("report right after the profile write of alloc %d: REPORTS_IGNORED %u, expected %u\n",
+  printf("report right after the apply of alloc %d: REPORTS_IGNORED %u, expected %u\n",
          fresh, ignored, bench.model().reports_ignored(0));
 
   uint64_t first = bench.frame() + 3;
@@ -391,7 +374,7 @@ int test_unallocated(Harness& harness) {
   bench.write_port(2, kPortQuiet, 0);
   bench.write_port(3, kPortCtrl, 1);
   bench.write_port(3, kPortQuiet, 0);
-  uint64_t second = bench.frame() + 3;
+  uint64_t second = bench.commit() + 2;
   for (uint64_t frame = second; frame < second + 6; frame++) {
     check_irq_after_pass(bench, frame);
     check_unallocated(bench, frame);
@@ -426,7 +409,7 @@ int test_intervals_assured(Harness& harness) {
   uint64_t end = last + 4;
   std::vector<Reporter> reporters;
   for (int p = 0; p < bench.ports(); p++) {
-    PortConfig config = PortConfig::read(harness.registers(), p);
+    PortConfig config = PortConfig::read(harness.registers(), p, true);
     double room = 0.9 * double(config.words() - config.quiet_length -
                                kTerminalsPerPort * config.overhead());
     double load = 0;
@@ -462,9 +445,10 @@ int test_intervals_assured(Harness& harness) {
     printf("port %d: guaranteed load %.0f of %.0f words per frame\n", p, load, room / 0.9);
   }
 
+  uint64_t applied = bench.commit();
   start_reports(bench, reporters, end);
-  harness.check(bench.frame() + 2 <= first, "profiles written too late, frame %llu",
-                (unsigned long long)bench.frame());
+  harness.check(applied + 2 <= first, "profiles applied too late, frame %llu",
+                (unsigned long long)applied);
   for (uint64_t frame = first; frame <= last; frame++) check_irq_after_pass(bench, frame);
   bench.run_to(last + 1, 100);
 
@@ -489,7 +473,6 @@ int test_pass_time(Harness& harness) {
   for (int p = 0; p < bench.ports(); p++) {
     bench.write_port(p, kPortQuiet, quiet_value(uint32_t(p % 3), 0, 200 + 100 * uint32_t(p)));
   }
-  uint64_t start = bench.frame();
   for (int p = 0; p < bench.ports(); p++) {
     for (int i = 0; i < allocs; i++) {
       ClassRequest request;
@@ -501,12 +484,12 @@ int test_pass_time(Harness& harness) {
       request.weight = int(random() % 4 == 0 ? 0 : random() % 256);
       request.group = int(random() % kNumGroups);
       int mode = int(random() % 2);
-      // One-frame intervals, so a pass that meets a profile write is settled by the next one.
       Profile profile = class_profile(request, mode, 0, 0);
       profile.monitor_step = 1 + random() % 100;
-      bench.write_profile(p, i, profile, true);
+      bench.write_profile(p, i, profile);
     }
   }
+  bench.commit();
 
   auto random_reports = [&](uint64_t frame) {
     for (int p = 0; p < bench.ports(); p++) {
@@ -524,9 +507,9 @@ int test_pass_time(Harness& harness) {
   for (int rate = 0; rate < 2; rate++) {
     if (rate == 1) {
       for (int p = 0; p < bench.ports(); p++) bench.write_port(p, kPortCtrl, 3);
+      bench.commit();
     }
     uint64_t first = bench.frame() + 1;
-    if (rate == 0) first = std::max<uint64_t>(first, start + 2);
     for (uint64_t frame = first; frame < first + 4; frame++) {
       random_reports(frame);
       bench.run_to(frame, kAfterPass);
@@ -575,7 +558,7 @@ int test_report_collision_classes(Harness& harness) {
     bench.write_profile(p, other, class_profile(request, 0, 1, 0));
   }
   uint64_t collide =
-      bench.schedule_report_collision(bench.frame() + 2, 10, colliding, 11, other, 3000);
+      bench.schedule_report_collision(bench.commit() + 2, 10, colliding, 11, other, 3000);
 
   for (uint64_t check = collide + 1; check < collide + 4; check++) {
     bench.run_to(check, 2000);

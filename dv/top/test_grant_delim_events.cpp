@@ -39,23 +39,6 @@ uint32_t quiet_value(uint32_t period_log, uint32_t phase, uint32_t length) {
   return period_log | (phase << 8) | (length << 16);
 }
 
-DelimiterBehaviour shifted_in(int offset, uint64_t first, uint64_t last) {
-  DelimiterBehaviour behaviour;
-  behaviour.kind = DelimiterKind::Shifted;
-  behaviour.offset = offset;
-  behaviour.first = first;
-  behaviour.last = last;
-  return behaviour;
-}
-
-DelimiterBehaviour absent_in(uint64_t first, uint64_t last) {
-  DelimiterBehaviour behaviour;
-  behaviour.kind = DelimiterKind::Absent;
-  behaviour.first = first;
-  behaviour.last = last;
-  return behaviour;
-}
-
 const char* queue_name(DelimQueue queue) {
   return queue == DelimQueue::Drift ? "DRIFT" : "RANGING";
 }
@@ -87,6 +70,13 @@ class EventBench {
         model_(harness_.sizes(), harness_.registers(), grant.model()),
         last_report_(harness_.sizes().num_ports, 0) {
     harness_.add_monitor([this](uint64_t cycle) { monitor(cycle); });
+    harness_.registers().add_row_listener(
+        [this](int table, uint32_t index, const Row& row, uint64_t write_cycle) {
+          (void)row;
+          if (table != kTableTerminal) return;
+          model_.terminal_cleared(int(index / kTerminalsPerPort), int(index % kTerminalsPerPort),
+                                  write_cycle);
+        });
   }
 
   void reset() {
@@ -204,11 +194,6 @@ class EventBench {
                    int(state.last), state.suppressed, drift.offset, drift.drift);
   }
 
-  void clear_row(int port, int terminal) {
-    grant_.clear_terminal(port, terminal);
-    model_.terminal_cleared(port, terminal, harness_.last_table_command_cycle());
-  }
-
   // Places a ranging report so that it is presented in the cycle given.
   void send_report(int port, uint64_t cycle, uint64_t frame, uint32_t word) {
     grant_.framer(port).schedule(cycle, delimiter_report_word(0, int(frame & 3), word));
@@ -287,7 +272,10 @@ int test_drift(Harness& harness) {
       grant.write_profile(p, int(3 * i + p + 1), fixed_burst(kDriftTerminals[i], 60));
     }
   }
-  uint64_t first = grant.frame() + 3;
+  // The outcome of the last burst on port 0 reaches its row in frame cycle 96 of the next frame,
+  // the cycle in which the seventh replayed terminal row of the later commit clears that row.
+  grant.write_port(0, kPortReportLag, 92);
+  uint64_t first = grant.commit() + 2;
 
   // Offsets as planned, then negated, then as planned again, with one terminal missing once.
   for (int p = 0; p < grant.ports(); p++) {
@@ -296,11 +284,11 @@ int test_drift(Harness& harness) {
       int terminal = kDriftTerminals[i];
       int offset = offsets[i];
       int negated = i + 1 == kDriftTerminals.size() ? offset : -offset;
-      grant.framer(p).set_behaviour(terminal, shifted_in(offset, first, first + 1));
-      grant.framer(p).set_behaviour(terminal, shifted_in(negated, first + 2, first + 3));
-      grant.framer(p).set_behaviour(terminal, shifted_in(offset, first + 4, first + 8));
+      grant.framer(p).set_behaviour(terminal, shifted(offset, first, first + 1));
+      grant.framer(p).set_behaviour(terminal, shifted(negated, first + 2, first + 3));
+      grant.framer(p).set_behaviour(terminal, shifted(offset, first + 4, first + 8));
     }
-    grant.framer(p).set_behaviour(kDriftTerminals[4], absent_in(first + 1, first + 1));
+    grant.framer(p).set_behaviour(kDriftTerminals[4], absent(first + 1, first + 1));
   }
 
   check_drift_frame(bench, first + 1);
@@ -309,15 +297,32 @@ int test_drift(Harness& harness) {
   // DRIFT_LIMIT 0 from the outcomes of frame first + 3 on, flags stay until the rows clear.
   run_until(harness, cycle_of(first + 2, kQuietWriteCycle));
   for (int p = 0; p < grant.ports(); p++) grant.write_port(p, kPortDriftLimit, 0);
+  grant.commit();
   check_drift_frame(bench, first + 3);
   check_drift_frame(bench, first + 4);
 
-  // Cleared rows, and a limit one higher than before.
+  // Cleared rows, and a limit one higher than before. The rows are replayed 16 cycles apart
+  // from the frame start, so the later ones clear after the outcome of the frame's last burst
+  // reached its row.
   run_until(harness, cycle_of(first + 4, kQuietWriteCycle));
   for (int p = 0; p < grant.ports(); p++) {
-    for (int terminal : kDriftTerminals) bench.clear_row(p, terminal);
-    bench.check_row(p, kDriftTerminals[0]);
+    for (int terminal : kDriftTerminals) grant.clear_terminal(p, terminal);
     grant.write_port(p, kPortDriftLimit, plans[p].limit + 1);
+  }
+  grant.commit();
+  const PortMap* map = grant.model().map(0, first + 4);
+  bool meet = false;
+  if (map != nullptr && !map->bursts.empty()) {
+    int last_burst = int(map->bursts.size()) - 1;
+    uint64_t landing = bench.model().outcome_cycle(0, first + 4, last_burst);
+    uint64_t cleared = harness.last_apply_frame_start() + 16 * (kDriftTerminals.size() - 1);
+    meet = map->bursts.back().terminal == kDriftTerminals.back() && landing == cleared;
+    printf("last outcome of port 0 reaches its row in cycle %llu, the replayed row clears it in "
+           "%llu\n", (unsigned long long)landing, (unsigned long long)cleared);
+  }
+  harness.check(meet, "the stimulus missed the clear meeting an outcome");
+  for (int p = 0; p < grant.ports(); p++) {
+    for (int terminal : kDriftTerminals) bench.check_row(p, terminal);
   }
   check_drift_frame(bench, first + 6);
   check_drift_frame(bench, first + 7);
@@ -338,7 +343,7 @@ int test_event_overflow(Harness& harness) {
   for (int i = 0; i < drift_bursts; i++) {
     grant.write_profile(drift_port, 20 + i, fixed_burst(10 + 4 * i, 40));
     int offset = (i % 2 == 0 ? 1 : -1) * (3 + (i / 2) % 2);
-    grant.framer(drift_port).set_behaviour(10 + 4 * i, shifted_in(offset, 0, ~uint64_t(0)));
+    grant.framer(drift_port).set_behaviour(10 + 4 * i, shifted(offset, 0, ~uint64_t(0)));
   }
   grant.write_port(ranging_port, kPortFaultLimit, 0);
   grant.write_port(ranging_port, kPortQuiet, quiet_value(0, 0, 400));
@@ -348,7 +353,7 @@ int test_event_overflow(Harness& harness) {
     grant.write_profile(p, 7, fixed_burst(1, 300));
     grant.write_profile(p, 8, fixed_burst(5, 200));
   }
-  uint64_t first = grant.frame() + 3;
+  uint64_t first = grant.commit() + 2;
 
   // Drift queue overflow, then a drain.
   run_until(harness, cycle_of(first + 2, kReadCycle));
@@ -485,8 +490,8 @@ int test_ranging_queue(Harness& harness) {
       grant.write_profile(p, int(10 * p + i), fixed_burst(terminals[i], 80));
     }
   }
-  uint64_t first = grant.frame() + 3;
-  grant.framer(0).set_behaviour(terminals[0], absent_in(first + 1, first + 2));
+  uint64_t first = grant.commit() + 2;
+  grant.framer(0).set_behaviour(terminals[0], absent(first + 1, first + 2));
 
   for (uint64_t frame = first; frame < first + 5; frame++) {
     run_until(harness, cycle_of(frame, 0) + 1);
@@ -538,6 +543,9 @@ class CutBench {
         events_(harness.sizes(), harness.registers(), model_),
         ports_(harness.sizes().num_ports) {
     harness_.add_monitor([this](uint64_t cycle) { monitor(cycle); });
+    harness_.registers().add_apply_listener([this](uint64_t frame_start, uint64_t pass_start) {
+      model_.apply(frame_start, pass_start);
+    });
   }
 
   struct Hold {
@@ -707,19 +715,7 @@ void check_cut_irq(CutBench& bench, Harness& harness) {
                 (value & known) >> 24);
 }
 
-void write_quiet_time(Harness& harness, uint32_t address, uint32_t data) {
-  uint32_t now = uint32_t(harness.cycle() % kFrameCycles);
-  if (now < kQuietWriteCycle || now > kFrameCycles - 600) {
-    run_until(harness, cycle_of(harness.cycle() / kFrameCycles + 1, kQuietWriteCycle));
-  }
-  harness.check(harness.write(address, data) == 0, "write 0x%04x refused", address);
-}
-
-void write_profile_quiet(Harness& harness, int port, int index, const Profile& profile) {
-  uint32_t now = uint32_t(harness.cycle() % kFrameCycles);
-  if (now < kQuietWriteCycle || now > kFrameCycles - 600) {
-    run_until(harness, cycle_of(harness.cycle() / kFrameCycles + 1, kQuietWriteCycle));
-  }
+void stage_profile(Harness& harness, int port, int index, const Profile& profile) {
   uint32_t response =
       harness.table_write(kTableProfile, uint32_t(512 * port + index), profile.row());
   harness.check(response == 0, "profile write %d.%d refused", port, index);
@@ -732,13 +728,15 @@ int test_handover_cut(Harness& harness) {
   const int grants[4] = {10, 10, 3, 4};  // port 2 fits the read-ahead, so it is never cut
 
   for (int p = 0; p < ports; p++) {
-    write_quiet_time(harness, port_base(p) + kPortFaultLimit, 0);
+    harness.check(harness.write(port_base(p) + kPortFaultLimit, 0) == 0,
+                  "FAULT_LIMIT write refused");
     for (int i = 0; i < grants[p % 4]; i++) {
-      write_profile_quiet(harness, p, 30 + i, fixed_burst(1 + i / 2, 50 + 5 * uint32_t(i)));
+      stage_profile(harness, p, 30 + i, fixed_burst(1 + i / 2, 50 + 5 * uint32_t(i)));
     }
   }
+  harness.commit_and_wait();
   uint32_t handover = harness.registers().value(kRegHandoverCycle);
-  uint64_t start = harness.cycle() / kFrameCycles + 3;
+  uint64_t start = harness.last_apply_frame_start() / kFrameCycles + 2;
   bench.collect_from(cycle_of(start - 1, 0));
 
   // First cut: ready low from before the handover of map start + 1 until after the next start.

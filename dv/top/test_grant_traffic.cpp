@@ -18,20 +18,6 @@ constexpr uint32_t kLargeDemand = 1000000;
 constexpr uint32_t kFrameWordsMax = 300;
 constexpr uint32_t kFrameWordsMin = 16;
 
-std::string compared_note(GrantBench& bench) {
-  char note[256];
-  snprintf(note, sizeof(note), "%llu maps (%llu clipped) with %llu grants compared",
-           (unsigned long long)bench.maps_compared(), (unsigned long long)bench.clipped_compared(),
-           (unsigned long long)bench.grants_compared());
-  std::string text = note;
-  if (bench.worst_unallocated_port() < 0) return text + ", no map over capacity";
-  snprintf(note, sizeof(note), ", worst unallocated %lld words (port %d frame %llu) over %llu maps "
-           "over capacity", (long long)bench.worst_unallocated(), bench.worst_unallocated_port(),
-           (unsigned long long)bench.worst_unallocated_frame(),
-           (unsigned long long)bench.oversubscribed_maps());
-  return text + note;
-}
-
 uint32_t words_of(const std::vector<GrantRecord>* records, int alloc) {
   if (records == nullptr) return 0;
   uint32_t words = 0;
@@ -129,13 +115,15 @@ int test_monitor(Harness& harness) {
     ids.push_back({p, 8, 4, steady});
   }
   for (const MonitoredId& id : ids) bench.write_profile(id.port, id.alloc, id.profile);
+  uint64_t applied = bench.commit();
 
   // What each ID does with its grant, frame by frame from the first.
   std::vector<Use> plan = {Use::Fill, Use::Fill, Use::Edge, Use::Fill, Use::Fill, Use::Short,
                            Use::Fill, Use::Idle, Use::Idle, Use::Idle, Use::Idle, Use::Idle,
                            Use::Fill, Use::Fill, Use::Fill, Use::Edge, Use::Fill, Use::Half,
                            Use::Fill, Use::Fill};
-  uint64_t first = bench.frame() + 2;
+  // The first frame of the plan has an empty map, and the next has the profiles.
+  uint64_t first = applied + 1;
   uint64_t last = first + plan.size() - 1;
   std::vector<uint64_t> probes;
   for (uint64_t frame = first; frame <= last; frame++) {
@@ -179,7 +167,7 @@ int test_monitor(Harness& harness) {
     }
   }
   printf("grant_monitor: %d probes checked while idle\n", probes_seen);
-  return harness.finish("grant_monitor", compared_note(bench));
+  return harness.finish("grant_monitor", compared_note(bench) + ", " + worst_note(bench));
 }
 
 // CONGESTION SCALING
@@ -204,9 +192,9 @@ int test_congestion(Harness& harness) {
   setup.queues = 4;
   open_setup(harness, setup);
   for (int i = 0; i < 4; i++) {
-    harness.table_write(kTablePolicerConfig, uint32_t(i),
-                        policer_row(kRateUnlimited, kRateUnlimited, kBurstMax, kBurstMax, false,
-                                    true, true));
+    bench.stage_row(kTablePolicerConfig, uint32_t(i),
+                    policer_row(kRateUnlimited, kRateUnlimited, kBurstMax, kBurstMax, false, true,
+                                true));
   }
 
   // Group 0 is not scaled, 1 stays below its lower threshold, 2 lies between, 3 goes above.
@@ -214,13 +202,7 @@ int test_congestion(Harness& harness) {
                              {101, 400000, 800000, 4},
                              {102, 20000, 300000, 8},
                              {103, 10000, 60000, 8}};
-  bench.wait_quiet_time();
-  for (int g = 0; g < 4; g++) {
-    Row row;
-    row.set(0, 21, loads[g].lower);
-    row.set(21, 21, loads[g].upper);
-    harness.table_write(kTableGroupScaling, uint32_t(g), row);
-  }
+  for (int g = 0; g < 4; g++) bench.write_group_scaling(g, loads[g].lower, loads[g].upper);
 
   // Per port, one ID per group with every class, each on its own terminal.
   for (int p = 0; p < bench.ports(); p++) {
@@ -239,7 +221,7 @@ int test_congestion(Harness& harness) {
     }
   }
 
-  uint64_t first = bench.frame() + 1;
+  uint64_t first = bench.commit() + 1;
   uint64_t last = first + 8;
   for (int p = 0; p < bench.ports(); p++) {
     for (uint64_t frame = first - 1; frame <= last + 2; frame++) {
@@ -310,7 +292,8 @@ int test_congestion(Harness& harness) {
   char note[96];
   snprintf(note, sizeof(note), ", %d maps below, %d between and %d above the thresholds", below,
            between, above);
-  return harness.finish("grant_congestion", compared_note(bench) + note);
+  return harness.finish("grant_congestion",
+                        compared_note(bench) + ", " + worst_note(bench) + note);
 }
 
 }  // namespace

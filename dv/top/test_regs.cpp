@@ -44,6 +44,28 @@ Row scaling_row(uint32_t lower, uint32_t upper) {
   return row;
 }
 
+// Legal values unlike the reset values, one per shadowed register.
+std::vector<std::pair<uint32_t, uint32_t>> shadow_values(const Sizes& sizes) {
+  std::vector<std::pair<uint32_t, uint32_t>> values = {
+      {kRegUplink, 0}, {kRegHandoverCycle, 35000}, {kRegReserveCells, 700}};
+  for (int p = 0; p < sizes.num_ports; p++) {
+    uint32_t base = port_base(p);
+    uint32_t step = uint32_t(p);
+    values.push_back({base + kPortCtrl, 3});
+    values.push_back({base + kPortMaxLength, 2000 + step});
+    values.push_back({base + kPortOverhead, 0x020205 + step});
+    values.push_back({base + kPortWindow, 0x0206 + step});
+    values.push_back({base + kPortQuiet, 0x00400102 + step});
+    values.push_back({base + kPortEncapWords, 2 + step});
+    values.push_back({base + kPortDeadline, 33000 + step});
+    values.push_back({base + kPortFaultLimit, 5 + step});
+    values.push_back({base + kPortReportLag, 100 + step});
+    values.push_back({base + kPortDriftLimit, 7 + step});
+    values.push_back({base + kPortIdleWords, 9 + step});
+  }
+  return values;
+}
+
 void print_row(char* text, const Row& row) {
   std::snprintf(text, 40, "0x%08x%08x%08x%08x", row.word[3], row.word[2], row.word[1], row.word[0]);
 }
@@ -159,9 +181,9 @@ int test_regs(Harness& harness) {
   }
 
   // UNMAPPED ADDRESSES
-  std::vector<uint32_t> unmapped = {0x0028, 0x003C, 0x0058, 0x007C, 0x008C, 0x00FC, 0x0108,
-                                    0x010C, 0x0140, 0x0800, 0x0FFC, 0x102C, 0x103C, 0x105C,
-                                    0x1070, 0x10FC, 0x2000, 0x8000, 0xFFFC};
+  std::vector<uint32_t> unmapped = {0x0030, 0x0034, 0x0038, 0x003C, 0x0058, 0x007C, 0x008C,
+                                    0x00FC, 0x0108, 0x010C, 0x0140, 0x0800, 0x0FFC, 0x102C,
+                                    0x103C, 0x105C, 0x1070, 0x10FC, 0x2000, 0x8000, 0xFFFC};
   if (sizes.num_ports < 16) {
     unmapped.push_back(port_base(sizes.num_ports));
     unmapped.push_back(port_base(sizes.num_ports) + kPortMaxLength);
@@ -178,7 +200,7 @@ int test_regs(Harness& harness) {
   // READ-ONLY REGISTERS
   std::vector<uint32_t> read_only = {kRegId,         kRegStatus,           kRegFrameNumber,
                                      kRegPassCycles, kRegFreeCells,        kRegVlanInvalidDrops,
-                                     kRegAdmitDrops, kRegRedDrops};
+                                     kRegAdmitDrops, kRegRedDrops,         kRegCommitStatus};
   for (int i = 0; i < kStatDataRegisters; i++) read_only.push_back(kRegStatData0 + 4 * uint32_t(i));
   for (int p = 0; p < sizes.num_ports; p++) {
     for (uint32_t offset = kPortRuntDrops; offset <= kPortReportsIgnored; offset += 4) {
@@ -266,6 +288,70 @@ int test_regs(Harness& harness) {
                     limit.good);
       harness.write(address, before);
     }
+  }
+
+  // SHADOWS AND COMMIT
+  harness.check(harness.write(kRegCommit, 0xFFFFFFFE) == kOkay, "COMMIT with bit 0 clear refused");
+  harness.check(harness.read(kRegCommitStatus) == 0, "COMMIT with bit 0 clear armed an apply");
+  harness.check(harness.read(kRegCommit) == 0, "COMMIT does not read as zero");
+  harness.check(harness.write(kRegTableData0, 0x600D) == kOkay,
+                "TBL_DATA0 refused after COMMIT with bit 0 clear");
+
+  std::vector<std::pair<uint32_t, uint32_t>> shadows = shadow_values(sizes);
+  std::vector<std::pair<uint32_t, uint32_t>> resets;
+  for (const auto& [address, value] : shadows) {
+    int register_port = -1;
+    resets.push_back({address, find_register(address, sizes, &register_port)->reset});
+    harness.check(harness.write(address, value) == kOkay, "shadow 0x%04x refused 0x%x", address,
+                  value);
+  }
+
+  // Shadows written without COMMIT wait across frame starts.
+  harness.run(kFrameCycles + 100 - harness.cycle() % kFrameCycles);
+  for (const auto& [address, value] : shadows) {
+    uint32_t seen = harness.read(address);
+    harness.check(seen == value, "shadow 0x%04x reads 0x%x after a frame start, written 0x%x",
+                  address, seen, value);
+  }
+  harness.check(harness.read(kRegCommitStatus) == 0, "COMMIT_STATUS set with no COMMIT");
+
+  // While pending, only the interrupt and counter window registers take writes.
+  uint64_t commit_cycle = harness.cycle() + 2;
+  uint64_t frame_start = (commit_cycle / kFrameCycles + 1) * kFrameCycles;
+  harness.check(harness.write_at(commit_cycle, kRegCommit, 0xFFFFFFFF) == kOkay,
+                "COMMIT in cycle %llu refused", (unsigned long long)commit_cycle);
+  harness.check(harness.read(kRegCommitStatus) == kCommitPending,
+                "COMMIT_STATUS not pending after COMMIT");
+  harness.check(harness.read(kRegCommit) == 0, "COMMIT does not read as zero while pending");
+  for (const auto& [address, value] : shadows) {
+    harness.check(harness.read(address) == value, "shadow 0x%04x lost while pending", address);
+    harness.check(harness.write(address, value ^ 1) == kSlvErr,
+                  "shadow 0x%04x written while pending", address);
+  }
+  for (uint32_t address : {kRegTableData0, kRegTableData0 + 12, kRegTableIndex, kRegTableCommand,
+                           kRegCommit}) {
+    uint32_t before = harness.read(address);
+    harness.check(harness.write(address, 0x101) == kSlvErr, "0x%04x written while pending",
+                  address);
+    harness.check(harness.read(address) == before, "refused write changed 0x%04x", address);
+  }
+  harness.check(harness.write(kRegIrqEnable, kIrqRedDrop) == kOkay,
+                "IRQ_ENABLE refused while pending");
+  harness.check(harness.read(kRegIrqEnable) == kIrqRedDrop, "IRQ_ENABLE write lost while pending");
+  harness.write(kRegIrqEnable, 0);
+  harness.check(harness.write(kRegStatIndex, 5) == kOkay, "STAT_INDEX refused while pending");
+  harness.check(harness.read(kRegStatIndex) == 5, "STAT_INDEX write lost while pending");
+  harness.write(kRegStatIndex, 0);
+  harness.check_pass_edge(frame_start);
+  for (const auto& [address, value] : shadows) {
+    harness.check(harness.read(address) == value, "shadow 0x%04x changed by the apply", address);
+  }
+
+  // Put the reset values back in the shadows, and let the table commits below apply them.
+  for (const auto& [address, value] : resets) {
+    harness.check(harness.write(address, value) == kOkay, "restoring shadow 0x%04x refused",
+                  address);
+    harness.check(harness.read(address) == value, "shadow 0x%04x reads back wrong", address);
   }
 
   // BYTE STROBES
@@ -398,6 +484,8 @@ int test_regs(Harness& harness) {
                       index, row.word[3], row.word[2], row.word[1], row.word[0]);
         continue;
       }
+      if (table_staged(table)) continue;
+
       // VLAN patterns keep their policer inside the build, and refusals are tested below.
       Row patterns[] = {all_ones(), random_row(random)};
       Row expected;
@@ -429,6 +517,59 @@ int test_regs(Harness& harness) {
                     "%s index %u accepted", info.name, index);
     }
   }
+
+  // STAGED TABLES
+  // A staged row waits in the queue, so table reads return the active row
+  // until the apply. Terminal rows follow later, once no map grants the IDs
+  // that the profile rows enable.
+  struct StagedRow {
+    int table;
+    uint32_t index;
+    Row active;
+  };
+  std::vector<StagedRow> staged;
+  for (int table = 0; table < kTableCount; table++) {
+    if (!table_staged(table) || table == kTableTerminal) continue;
+    for (uint32_t index : indices_of(table, sizes)) staged.push_back({table, index, Row()});
+  }
+  char row_text[40];
+  char expected_row_text[40];
+  for (int round = 0; round < 3; round++) {
+    std::vector<Row> patterns;
+    for (StagedRow& row : staged) {
+      Row pattern = round == 0 ? all_ones() : round == 1 ? random_row(random) : Row();
+      if (round == 1 && row.table == kTableProfile) pattern.set(122, 1, 0);
+      patterns.push_back(pattern);
+      harness.check(harness.table_write(row.table, row.index, pattern) == kOkay,
+                    "%s row %u staging refused", table_info(row.table).name, row.index);
+    }
+    uint32_t status = harness.read(kRegStatus);
+    harness.check(!(status & (kStatusTableBusy | kStatusTableError)),
+                  "STATUS reads 0x%x after staging", status);
+    uint32_t commit_status = harness.read(kRegCommitStatus);
+    harness.check(commit_status == uint32_t(staged.size()) << kCommitRowsShift,
+                  "COMMIT_STATUS reads 0x%x with %zu rows staged", commit_status, staged.size());
+    for (const StagedRow& row : staged) {
+      Row seen = harness.table_read(row.table, row.index);
+      harness.check(seen == row.active, "%s row %u changed before its apply",
+                    table_info(row.table).name, row.index);
+    }
+
+    harness.commit_and_wait();
+    for (size_t i = 0; i < staged.size(); i++) {
+      StagedRow& row = staged[i];
+      if (table_row_accepted(row.table, patterns[i], sizes)) {
+        row.active = patterns[i].masked(table_read_mask(row.table));
+      }
+      if (row.table == kTablePolicerConfig) row.active.set(120, 8, 0);
+      Row seen = harness.table_read(row.table, row.index);
+      print_row(row_text, seen);
+      print_row(expected_row_text, row.active);
+      harness.check(seen == row.active, "%s row %u reads %s after the apply, expected %s",
+                    table_info(row.table).name, row.index, row_text, expected_row_text);
+    }
+  }
+
   for (uint32_t table = kTableCount; table < 16; table++) {
     harness.write(kRegTableIndex, 0);
     harness.check(harness.write(kRegTableCommand, table) == kSlvErr, "table %u read accepted", table);
@@ -481,7 +622,8 @@ int test_regs(Harness& harness) {
   }
   harness.table_write(kTableVlan, 300, Row());
 
-  // The scaling owner refuses Up <= Lo with a table error and keeps the old row.
+  // The scaling owner refuses Up <= Lo with a table error and keeps the old
+  // row. The rows go through one apply in order, and the last one is refused.
   struct Scaling {
     uint32_t lower;
     uint32_t upper;
@@ -495,19 +637,40 @@ int test_regs(Harness& harness) {
     harness.check(harness.table_write(kTableGroupScaling, 6, written) == kOkay,
                   "group scaling row Lo %u Up %u answered SLVERR", scaling.lower, scaling.upper);
     uint32_t status = harness.read(kRegStatus);
-    harness.check(bool(status & kStatusTableError) == refused,
-                  "STATUS 0x%x after group scaling row Lo %u Up %u", status, scaling.lower,
-                  scaling.upper);
+    harness.check(!(status & kStatusTableError), "STATUS 0x%x after staging Lo %u Up %u", status,
+                  scaling.lower, scaling.upper);
     if (!refused) scaling_kept = written;
-    Row row = harness.table_read(kTableGroupScaling, 6);
-    print_row(seen_text, row);
-    print_row(expected_text, scaling_kept);
-    harness.check(row == scaling_kept, "group scaling row 6 reads %s after Lo %u Up %u, expected %s",
-                  seen_text, scaling.lower, scaling.upper, expected_text);
-    harness.check(!(harness.read(kRegStatus) & kStatusTableError),
-                  "table_error not cleared by the next command");
   }
+  harness.commit_and_wait();
+  uint32_t scaling_status = harness.read(kRegStatus);
+  harness.check(scaling_status & kStatusTableError,
+                "STATUS 0x%x after an apply whose last group scaling row was refused",
+                scaling_status);
+  Row scaling_seen = harness.table_read(kTableGroupScaling, 6);
+  print_row(seen_text, scaling_seen);
+  print_row(expected_text, scaling_kept);
+  harness.check(scaling_seen == scaling_kept,
+                "group scaling row 6 reads %s after the apply, expected %s", seen_text,
+                expected_text);
+  harness.check(!(harness.read(kRegStatus) & kStatusTableError),
+                "table_error not cleared by the next command");
+
+  // A replayed terminal write clears the row whatever its data.
   harness.table_write(kTableGroupScaling, 6, Row());
+  std::vector<uint32_t> terminals = indices_of(kTableTerminal, sizes);
+  for (uint32_t index : terminals) {
+    harness.check(harness.table_write(kTableTerminal, index, all_ones()) == kOkay,
+                  "terminal row %u staging refused", index);
+  }
+  harness.commit_and_wait();
+  for (uint32_t index : terminals) {
+    Row seen = harness.table_read(kTableTerminal, index);
+    print_row(seen_text, seen);
+    harness.check(seen == Row(), "terminal row %u reads %s after a replayed write", index,
+                  seen_text);
+  }
+  harness.check(harness.table_read(kTableGroupScaling, 6) == Row(),
+                "group scaling row 6 not cleared");
 
   // INTERRUPTS
   // An untagged frame takes default VID 0, which the cleared membership row

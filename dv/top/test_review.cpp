@@ -16,15 +16,6 @@ namespace {
 constexpr uint32_t kWordsPerMinimumFrame = 16;
 constexpr uint32_t kReserveAtReset = 768;
 
-FrameSpec tagged(int vid, uint32_t length, int terminal) {
-  FrameSpec spec;
-  spec.format = TagFormat::Dot1q;
-  spec.vid = vid;
-  spec.length = length;
-  spec.terminal = terminal;
-  return spec;
-}
-
 std::vector<int> vid_range(int first, int count) {
   std::vector<int> vids;
   for (int i = 0; i < count; i++) vids.push_back(first + i);
@@ -65,7 +56,7 @@ int test_yellow_flood(Harness& harness) {
   constexpr int kFloodFrames = 2100;  // per port, yellow only
   constexpr int kGreenFrames = 800;   // per port, every fourth green
 
-  harness.set_watchdog(330000);
+  harness.set_watchdog(370000);
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
@@ -90,6 +81,7 @@ int test_yellow_flood(Harness& harness) {
                     : policer_row(0, kRateUnlimited, 0, kBurstMax, false, false, true);
     harness.table_write(kTablePolicerConfig, uint32_t(i), row);
   }
+  harness.commit_and_wait();
   uint32_t reserve = harness.read(kRegReserveCells);
   harness.check(reserve == kReserveAtReset, "RESERVE_CELLS expected its reset value %u, seen %u",
                 kReserveAtReset, reserve);
@@ -168,12 +160,13 @@ int test_head_meets_admit(Harness& harness) {
   constexpr uint32_t kQueueThreshold = 1600;
   constexpr uint32_t kCellRoom = 14;
 
-  harness.set_watchdog(160000);
+  harness.set_watchdog(240000);
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
   setup.vids = {kVid};
   open_setup(harness, setup);
+  harness.commit_and_wait();
   std::mt19937& random = harness.random();
 
   int seen[kOffsets] = {};
@@ -189,6 +182,7 @@ int test_head_meets_admit(Harness& harness) {
       harness.table_write(kTableQueueAdmission, 0,
                           queue_admission_row(15, 15, kThresholdMax, kThresholdMax));
       harness.write(kRegReserveCells, uint32_t(harness.sizes().num_cells) - kCellRoom);
+      harness.commit_and_wait();
     }
     harness.run(16);
 
@@ -239,7 +233,6 @@ int test_head_meets_admit(Harness& harness) {
       }
       check_admit_drops(harness, "after a meeting");
     }
-    harness.write(kRegReserveCells, kReserveAtReset);
   }
   check_counters(harness);
 
@@ -263,7 +256,7 @@ int test_runt_flood(Harness& harness) {
   constexpr uint64_t kFloodWords = 21000;  // per port, back to back
   constexpr uint64_t kSpareReturn = 64;
 
-  harness.set_watchdog(100000);
+  harness.set_watchdog(140000);
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
@@ -271,6 +264,7 @@ int test_runt_flood(Harness& harness) {
   setup.policers = 4;
   setup.queues = 4;
   open_setup(harness, setup);
+  harness.commit_and_wait();
   std::mt19937& random = harness.random();
 
   std::vector<uint32_t> runts(size_t(ports), 0);
@@ -357,7 +351,7 @@ int test_vlan_write_race(Harness& harness) {
   constexpr int kMaximumRounds = 64;
   constexpr uint32_t kLeadIdle = 24;
 
-  harness.set_watchdog(60000);
+  harness.set_watchdog(100000);
   harness.reset();
   int ports = harness.sizes().num_ports;
   OpenSetup setup;
@@ -372,6 +366,7 @@ int test_vlan_write_race(Harness& harness) {
   Row invalid_row = vlan_row(1, 1, 1, 6, false, true);
   invalid_row.set(30, 1, 0);
   harness.table_write(kTableVlan, kVid, valid_rows[0]);
+  harness.commit_and_wait();
   bool valid = true;
 
   int hits[2][4] = {};  // [becomes valid][S - W - 1]

@@ -22,15 +22,6 @@ constexpr uint64_t kBytesPerCycle = uint64_t(1) << 32;
 constexpr uint32_t kLargeDemand = 1000000;  // words
 constexpr uint64_t kDeadlineCap = 38280;
 
-FrameSpec stat_frame(int vid, uint32_t length, int terminal) {
-  FrameSpec spec;
-  spec.format = TagFormat::Dot1q;
-  spec.vid = vid;
-  spec.length = length;
-  spec.terminal = terminal;
-  return spec;
-}
-
 // Snapshot window: STAT_INDEX, STAT_CMD and STAT_DATA0 to STAT_DATA11.
 // Accesses bypass the register model, which does not follow the counters.
 class StatWindow {
@@ -210,6 +201,7 @@ int test_stats_vlan(Harness& harness) {
   }
   harness.table_write(kTableQueueAdmission, 1, queue_admission_row(0, 0, 0, 0));
   harness.table_write(kTableQueueScheduling, 1, scheduling_row(9600, 0));
+  harness.commit_and_wait();
 
   StatWindow window(harness);
   StatsModel stats;
@@ -221,7 +213,7 @@ int test_stats_vlan(Harness& harness) {
   for (int p = 0; p < ports; p++) {
     for (int i = 0; i < 700; i++) {
       int choice = int(random() % 20);
-      FrameSpec spec = stat_frame(counted_vids[random() % 7], 64, int(random() % 4));
+      FrameSpec spec = tagged(counted_vids[random() % 7], 64, int(random() % 4));
       if (choice == 0) {
         spec.vid = 207;  // no valid row
       } else if (choice == 1) {
@@ -239,7 +231,7 @@ int test_stats_vlan(Harness& harness) {
       } else if (choice == 5) {
         spec.format = TagFormat::Untagged;  // the terminal default, VID 200
       } else if (choice == 6) {
-        FrameSpec cut = stat_frame(208, 200, 0);
+        FrameSpec cut = tagged(208, 200, 0);
         cut.id = next_frame_id();
         FramerItem open_frame = frame_item(cut, build_frame(cut, random), 0);
         open_frame.words.resize(8);
@@ -253,7 +245,7 @@ int test_stats_vlan(Harness& harness) {
 
   // Every frame on one VLAN.
   for (int p = 0; p < ports; p++) {
-    for (int i = 0; i < 500; i++) ids.push_back(send_frame(harness, p, stat_frame(210, 64, p)));
+    for (int i = 0; i < 500; i++) ids.push_back(send_frame(harness, p, tagged(210, 64, p)));
   }
   harness.wait_until([&] { return harness.traffic_idle(); }, 400000, "the framers");
   drain(harness);
@@ -319,6 +311,7 @@ int test_stats_race(Harness& harness) {
   stat_policers(harness);
   harness.table_write(kTableVlan, 220, vlan_row(0, 0, 0, 0, false, false));
   harness.table_write(kTableVlan, 221, vlan_row(4, 0, 0, 0, false, false));
+  harness.commit_and_wait();
 
   StatWindow window(harness);
   StatsModel stats;
@@ -342,7 +335,7 @@ int test_stats_race(Harness& harness) {
     std::map<uint64_t, int> hits;
     for (int p = 0; p < active; p++) {
       for (int i = 0; i < 1200; i++) {
-        ids.push_back(send_frame(harness, p, stat_frame(vid, 64, int(random() % 4))));
+        ids.push_back(send_frame(harness, p, tagged(vid, 64, int(random() % 4))));
       }
     }
     harness.run(200);
@@ -550,6 +543,7 @@ int test_stats_grant(Harness& harness) {
 
   // Distinct deadlines, so each port's charges can be met on their own.
   for (int p = 0; p < ports; p++) bench.write_port(p, kPortDeadline, 33000 + 400 * uint32_t(p));
+  bench.commit();
   bench.run_to(3, 37000);
   uint32_t pass = bench.read_pass_cycles();
   printf("PASS_CYCLES %u\n", pass);
@@ -589,12 +583,16 @@ int test_stats_grant(Harness& harness) {
       bench.model().expect_selection(entry.port, frame, Selection::Either);
     }
   }
+  bench.commit();
   auto restore_deadlines = [&](uint64_t frame) {
+    bool restored = false;
     for (const Late& entry : late) {
       if (entry.last_frame == frame) {
         bench.write_port(entry.port, kPortDeadline, 33000 + 400 * uint32_t(entry.port));
+        restored = true;
       }
     }
+    if (restored) bench.commit();
   };
 
   // Commands aimed at one charge of each port, from four cycles before it to three after.

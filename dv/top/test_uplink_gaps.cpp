@@ -17,15 +17,6 @@ namespace {
 constexpr double kPaceRate25g = 658436.0 / 65536.0;  // bytes per cycle
 constexpr double kClockHz = 311.04e6;
 
-FrameSpec tagged_frame(int vid, uint32_t length, int terminal) {
-  FrameSpec spec;
-  spec.format = TagFormat::Dot1q;
-  spec.vid = vid;
-  spec.length = length;
-  spec.terminal = terminal;
-  return spec;
-}
-
 // Cycles between frame starts when the pacer alone limits the uplink.
 double line_rate_gap(uint32_t length) { return double(length + 20) / kPaceRate25g; }
 
@@ -120,6 +111,7 @@ int test_uplink_gapless(Harness& harness) {
   int ports = harness.sizes().num_ports;
   open_ports(harness, 70, 9600);
   harness.write(kRegUplink, 1);
+  harness.commit_and_wait();
   harness.uplink().set_mode(ReadyMode::Always);
   StartLog log(harness);
   std::mt19937& random = harness.random();
@@ -131,7 +123,7 @@ int test_uplink_gapless(Harness& harness) {
   for (uint32_t length = shortest; length <= longest; length++) {
     for (int p = 0; p < ports; p++) {
       for (int i = 0; i < frames_per_length; i++) {
-        send_frame(harness, p, tagged_frame(70, length, int(random() % 4)));
+        send_frame(harness, p, tagged(70, length, int(random() % 4)));
       }
     }
   }
@@ -170,7 +162,7 @@ int test_uplink_gapless(Harness& harness) {
     for (int i = 0; i < 120; i++) {
       uint32_t length = random() % 10 == 0 ? 9000 + random() % 601 : 64 + random() % 67;
       jumbo += length >= 9000 ? 1 : 0;
-      send_frame(harness, p, tagged_frame(70, length, int(random() % 4)));
+      send_frame(harness, p, tagged(70, length, int(random() % 4)));
     }
   }
   harness.wait_until([&] { return harness.traffic_idle(); }, 400000, "the framers");
@@ -215,6 +207,7 @@ int test_reclaim_stress(Harness& harness) {
   harness.table_write(kTableVlan, 81, vlan_row(0, 1, 1, 0, false, false));
   harness.table_write(kTableQueueAdmission, 1, queue_admission_row(0, 0, 0, 0));
   harness.table_write(kTableQueueScheduling, 1, scheduling_row(9600, 0));
+  harness.commit_and_wait();
   std::mt19937& random = harness.random();
   uint64_t sent = 0;
   uint64_t bad = 0;
@@ -228,7 +221,7 @@ int test_reclaim_stress(Harness& harness) {
       int count = chains ? (round == ports ? 16 : 4) : 600;
       for (int i = 0; i < count; i++) {
         uint32_t length = round == ports ? 256 + random() % 9345 : 9600;
-        FrameSpec spec = tagged_frame(chains ? 80 : 81, chains ? length : 64, int(random() % 4));
+        FrameSpec spec = tagged(chains ? 80 : 81, chains ? length : 64, int(random() % 4));
         spec.fcs_error = chains;
         send_frame(harness, p, spec);
         sent++;
@@ -246,6 +239,7 @@ int test_reclaim_stress(Harness& harness) {
 
   // Truncations: no reserve and a stalled uplink until the free lists run dry.
   harness.write(kRegReserveCells, 0);
+  harness.commit_and_wait();
   harness.model().set_truncation_possible(true);
   harness.uplink().set_mode(ReadyMode::Stalled);
   uint64_t before_out = harness.uplink().frames_out();
@@ -255,7 +249,7 @@ int test_reclaim_stress(Harness& harness) {
     for (int p = 0; p < ports; p++) {
       bool fcs = random() % 3 == 0;
       uint32_t length = fcs ? 2000 + random() % 7600 : (random() % 2 ? 64 : 1000 + random() % 8600);
-      FrameSpec spec = tagged_frame(80, length, int(random() % 4));
+      FrameSpec spec = tagged(80, length, int(random() % 4));
       spec.fcs_error = fcs;
       send_frame(harness, p, spec);
       cells += (length + 127) / 128;

@@ -11,6 +11,7 @@ TOP_TESTS += top-line-rate top-line-rate-one-context
 TOP_TESTS += top-policer-rewrite top-tags top-errors top-truncation top-uplink top-uplink-rate top-reset
 TOP_TESTS += top-random-1 top-random-2 top-random-config-3 top-random-rinit-4
 TOP_TESTS += top-layout-regs top-layout-random
+TOP_TESTS += top-commit-policer top-commit-uplink-rate
 
 .PHONY: top-build top-layout-build
 
@@ -57,3 +58,7 @@ top-layout-regs: $(TOP_LAYOUT_BUILD)/Vtop
 	$(TOP_RUN) +test=regs +seed=1
 top-layout-random: $(TOP_LAYOUT_BUILD)/Vtop
 	$(TOP_RUN) +test=random_short +seed=5 $(call SIM_RANDOM_INIT,5)
+top-commit-policer: $(TOP_BUILD)/Vtop
+	$(TOP_RUN) +test=commit_policer +seed=1
+top-commit-uplink-rate: $(TOP_BUILD)/Vtop
+	$(TOP_RUN) +test=commit_uplink_rate +seed=1

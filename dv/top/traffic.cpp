@@ -1,5 +1,6 @@
 #include "traffic.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "harness.h"
@@ -11,6 +12,44 @@ uint64_t send_frame(Harness& harness, int port, FrameSpec spec, uint32_t idle_be
   std::vector<uint8_t> bytes = build_frame(spec, harness.random());
   harness.framer(port).send(frame_item(spec, bytes, idle_before));
   return spec.id;
+}
+
+// FRAMES AT CHOSEN CYCLES
+FrameTimer::FrameTimer(Harness& harness)
+    : harness_(harness), next_free_(size_t(harness.sizes().num_ports), 0) {
+  if (!harness.traffic_idle()) {
+    harness.fail(harness.cycle(), "frames to be timed behind words already queued");
+  }
+}
+
+uint64_t FrameTimer::next_free(int port) const {
+  if (!harness_.framer(port).busy()) return std::max(next_free_[port], harness_.cycle());
+  return next_free_[port];
+}
+
+// An idle framer takes an item in the next cycle simulated and waits its idle
+// cycles from there. A busy one takes it in the cycle after its last word.
+uint64_t FrameTimer::send_ending(int port, FrameSpec spec, uint64_t end_cycle) {
+  uint64_t words = (spec.length + 3) / 4;
+  uint64_t start = end_cycle + 1 - words;
+  uint64_t free = next_free(port);
+  if (harness_.framer(port).rate_low() || end_cycle + 1 < words || start < free) {
+    harness_.fail(harness_.cycle(), "port %d cannot end a %u-byte frame in cycle %llu, it is "
+                  "free from cycle %llu", port, spec.length, (unsigned long long)end_cycle,
+                  (unsigned long long)free);
+    return 0;
+  }
+  next_free_[port] = end_cycle + 1;
+  return send_frame(harness_, port, spec, uint32_t(start - free));
+}
+
+// COMMIT
+void wait_applied(Harness& harness) {
+  RegisterModel& registers = harness.registers();
+  while (registers.commit_armed() || registers.commit_pending(harness.cycle()) ||
+         harness.cycle() <= harness.last_apply_pass_start()) {
+    harness.step();
+  }
 }
 
 bool drain(Harness& harness, uint64_t limit) {

@@ -21,6 +21,8 @@ void UplinkMac::reset() {
   held_ = false;
   gap_in_frame_ = false;
   pacer_credit_ = 0;
+  allowed_ = false;
+  paced_starts_.clear();
   line_credit_ = 0;
   last_admit_by_queue_.clear();
 }
@@ -85,9 +87,18 @@ void UplinkMac::sample(Vask_top* top, uint64_t cycle) {
     harness_.fail(cycle, "first beat presented with pacer credit %.3f bytes, expected it not negative",
                   double(pacer_credit_) / 65536.0);
   }
+  if (!in_frame_ && !allowed_ && pacer_credit_ >= 0) {
+    allowed_ = true;
+    allowed_cycle_ = cycle;
+  }
   if (tvalid && tready_ && !in_frame_) {
     Frame* next = exact && !harness_.model().selected().empty() ? harness_.model().selected().front() : nullptr;
     if (next != nullptr) debit = int64_t(next->length + 20) << 16;
+    if (next != nullptr && record_starts_) {
+      paced_starts_.push_back({cycle, allowed_ ? allowed_cycle_ : cycle, next->select_cycle,
+                               next->length});
+    }
+    allowed_ = false;
   }
   pacer_credit_ = std::min(pacer_credit_ + rate - debit, rate);
 

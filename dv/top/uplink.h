@@ -15,6 +15,14 @@ class Harness;
 
 enum class ReadyMode { Always, LineRate, Random, Stalled };
 
+// A first beat with the cycle from which the pacer allowed it.
+struct PacedStart {
+  uint64_t cycle = 0;
+  uint64_t allowed_cycle = 0;  // first cycle after the last frame with credit not negative
+  uint64_t select_cycle = 0;
+  uint32_t length = 0;
+};
+
 // MAC on the uplink: applies backpressure and checks every frame that leaves.
 class UplinkMac {
  public:
@@ -41,6 +49,10 @@ class UplinkMac {
   const Frame* current_frame() const { return expected_; }  // null when the model cannot name it
   uint64_t gap_cycles() const { return gap_cycles_; }
   uint64_t frames_with_gaps() const { return frames_with_gaps_; }
+  // Every first beat of a frame the model names, while recording is on.
+  void record_starts(bool record) { record_starts_ = record; }
+  const std::vector<PacedStart>& paced_starts() const { return paced_starts_; }
+  void clear_starts() { paced_starts_.clear(); }
 
  private:
   void finish_frame(uint64_t cycle);
@@ -63,6 +75,10 @@ class UplinkMac {
   bool held_last_ = false;
 
   int64_t pacer_credit_ = 0;  // bytes, 16 fractional bits
+  bool allowed_ = false;
+  uint64_t allowed_cycle_ = 0;
+  bool record_starts_ = false;
+  std::vector<PacedStart> paced_starts_;
 
   uint64_t frames_out_ = 0;
   uint64_t bytes_out_ = 0;
