@@ -30,7 +30,9 @@ Plan review
        accounted cells, reports used from the next frame, selection at a fixed
        point after the previous first beat.
      - ``top-random-1``, ``top-random-2``, ``top-random-config-3``,
-       ``top-random-rinit-4``, ``top-grant-report-collision``
+       ``top-random-rinit-4``, ``top-grant-report-collision``,
+       ``top-commit-pass-start`` (a 4,288-cycle apply before the pass),
+       ``top-modes-random-1``, ``top-modes-random-2`` (commits in mid-traffic)
    * - R2
      - The service interval gated every class, so one ID with interval 2 left
        every other map empty and aligned intervals clipped the same IDs in
@@ -59,7 +61,8 @@ Plan review
      - Ops match contexts at issue; the newest older op's rates and time feed
        the multiplier and its buckets are forwarded at the add stage.
      - ``unit-pol-hazard``, ``unit-pol-random``, ``top-policer-rewrite``,
-       ``top-random-config-3``
+       ``top-random-config-3``, ``top-commit-policer`` (rates rewritten by
+       commits in both directions with frames on all four ports)
    * - R5
      - Traffic-monitoring estimates collapsed under load because the framer
        strips encapsulation words that the grant paid for.

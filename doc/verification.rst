@@ -128,14 +128,16 @@ test                          what it checks                                    
                               rows with ``Up <= Lo`` (response, ``table_error``, row kept),
                               empty drift and ranging queues, counter snapshots of unused
                               rows, counter rows out of range, a counter command and an
-                              index write while ``stat_busy`` is set
+                              index write while ``stat_busy`` is set, shadow read-back across
+                              an apply, staged tables written in three applies
 ``top-regs-rinit``            the same from a random initial state                             control state is reset
 ``top-line-rate``             four ports of back-to-back 64-byte frames over 64 contexts,      line-rate target
                               every frame decided, measured decisions per second
 ``top-line-rate-one-context`` the same with every frame on one context and red drops           line-rate target, R4
 ``top-policer-rewrite``       frames on all four ports in consecutive slots of one context     R4, policer forwarding
-                              while its row is rewritten up and down, colors seen in DEI,
-                              policer state rows against the model
+                              while its row is rewritten up and down through staged rows and
+                              commits, every rewrite's ``M`` two cycles before a frame op,
+                              colors seen in DEI, policer state rows against the model
 ``top-tags``                  802.1Q, 802.1ad S+C and S only, untagged, unknown TPID,          parsing, membership,
                               membership misses, empty ranges, invalid VLAN rows, PCP          classification
                               re-mark, oversize, jumbo frames with ``MAX_LENGTH`` 9,600
@@ -152,12 +154,14 @@ test                          what it checks                                    
 ``top-uplink-rate``           one backlogged queue of 64-byte frames with ``tready`` always    pacer rate
                               high, mean spacing of frame starts against 8.36 cycles at
                               25 Gb/s and 20.90 cycles at 10 Gb/s
-``top-reset``                 reset in mid-traffic with accesses in flight, then a frame and   reset behaviour
-                              an access in cycle 0, then checked traffic
+``top-reset``                 reset in mid-traffic with accesses in flight and a commit        reset behaviour
+                              armed, then a frame and an access in cycle 0, registers and
+                              ``COMMIT_STATUS`` at reset values, then checked traffic
 ``top-random-1``, ``-2``      uneven port arrivals (back to back, sparse, low rate), random    R1
                               ``tready``, finite policers and tight admission, queue and
                               delimiter reports between frame words, exact check
-``top-random-config-3``       the same with policer and VLAN rows rewritten in mid-traffic     R1, R4
+``top-random-config-3``       the same with VLAN rows rewritten and policer rows committed     R1, R4
+                              in mid-traffic
 ``top-random-rinit-4``        the same from a random initial state                             R1
 ``top-layout-regs``           the register test on the layout build                            layout build
 ``top-layout-random``         a short random test on the layout build                          layout build
@@ -206,8 +210,8 @@ test                          result  note
 ``top-errors``                PASS
 ``top-truncation``            PASS
 ``top-uplink``                PASS
-``top-uplink-rate``           FAIL    64-byte frames leave 9.99 cycles apart at 25 Gb/s
-                                      against 8.36, never closer than 9 cycles
+``top-uplink-rate``           PASS    64-byte frames 8.36 cycles apart at 25 Gb/s and 20.90
+                                      at 10 Gb/s
 ``top-reset``                 PASS
 ``top-random-1``, ``-2``      PASS
 ``top-random-config-3``       PASS
@@ -220,9 +224,8 @@ test                          result  note
                                       that fits only once the head is released
 ``top-runt-flood``            PASS    4,608 runts, 343 good frames out
 ``top-vlan-write-race``       PASS
-``top-layout-policer-index``  FAIL    every refused row gets SLVERR and stays unchanged, and
-                                      511 is accepted, but ``STATUS.table_error`` stays low
-                                      after a refusal
+``top-layout-policer-index``  PASS    every refused row gets SLVERR and stays unchanged, 511
+                                      is accepted, ``STATUS.table_error`` as it was
 ============================= ======= ========================================================
 
 Earlier runs found three faults that are now fixed: ``IRQ_ENABLE`` kept bits
@@ -285,12 +288,14 @@ port's framer. By default every terminal's delimiter is found on its expected
 word and presented two words later. A test can shift it, drop it for a range
 of frames, or place any queue or delimiter report on a given cycle.
 
-Configuration written by the grant tests lands between frame cycle 31,000
-and the end of the frame, so every pass sees a settled configuration. The one
-exception is ``top-grant-all-ids``, which writes 2,048 profiles as fast as the
-bus allows. A map whose pass overlapped a profile write is checked there for
-its invariants only, and its burst signals are checked against the records
-that were handed over.
+Configuration written by the grant tests is staged and committed. The bench
+commits when the queue is full or when the next row would make the replay
+longer than 4,000 cycles (the default ``DEADLINE`` less the 30,000-cycle pass
+target), so an apply never puts a full map at risk. The model runs the pass
+of a frame from its cycle ``P``, which the register model reports for every
+apply, with the registers and rows as the apply left them. A test that
+writes 2,048 profiles (``top-grant-all-ids``, ``top-grant-pass-time``) does so
+in chunks of at most 250 rows, one apply each.
 
 Reading of the specification
 ----------------------------
@@ -859,3 +864,98 @@ their points: the layout-size checkers of the policer, timeline,
 allocation engine and demand tracker, the timeline checkers of ports 1 to 3
 for the out-of-window, missing and window-edge points, and those of ports 2
 and 3 for the rate switch. ``doc/coverage.rst`` lists them.
+
+Top-level verification of the commit
+====================================
+
+Shadow registers, the staged-write queue and the apply are checked at the
+ports of ``ask_top`` through the register model. It keeps a shadow and an
+active copy of every shadowed register, the staged rows with their order, and
+the armed apply with its ``F``, its row cycles ``W_k`` and its pass start
+``P``, all computed from the write cycles of ``COMMIT`` and the staging
+writes. The harness advances it every cycle. In cycle ``F - 1`` it copies the
+shadows, and in each ``W_k`` it hands the replayed row to the frame model, the
+grant model and the drift model as a table write of that cycle. A response
+that the interface note fixes is compared exactly, and ``COMMIT_STATUS`` is
+compared in every cycle it is read. ``STATUS.table_error`` is not compared
+between ``F - 1`` and ``P``, where the note does not say in which cycle of a
+slot an owner answers.
+
+Every frame-path and grant-path test configures, commits and waits for the
+apply before the traffic that depends on it, so each commit adds up to a frame
+to its run.
+
+Tests
+-----
+
+The protocol tests are listed in ``dv/top/commit.mk`` (``make commit-test``)
+and the random mode tests in ``dv/top/modes.mk`` (``make modes-test``).
+
+============================== ================================================================ ============================
+test                           what it checks                                                   covers
+============================== ================================================================ ============================
+``top-commit-stage``           a staging write immediately followed by ``COMMIT``, the row      staging meeting ``COMMIT``
+                               replayed by that apply
+``top-commit-frame-edge``      ``COMMIT`` written in ``F - 3`` (applies at ``F``) and in        commit at the frame edge
+                               ``F - 2`` (applies a frame later), shadows and rows on both
+                               sides
+``top-commit-pending``         every kind of write while pending refused, ``IRQ_STATUS``,       writes while pending
+                               ``IRQ_ENABLE``, ``STAT_INDEX`` and ``STAT_CMD`` accepted with
+                               their effect, a write accepted in ``P``
+``top-commit-queue-full``      256 rows accepted, the 257th refused, all 256 replayed           full queue
+``top-commit-busy``            ``COMMIT`` while a table command is busy                         commit meeting a command
+``top-commit-table-read``      read commands of staged tables return the active row before      immediate reads
+                               the apply and the new row after it
+``top-commit-status-depth``    ``COMMIT_STATUS`` read in chosen cycles around every ``W_k``     queue depth
+``top-commit-scaling-error``   group scaling rows with ``Up <= Lo`` replayed between good       replayed owner error
+                               rows, ``table_error`` at the end of each slot, replay goes on
+``top-commit-shadow-effect``   ``HANDOVER_CYCLE`` seen in each frame's first grant record,      shadow copy at ``F``
+                               port enable and ``MAX_LENGTH`` seen through the drop counters
+``top-commit-reset``           reset in the middle of a replay, then an access in the first     reset during an apply
+                               cycle after reset, the queue empty and every register at its
+                               reset value
+``top-layout-commit``          the full queue on the layout build                               layout build
+``top-commit-policer``         minimum frames for one policer context on all four ports in      R4 through the commit,
+                               consecutive cycles across eight commits that raise and lower     marking and red action
+                               its rates, switch colour-blind and colour-aware and drop and
+                               re-mark, with other policer and group scaling rows before it
+                               so that ``M`` moves, and frame ops on both sides of every ``M``
+``top-commit-uplink-rate``     ``UPLINK`` switched by five commits with frames waiting across   uplink rate switch
+                               ``F``, the pacer never early and a waiting frame started as soon
+                               as its credit allows
+``top-commit-rate``            port 0 dropped to 2.48832 Gb/s by a commit in ``F - 3`` and      port rate with old maps due,
+                               raised by one in ``F - 2`` while both low-rate maps are due,      quiet window, overhead,
+                               quiet-window and overhead changes on other ports, demand mode    demand mode
+                               switched on port 3, every record, strobe, window, delimiter
+                               outcome and ``tl_framer_rate_low`` against the model
+``top-commit-pass-start``      250 profile rows and 6 group scaling rows, so ``P = F + 4,288``,  pass after an apply
+                               ``PASS_CYCLES`` raised by exactly that, ``COMMIT_STATUS`` in
+                               the replay, and maps that miss the deadline falling back
+``top-modes-random-1``, ``-2`` 14 frames of Ethernet frames, reports, delimiters and handover   every run-time mode with
+                               on four ports while random commits change port rate, demand      traffic
+                               mode, marking, red action, uplink rate, quiet window,
+                               overhead, thresholds and profile words, committed right after
+                               staging, in ``F - 3``, in ``F - 2`` or a frame later; every
+                               color, admission, uplink frame, record, strobe, window and
+                               outcome against the models
+============================== ================================================================ ============================
+
+The random mode tests end every Ethernet frame by frame cycle 30,300, so no
+frame is in progress at an apply, which is the one case the interface note
+leaves free. They do not change ``MAX_LENGTH`` or ``HANDOVER_CYCLE``, clear
+terminals or fill the queue, which the protocol tests above do. Their
+congestion scales fall strictly between 0 and 65,536 in only a few maps per
+seed (0 to 10 group maps), so scaling between the thresholds after a commit
+is checked mostly by ``top-grant-congestion``.
+
+Status
+------
+
+Every test above passes on the design as of this note. ``top-commit-pass-start``
+saw three of the four ports fall back after the 4,288-cycle apply, and
+``top-modes-random-1`` made 11 commits (3 in ``F - 3``, 2 in ``F - 2``, one
+left for a later frame and one empty) with 48 rows replayed and 72 maps
+compared. While the grant tests were moved to the commit, the grant model
+was found to take delimiter reports presented in the outcome's own cycle
+``T``, one cycle later than the interface note allows. It now stops at
+``T - 1``, and every grant test passes with it.

@@ -115,6 +115,13 @@ Grant path:
 Control:
 - AXI4-Lite with all five channels, indirect access to every table over one
   configuration bus, per-port drop counters and interrupts.
+- Shadow registers and a 256-row staged-write queue for the policer, profile,
+  group scaling and terminal tables. Writing `COMMIT` applies them at the next
+  frame start: the shadows are copied in one cycle and the staged rows are
+  replayed in fixed slots before the allocation pass starts. Port rate,
+  quiet window, burst overhead, uplink rate, demand mode, marking, red action,
+  thresholds and profiles all change this way, and maps built at an old port
+  rate are still honoured at it.
 - 64-bit green, yellow and red byte and frame counters for every VLAN, and
   granted-word and granted-frame counters for every allocation ID, read as a
   whole-row snapshot through an index window, with an optional clear.
@@ -141,7 +148,7 @@ Control:
 | item | reason |
 |---|---|
 | Setup timing of the full build | `make synth` misses the clock by 46 ps on the demand read path (slot select and forwarding into `dem_map_demand`) after two repair runs; the layout build meets it by 13 ps. The path did not change in the last run and had 290 ps of slack in the run before, so the tool's result moves between runs. Hold timing and the fast corner are not run |
-| Shadow registers, commit at a frame boundary and run-time mode switches through it | not built; register and table writes take effect at once |
+| Pass time after a large apply | the pass of a frame with a commit starts after the replay, 16 cycles per staged row and 48 per group scaling row, and the pass time target counts from frame start. A 4,288-cycle apply ends the pass 4,288 cycles later (`top-commit-pass-start`). A full queue of 256 group scaling rows (12,288 cycles) before the longest pass of `unit-dba-worst` (20,517 cycles) would end near cycle 32,800, past the 30,000-cycle target and close to the default `DEADLINE`; this case is not run. Firmware that keeps each apply under 4,000 cycles, as the grant tests do, stays within the target |
 | Review cases C1, C2, C5, C6, C8, C13, C14 and C15 (see the design review note) | not fixed: a clipped poll holds its terminal's overhead and is not carried over, used words are counted by each Ethernet frame's first word, the monitoring probe is never scaled, the fill after a failed non-assured step is not in class order, the extension stops at the ID's maximum, the charged total wraps after about 14 s without a report, and the rotating index barely moves when few low indices are used |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
