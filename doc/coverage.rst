@@ -68,18 +68,18 @@ read again with ``make coverage-report``. Each unit was measured from its own
 unit tests (named below) together with every top-level test that was run.
 ``top-grant-intervals-assured`` is left out of the target, because it alone
 runs 2.8 million cycles of the whole block, so its lines are not counted. The
-whole step took about 17 minutes on an 8-core machine.
+whole step took about 20 minutes on an 8-core machine.
 
 ======== ============================== ================= =================
 unit     unit tests                     lines             branches
 ======== ============================== ================= =================
 buf      ``unit-buf*``                  247/247 (100%)    120/120 (100%)
 cls      ``unit-cls*``                  109/109 (100%)    36/36 (100%)
-csr      ``unit-csr*``                  401/401 (100%)    176/176 (100%)
+csr      ``unit-csr*``                  468/468 (100%)    204/204 (100%)
 dba      ``unit-dba-*``                 799/801 (99.8%)   333/337 (98.8%)
 dem      ``unit-mapdem-dem*``           370/370 (100%)    127/128 (99.2%)
 ing      ``unit-ing-*``                 360/360 (100%)    111/112 (99.1%)
-map      ``unit-mapdem-map*``           275/276 (99.6%)   76/77 (98.7%)
+map      ``unit-mapdem-map*``           281/282 (99.6%)   80/81 (98.8%)
 pol      ``unit-pol-*``                 231/231 (100%)    106/107 (99.1%)
 qm       ``unit-qmsch-*``               285/285 (100%)    125/125 (100%)
 ram      all                            12/12 (100%)      8/8 (100%)
@@ -87,7 +87,7 @@ sch      ``unit-qmsch-*``               232/232 (100%)    109/109 (100%)
 stat     ``unit-stat-*``                227/229 (99.1%)   84/85 (98.8%)
 tl       ``unit-tl-*``                  600/600 (100%)    205/207 (99%)
 top      ``top-*``                      25/25 (100%)      none
-total                                   4173/4178 (99.9%) 1616/1627 (99.3%)
+total                                   4246/4251 (99.9%) 1648/1659 (99.3%)
 ======== ============================== ================= =================
 
 Note that a Verilator line point covers a whole block of statements and that
@@ -103,14 +103,14 @@ point                                what it is
 ``ask_dba_tally.sv:119``, ``:120``   saturation of the per-port request sums
 ``ask_dem_estimate.sv:274``          the estimate saturating at 2^32 - 1
 ``ask_ing.sv:164``                   the saturating arm of the frame word count
-``ask_map_scale.sv:149``             the default arm of the scale sequencer's case
+``ask_map_scale.sv:150``             the default arm of the scale sequencer's case
 ``ask_pol_mul.sv:87``                the saturating arm of the refill product
 ``ask_stat_grant.sv:96``             a counter command held while its own ID is charged
 ``ask_tl.sv:223``                    the clamp of ``REPORT_LAG`` to 1,024 words
 ``ask_tl_terminal.sv:103``           a fault count held at 255
 ==================================== ========================================================
 
-One of the 55 cover properties, ``cover_drift_two_events`` in the timeline
+One of the 58 cover properties, ``cover_drift_two_events`` in the timeline
 checker, was never hit: no test makes the drift outcomes of two maps meet in
 one cycle. It is listed as ``coverage-target`` in ``dv/known_failures.txt``,
 so the target reports it as a known issue.
@@ -141,7 +141,7 @@ lines                        reason
 Cover points
 ------------
 
-The checkers hold 55 cover properties, one or more per case of the test plan.
+The checkers hold 58 cover properties, one or more per case of the test plan.
 They are listed with the tests that hit them in ``doc/verification.rst``. A
 point counts the cycles in which its expression held, so a frame event counts
 once and a state such as empty free lists counts every cycle it lasts. These
@@ -150,47 +150,50 @@ are the counts of the run above, added up over every instance and build:
 ==================== ==================================== =========
 checker              point                                hits
 ==================== ==================================== =========
-``ask_buf``          ``cover_reclaim_from_ingress``       14,417
-``ask_buf``          ``cover_reclaim_from_queues``        38,248
-``ask_buf``          ``cover_chain_backlog``              13,528
-``ask_buf``          ``cover_both_lists_empty``           172,656
+``ask_buf``          ``cover_reclaim_from_ingress``       20,280
+``ask_buf``          ``cover_reclaim_from_queues``        40,247
+``ask_buf``          ``cover_chain_backlog``              13,463
+``ask_buf``          ``cover_both_lists_empty``           179,766
 ``ask_cls``          ``cover_policer_refused``            8,803
-``ask_csr``          ``cover_command_before_init``        5
-``ask_csr``          ``cover_read_with_write``            110
-``ask_dba``          ``cover_clipped_map``                75
+``ask_csr``          ``cover_command_before_init``        6
+``ask_csr``          ``cover_replay_scale_row``           610
+``ask_csr``          ``cover_queue_full``                 155,571
+``ask_csr``          ``cover_pass_after_replay``          145
+``ask_csr``          ``cover_read_with_write``            115
+``ask_dba``          ``cover_clipped_map``                98
 ``ask_dba``          ``cover_cut_in_assured_parts``       512
-``ask_dba``          ``cover_both_rounds``                195
+``ask_dba``          ``cover_both_rounds``                213
 ``ask_dba``          ``cover_round_without_weight``       24
 ``ask_dba``          ``cover_last_sweep_gives``           2,505
-``ask_dba``          ``cover_fill_gives``                 159
+``ask_dba``          ``cover_fill_gives``                 233
 ``ask_dba``          ``cover_extension``                  14
 ``ask_dem``          ``cover_report_meets_read``          342
 ``ask_dem``          ``cover_report_forwarded``           6
-``ask_dem``          ``cover_estimate_grows``             135
-``ask_dem``          ``cover_estimate_collapses``         1,686
-``ask_dem``          ``cover_used_event``                 50,967
-``ask_ing``          ``cover_truncated``                  381
-``ask_ing``          ``cover_runt``                       12,385
-``ask_ing``          ``cover_reclaim``                    6,974
-``ask_ing``          ``cover_reclaim_chain``              4,191
-``ask_map``          ``cover_scale_between``              354,037
-``ask_map``          ``cover_commit_deferred``            92
-``ask_map``          ``cover_best_effort``                12,095
-``ask_pol``          ``cover_four_slot_chain``            22,767
-``ask_pol``          ``cover_frame_behind_config``        8,275
+``ask_dem``          ``cover_estimate_grows``             162
+``ask_dem``          ``cover_estimate_collapses``         3,905
+``ask_dem``          ``cover_used_event``                 62,209
+``ask_ing``          ``cover_truncated``                  397
+``ask_ing``          ``cover_runt``                       12,649
+``ask_ing``          ``cover_reclaim``                    12,896
+``ask_ing``          ``cover_reclaim_chain``              4,140
+``ask_map``          ``cover_scale_between``              781,584
+``ask_map``          ``cover_commit_deferred``            143
+``ask_map``          ``cover_best_effort``                16,518
+``ask_pol``          ``cover_four_slot_chain``            25,072
+``ask_pol``          ``cover_frame_behind_config``        8,283
 ``ask_pol``          ``cover_elapsed_clamped``            63
-``ask_qm``           ``cover_admit_meets_pop``            4,143
-``ask_qm``           ``cover_admit_meets_last_pop``       1,251
+``ask_qm``           ``cover_admit_meets_pop``            4,502
+``ask_qm``           ``cover_admit_meets_last_pop``       1,468
 ``ask_stat``         ``cover_command_meets_update``       2,852
 ``ask_stat``         ``cover_clear_meets_update``         532
 ``ask_stat``         ``cover_clear_meets_row_neighbour``  114
-``ask_stat``         ``cover_command_phase``              11,492
-``ask_stat``         ``cover_all_ports_charge``           32,542
+``ask_stat``         ``cover_command_phase``              11,513
+``ask_stat``         ``cover_all_ports_charge``           34,483
 ``ask_stat``         ``cover_command_before_init``        4
 ``ask_stat_grant``   ``cover_charge_held``                407
-``ask_stat_grant``   ``cover_command_blocked``            4,004
+``ask_stat_grant``   ``cover_command_blocked``            4,008
 ``ask_stat_grant``   ``cover_forward_from_write``         369,452
-``ask_stat_grant``   ``cover_forward_from_last_write``    304,768
+``ask_stat_grant``   ``cover_forward_from_last_write``    304,770
 ``ask_stat_grant``   ``cover_charge_at_command``          407
 ``ask_tl``           ``cover_handover_cut``               18
 ``ask_tl``           ``cover_drift_dropped``              234
@@ -198,12 +201,12 @@ checker              point                                hits
 ``ask_tl``           ``cover_drift_pop_meets_push_full``  142
 ``ask_tl``           ``cover_ranging_dropped``            87
 ``ask_tl``           ``cover_ranging_pop_meets_push_full`` 170
-``ask_tl``           ``cover_fallback_handed``            28
-``ask_tl``           ``cover_delim_on_time``              6,584
-``ask_tl``           ``cover_delim_out_of_window``        371
-``ask_tl``           ``cover_delim_missing``              788
+``ask_tl``           ``cover_fallback_handed``            25
+``ask_tl``           ``cover_delim_on_time``              10,700
+``ask_tl``           ``cover_delim_out_of_window``        378
+``ask_tl``           ``cover_delim_missing``              804
 ``ask_tl``           ``cover_delim_on_edge``              377
-``ask_tl``           ``cover_rate_switch_due``            38
+``ask_tl``           ``cover_rate_switch_due``            49
 ==================== ==================================== =========
 
 Every point but ``cover_drift_two_events`` is hit. Like lines and branches, a
