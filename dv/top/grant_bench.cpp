@@ -6,6 +6,7 @@
 
 #include "Vask_top.h"
 #include "harness.h"
+#include "stimulus.h"
 #include "signals.h"
 
 namespace ask {
@@ -458,10 +459,7 @@ void GrantBench::write_profile(int port, int index, const Profile& profile) {
 }
 
 void GrantBench::write_group_scaling(int group, uint32_t lower, uint32_t upper) {
-  Row row;
-  row.set(0, 21, lower);
-  row.set(21, 21, upper);
-  stage_row(kTableGroupScaling, uint32_t(group), row);
+  stage_row(kTableGroupScaling, uint32_t(group), scaling_row(lower, upper));
 }
 
 void GrantBench::write_port(int port, uint32_t offset, uint32_t value) {

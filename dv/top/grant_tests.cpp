@@ -8,6 +8,7 @@
 
 #include "grant_bench.h"
 #include "harness.h"
+#include "stimulus.h"
 
 namespace ask {
 
@@ -26,10 +27,6 @@ Profile fixed_profile(int terminal, uint32_t fixed, int interval_log = 0, int ph
   profile.mode = mode;
   profile.enable = true;
   return profile;
-}
-
-uint32_t overhead_value(uint32_t guard, uint32_t preamble, uint32_t delimiter) {
-  return guard | (preamble << 8) | (delimiter << 16);
 }
 
 uint32_t window_value(uint32_t tolerance, uint32_t strobe_offset) {

@@ -152,6 +152,17 @@ Row group_admission_row(uint32_t green_thresh, uint32_t yellow_thresh) {
   return row;
 }
 
+Row scaling_row(uint32_t lower, uint32_t upper) {
+  Row row;
+  row.set(0, 21, lower);
+  row.set(21, 21, upper);
+  return row;
+}
+
+uint32_t overhead_value(uint32_t guard, uint32_t preamble, uint32_t delimiter) {
+  return guard | (preamble << 8) | (delimiter << 16);
+}
+
 Row scheduling_row(uint32_t quantum, int level) {
   Row row;
   row.set(0, 14, quantum);

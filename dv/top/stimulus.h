@@ -39,6 +39,8 @@ Row policer_row(uint64_t cir, uint64_t pir, uint64_t cbs, uint64_t pbs, bool red
 Row queue_admission_row(int green_alpha, int yellow_alpha, uint32_t green_thresh,
                         uint32_t yellow_thresh);
 Row group_admission_row(uint32_t green_thresh, uint32_t yellow_thresh);
+Row scaling_row(uint32_t lower, uint32_t upper);
+uint32_t overhead_value(uint32_t guard, uint32_t preamble, uint32_t delimiter);
 Row scheduling_row(uint32_t quantum, int level);
 
 constexpr uint32_t kThresholdMax = (1u << 21) - 1;

@@ -46,13 +46,6 @@ std::vector<uint64_t> replay_cycles(uint64_t frame_start, const std::vector<Stag
   return cycles;
 }
 
-Row scaling_row(uint32_t lower, uint32_t upper) {
-  Row row;
-  row.set(0, 21, lower);
-  row.set(21, 21, upper);
-  return row;
-}
-
 // A profile row that stays disabled, so no map grants it.
 Row quiet_profile_row(uint32_t seed) {
   Row row;

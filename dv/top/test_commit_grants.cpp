@@ -8,6 +8,7 @@
 #include "grant_bench.h"
 #include "grant_tests.h"
 #include "harness.h"
+#include "stimulus.h"
 #include "signals.h"
 
 namespace ask {
@@ -42,10 +43,6 @@ Profile class_profile(int terminal, int mode, uint32_t fixed, uint32_t assured,
   profile.weight = weight;
   profile.enable = true;
   return profile;
-}
-
-uint32_t overhead_value(uint32_t guard, uint32_t preamble, uint32_t delimiter) {
-  return guard | (preamble << 8) | (delimiter << 16);
 }
 
 uint32_t quiet_value(uint32_t period_log, uint32_t phase, uint32_t length) {

@@ -58,10 +58,6 @@ Profile fixed_only(int terminal, uint32_t fixed, uint32_t maximum = 0) {
   return class_profile(request, 1, 0, 0);
 }
 
-uint32_t overhead_value(uint32_t guard, uint32_t preamble, uint32_t delimiter) {
-  return guard | (preamble << 8) | (delimiter << 16);
-}
-
 uint32_t quiet_value(uint32_t period_log, uint32_t phase, uint32_t length) {
   return period_log | (phase << 8) | (length << 16);
 }

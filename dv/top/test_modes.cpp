@@ -223,10 +223,7 @@ Row ModeTest::scaling_row() {
     case 1: upper = 1 + random_() % lower; break;
     default: break;
   }
-  Row row;
-  row.set(0, 21, lower);
-  row.set(21, 21, upper);
-  return row;
+  return ask::scaling_row(lower, upper);
 }
 
 void ModeTest::configure() {

@@ -37,13 +37,6 @@ std::vector<uint32_t> indices_of(int table, const Sizes& sizes) {
   return indices;
 }
 
-Row scaling_row(uint32_t lower, uint32_t upper) {
-  Row row;
-  row.set(0, 21, lower);
-  row.set(21, 21, upper);
-  return row;
-}
-
 // Legal values unlike the reset values, one per shadowed register.
 std::vector<std::pair<uint32_t, uint32_t>> shadow_values(const Sizes& sizes) {
   std::vector<std::pair<uint32_t, uint32_t>> values = {
