@@ -512,38 +512,84 @@ A group scaling row is staged and replayed at an apply, in a 48-cycle slot
 within which ``K`` is ready. The pass of the apply's frame ``N`` uses the
 rows as the apply left them, with ``Y`` sampled in cycle ``F``.
 
+Serving order
+~~~~~~~~~~~~~
+
+Wherever the IDs of a port are served one after another, at the cut of the
+guaranteed step, in the last sweep of a class step and in the fill, they are
+taken in the serving order of the map frame ``M``. With ``rev(x)`` the index
+``x`` with its ``log2(ALLOCS_PER_PORT)`` bits reversed and
+``r = rev(M mod ALLOCS_PER_PORT)``, the ``k``-th ID served, for ``k = 0`` to
+``ALLOCS_PER_PORT - 1``, is ``rev((r + k) mod ALLOCS_PER_PORT)``. The first
+ID served is ``M mod ALLOCS_PER_PORT``. For 512 IDs and ``M = 3`` the order
+starts 3, 259, 131, 387, 67.
+
+The order places ID ``i`` at position ``rev(i)`` on a ring and starts at
+position ``r``, which moves by half the ring from one frame to the next, so
+the place of a few low-index IDs in the order changes in every frame. Take
+the IDs that compete in one sweep to be those with indices below ``a``, with
+``2^(j-1) < a <= 2^j``. In every run of ``2^j`` map frames that starts at a
+multiple of ``2^j``, each of them is served first in one or two frames of the
+run, and last in one or two. When ``a = 2^j`` each takes every place in the
+order exactly once in the run. An ID that is cut short only when it is served
+last is therefore cut short in exactly one frame of such a run when
+``a = 2^j``, and otherwise in one or two, against one or two for each of the
+others.
+
 Guaranteed step
 ~~~~~~~~~~~~~~~
 
-The frame's room is ``C = W - Qw - n_G * OH``, where ``W`` is the frame's
-words, ``Qw`` the quiet window's length when the map frame has one,
-``OH = guard + preamble + delimiter`` words, and ``n_G`` the number of
-terminals with an ID whose ``G > 0``.
+The frame's room is ``C = W - Qw``, where ``W`` is the frame's words and
+``Qw`` the quiet window's length when the map frame has one. Every terminal
+that receives words needs one overhead of ``OH = guard + preamble +
+delimiter`` words, and it is reserved in the order in which the guaranteed
+words are served.
 
-- If the guaranteed requests fit in ``C`` every ID receives ``g = G``.
+Each request is split into its first part ``h = q + bf`` (poll and fixed
+words) and its assured part ``ga``. The parts are ordered by increasing
+``frames_left``, and within one ``frames_left`` value every first part comes
+before any assured part. A terminal's first part is the earliest part in this
+order in which one of its IDs has words, and the load of a part is its words
+plus ``OH`` for every terminal whose first part it is.
+
+- If the loads of all parts sum to at most ``C``, every ID receives ``g = G``.
 - Otherwise the map is clipped and ``IRQ_STATUS.clipped`` is set for the port.
-  Each request is split into its first part ``h = q + bf`` (poll and fixed
-  words) and its assured part ``ga``. Parts are served in order of increasing
-  ``frames_left``, and within one ``frames_left`` value every first part
-  before any assured part. Let the cut be the first part in this order
-  (level ``f*``, first or assured) at which the running sum exceeds ``C``.
-  IDs with ``frames_left < f*`` receive ``G`` and IDs with
-  ``frames_left > f*`` receive 0. At level ``f*``, when the cut is in the
-  first parts, IDs receive the smaller of ``h`` and what is left, served in
-  index order from the rotating index ``r = M mod ALLOCS_PER_PORT``,
-  wrapping, and no assured words. When the cut is in the assured parts, IDs
-  receive ``h`` plus the smaller of ``ga`` and what is left, served the same
-  way.
+  The cut is the first part (level ``f*``, first or assured) at which the
+  running sum of the loads exceeds ``C``. When ``C`` is below zero this is
+  the first part, whatever its load. IDs with ``frames_left < f*`` receive
+  ``G`` and IDs with ``frames_left > f*`` receive 0. At level ``f*`` an ID
+  receives its share of the cut part, added to ``h`` when the cut is in the
+  assured parts. It receives no assured words when the cut is in the first
+  parts.
 
-These guaranteed grants form the fallback map.
+The shares of the cut part are given from ``left``, which starts as ``C``
+less the loads of the parts before the cut, or 0 when that is below zero.
+The IDs of level ``f*`` are taken in serving order, each with ``x`` its words
+in the cut part (``h`` or ``ga``). A terminal is open when its first part
+comes before the cut or it was opened earlier in this order. An ID with
+``x > 0``:
+
+- on an open terminal receives ``min(x, left)``, and ``left`` falls by it;
+- on a terminal that is not open, when ``left > OH``, opens the terminal,
+  ``left`` falls by ``OH``, and the ID receives ``min(x, left)``, by which
+  ``left`` falls again;
+- otherwise receives nothing from the cut part.
+
+An ID with ``x = 0`` receives nothing from the cut part. These guaranteed
+grants form the fallback map. A terminal whose poll or fixed words are cut
+away holds no overhead, so the words it would have taken stay with the IDs
+served before it.
 
 Non-assured and best-effort steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The words left after the guaranteed step are ``L = C - sum(g)``. Overhead is
+The words left after the guaranteed step are ``L = C - sum(g) - n_g * OH``,
+where ``n_g`` counts the terminals with an ID whose ``g > 0``. Overhead is
 then reserved class by class. A terminal first appears in the non-assured
-class when none of its IDs has ``G > 0`` and one has ``N > 0``, and in the
-best-effort class when none has ``G > 0`` or ``N > 0`` and one has ``B > 0``.
+class when none of its IDs has ``g > 0`` and one has ``N > 0``, and in the
+best-effort class when none has ``g > 0`` or ``N > 0`` and one has ``B > 0``.
+When the map is not clipped, ``g = G`` for every ID and these are the
+terminals without a guaranteed request.
 
 The non-assured step shares ``R = L - n_N * OH`` words, where ``n_N`` counts
 the terminals that first appear in the class, among the requests ``N``:
@@ -555,8 +601,8 @@ the terminals that first appear in the class, among the requests ``N``:
   computes ``k = floor(R' * 65,536 / Wt)`` and adds
   ``min(N - n, floor(weight * k / 65,536))`` to every such ID. A round with
   ``Wt = 0`` adds nothing. The second round shares what the first left.
-  Then a sweep from the rotating index ``r``, wrapping, gives each ID whose
-  request is not met ``min(N - n, left)`` until nothing is left.
+  Then a sweep in serving order gives each ID whose request is not met
+  ``min(N - n, left)`` until nothing is left.
 
 The best-effort step does the same with the requests ``B``, sharing
 ``R = (words left by the non-assured step) - n_B * OH``, with ``n_B`` the
@@ -569,22 +615,30 @@ Fill step
 
 Reservations of terminals that received nothing are released: the words left
 for the fill are ``F = W - Qw - sum(g + n + b) - n_open * OH``, where
-``n_open`` counts the terminals with granted words. A sweep from the rotating
-index ``r``, wrapping over the port's IDs, gives words to every ID whose
-requests are not met, ``u = (G + N + B) - (g + n + b + f) > 0``:
+``n_open`` counts the terminals with granted words. The fill serves the
+classes in order, in two sweeps in serving order. The first gives the
+guaranteed and non-assured words still missing, ``u = (G + N) - (g + n)``.
+The second gives what is still missing after the first,
+``u = (G + N + B) - (g + n + b + f1)``, with ``f1`` the ID's words from the
+first sweep. In each sweep, every ID with ``u > 0`` is served:
 
-- when its terminal has granted words, ``f = min(u, max(0, F))`` and ``F``
-  falls by it;
+- when its terminal has granted words, from any step or an earlier fill
+  item, ``f = min(u, max(0, F))`` and ``F`` falls by it;
 - otherwise, only when ``F > OH``, the terminal is opened, ``F`` falls by
   ``OH``, then by ``f = min(u, F)``.
 
-The last open grant is the last ID in this sweep's order whose words
-``g + n + b + f`` are above zero and below its ``maximum``. When any request
-is still not met at the end of the sweep and ``F > 0``, the last open grant
-grows by ``e = min(F, maximum - (g + n + b + f))``.
+``F`` carries from the first sweep into the second. An ID left short by the
+first sweep receives nothing in the second, because ``F`` is then zero or its
+terminal stays closed, so the second sweep serves best-effort words. The words
+of an ID after the fill are ``w = g + n + b + f1 + f2``.
 
-The full map holds ``g + n + b + f + e`` words for every ID. When demand
-exceeds capacity, the words left unallocated are ``F - e``.
+The last open grant is the last ID in serving order whose words ``w`` are
+above zero and below its ``maximum``. When any request is still not met after
+the fill, ``(G + N + B) - w > 0`` for some ID, and ``F > 0``, the last open
+grant grows by ``e = min(F, maximum - w)``.
+
+The full map holds ``w + e`` words for every ID. When demand exceeds
+capacity, the words left unallocated are ``F - e``.
 
 Placement
 ~~~~~~~~~

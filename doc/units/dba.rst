@@ -18,15 +18,19 @@ Fallback half, per port:
 #. request sweep: every allocation ID of the port is swept to the mapper and
    its answer is stored in the request RAMs. The guaranteed words are summed
    per ``frames_left`` value in two parts, the first part (poll and fixed
-   words) and the assured part, and the port's tallies are formed: overhead
-   reservations per class, sums of ``N`` and ``B``, and the weights of the
-   IDs that ask for words in each class;
-#. cut: a scan of the 128 part sums finds whether the requests fit the room
-   ``C`` and, if not, the cut level, whether the cut is in the first or the
-   assured parts, and the words left there;
-#. guaranteed sweep: the request RAM is read from the rotating index ``r``,
-   each grant is computed, its budget write-back is sent to the mapper, the
-   grant is stored for both maps, and its terminal is marked open;
+   words) and the assured part. The first part of each terminal is kept, and
+   each part counts the terminals whose first part it is. The sums of ``N``
+   and ``B`` and the weights of the IDs that ask for words in each class are
+   formed;
+#. cut: a scan of the 128 parts, each loaded with its words and one overhead
+   per terminal counted there, finds whether the requests fit the room ``C``
+   and, if not, the cut part and the words left there. The terminals whose
+   first part comes before the cut are marked open;
+#. guaranteed sweep: the request RAM is read in serving order, each grant is
+   computed, opening terminals at the cut part while words are left, its
+   budget write-back is sent to the mapper, the grant is stored for both maps,
+   and its terminal is marked open. The class reservations are formed from
+   the terminals of the grants;
 #. terminal scan and record sweep, which place the fallback map.
 
 Full half, per port:
@@ -34,8 +38,12 @@ Full half, per port:
 #. non-assured step, then best-effort step. Each takes no sweep when its
    share ``R`` is zero or below or no ID asks for words in the class, one
    sweep when its requests fit, and otherwise two weighted rounds, each after
-   a serial divide for ``k``, and the last sweep from ``r``;
-#. fill sweep from ``r``, then the extension of the last open grant;
+   a serial divide for ``k``, and the last sweep in serving order;
+#. fill: a first sweep for missing guaranteed and non-assured words, a second
+   for what is still missing, then the extension of the last open grant. The
+   first sweep is left out when it has nothing to give, that is when the map
+   was not clipped and the non-assured step met every request or had none.
+   The second always runs, because it sends every full grant to placement;
 #. terminal scan and record sweep, which place the full map.
 
 Cycle budget
@@ -125,24 +133,47 @@ cycle        request sweep
 S            ``dba_map_sweep_valid`` with ``{alloc, port}``
 S + 4        answer from the mapper
 S + 5        answer registered, inactive IDs forced to ``G = N = B = 0``
-S + 6        request RAMs written, part sums, tallies and reservation updated
+S + 6        request RAMs written, part sums, class sums and terminal first part updated
+S + 7        terminal counts of the old and new first part updated
 ============ ======================================================================
+
+The first part of each terminal is a flop per terminal, lowered in place by
+a compare of its own, so the update needs no select. Only the counts of the
+two parts involved, read through a 128-way select, take the next cycle.
+
+============ ======================================================================
+cycle        cut scan
+============ ======================================================================
+K            part sum and terminal count fetched
+K + 1        load = part sum + count * ``OH``, saturated
+K + 2        running sum compared with the room, cut part and words left taken
+============ ======================================================================
+
+After the scan every terminal compares its first part with the cut part, and
+the open flags are registered before the guaranteed sweep reads them.
 
 ============ ======================================================================
 cycle        guaranteed sweep
 ============ ======================================================================
-G            request and budget RAMs read at ``(r + k) mod ALLOCS_PER_PORT``
+G            request, class and budget RAMs read at ``rev((r + k) mod ALLOCS_PER_PORT)``
 G + 1        RAM data
-G + 2        row registered, grant computed, words left at the cut reduced
-G + 3        grant stored for placement and the later steps, terminal marked open
+G + 2        row registered, open flag read, grant computed, words left at the cut reduced
+G + 3        grant stored for placement and the later steps, terminal marked open,
+             class reservations updated
 G + 4        budget split, first stage: ``rest = max(0, g - q)`` and ``bf + ba``
 G + 5        budget write-back on the port
 ============ ======================================================================
 
-The grant of an ID is ``G`` when the port fits or its ``frames_left`` is below
-the cut level, and zero above it. At the level it is ``min(h, left)`` when the
-cut is in the first parts, and ``h + min(ga, left)`` when it is in the assured
-parts, with ``h = min(q + bf, G)`` and ``ga = G - h``. The write-back keeps
+The serving order comes from a counter ``k``, the reversed index ``r`` of the
+map frame, one adder and a reversal of wires. The grant of an ID is ``G`` when
+the port fits or its ``frames_left`` is below the cut level, and zero above
+it. At the level, ``x`` is ``h = min(q + bf, G)`` for a cut in the first parts
+and ``ga = G - h`` for a cut in the assured parts. The open flag of the
+terminal is read from flops in the cycle of the grant and set there, so the
+next item sees it without a bypass. Both outcomes, terminal open and opened
+now, are formed from one subtraction each (``left - x`` and
+``left - OH - x``), and the grant is the share plus ``h`` for a cut in the
+assured parts. The write-back keeps
 ``bf - rest`` fixed words and ``ba`` assured words, or, when ``rest`` passes
 ``bf``, none and ``bf + ba - rest``, which is the split in the order poll,
 fixed, assured.
@@ -158,7 +189,11 @@ P + 4        class words written back, sums updated, full grant to placement
 ============ ======================================================================
 
 The words left for the last sweep and the fill are a register updated every
-cycle at ``P + 3``, so items are served in sweep order without a search. The
+cycle at ``P + 3``, so items are served in serving order without a search.
+The first fill sweep adds its words to the non-assured class words, so the
+second reads them back with the rest of the row. ``F`` is formed once, at the
+start of the first fill sweep that runs, and carries into the second, which
+alone captures the last open grant and sends the full grants to placement. The
 fill reads the open flag of the item's terminal from flops at ``P + 3``, where
 the flag set by the previous item is already visible. Both outcomes of the
 fill (terminal open, terminal opened now) are formed from one subtraction
@@ -189,10 +224,16 @@ Request and part sums are kept in 17 bits and saturate, which is above any
 room, so the fit, cut and class decisions are exact. The class shares and the
 words left by each step are signed, because the reservations can take them
 below zero. The reservation of each class is the difference of two running
-reservations, formed as terminals first appear in nested sets (an ID with
-``G > 0``, one with ``G > 0`` or ``N > 0``, one with any request), so a
-terminal whose ``G`` shows up after its ``N`` is still counted in the right
-class, and no count is multiplied out.
+reservations, formed during the guaranteed sweep as terminals first appear
+in nested sets (an ID with ``g > 0``, one with ``g > 0`` or ``N > 0``, one
+with any request), so a terminal whose grant shows up after its ``N`` is
+still counted in the right class. The words left after the guaranteed step
+are the room less the guaranteed words and the overheads of the terminals
+that the sweep opened.
+
+Each part's load adds the terminal count times ``OH``, an 8 by 10 bit
+product in a stage of its own. Loads and the running sum saturate at 17
+bits like the part sums.
 
 The divider is restoring, one quotient bit per cycle, with the 16-bit share
 shifted up by 16 bits as dividend and the 17-bit weight sum as divisor. A
@@ -251,16 +292,21 @@ The checker asserts:
 
 - the mapper's four-cycle answer, ``frames_left`` from 1 to 64, and the pass
   idle at every frame start and from frame cycle 30,000;
-- no guaranteed grant above ``G``, no class grant above the class need, no
-  last-sweep grant above the words left, no fill grant above the unmet words
-  or the room, and the class totals never above the share;
+- no guaranteed grant above ``G``, no share of the cut part above the words
+  left, a terminal opened at the cut only with more than ``OH`` words left,
+  and no terminal count taken below zero;
+- no class grant above the class need, no last-sweep grant above the words
+  left, no fill grant above the unmet words or the room, the class totals
+  never above the share, and full grants sent to placement only by the
+  second fill sweep and the extension;
 - the divider started only when idle and answering only after a start, and a
   divide state always with the divider running or answering;
 - ordered class reservations, so no class reservation is below zero.
 
-Cover points: a clipped map, a cut in the assured parts, both rounds run, a
-round with a zero weight sum, the last sweep giving words, the fill giving
-words, and the extension used.
+Cover points: a clipped map, a cut in the assured parts, a terminal opened
+at the cut, a terminal left closed at the cut with words left, both rounds
+run, a round with a zero weight sum, the last sweep giving words, each fill
+sweep giving words, the first fill sweep left out, and the extension used.
 
 Verification
 ------------
@@ -314,7 +360,7 @@ The class cases, each on a port of its own:
 * shares at a round boundary: 80 words over weights 1, 2 and 5 give exactly
   10, 20 and 50;
 * a round with ``Wt = 0``: both rounds add nothing and the last sweep gives
-  20 and 10 words in index order;
+  20 and 10 words in serving order;
 * ``R`` exactly equal to the sum in both classes, served in one sweep each;
 * S5: 100 words over three requests of 60 with weights 3, 3 and 1 give 42,
   42 and 14 in the first round, nothing in the second, and the 2 words left
