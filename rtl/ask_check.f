@@ -1,6 +1,7 @@
 rtl/check/ask_csr_check.sv
 rtl/check/ask_tl_timer_check.sv
 rtl/check/ask_dba_check.sv
+rtl/check/ask_dba_cut_check.sv
 rtl/check/ask_buf_check.sv
 rtl/check/ask_cls_check.sv
 rtl/check/ask_pol_check.sv

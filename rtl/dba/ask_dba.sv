@@ -224,6 +224,15 @@ module ask_dba
 
   assign dba_map_frame = map_frame_q;
 
+  // SERVING ORDER
+  // Sweeps that serve IDs in turn start from the map frame's low bits
+  // reversed, and reverse the sum again for each read.
+  logic [ALLOC_IDX_W-1:0] rotate_start;
+
+  for (genvar b = 0; b < ALLOC_IDX_W; b++) begin : g_rotate
+    assign rotate_start[b] = map_frame_q[ALLOC_IDX_W-1-b];
+  end
+
   // PORT IN HAND
   // The plan of the port in hand is registered. It is stale during the setup
   // cycle, which reads none of it, and valid from the first step on.
@@ -419,6 +428,7 @@ module ask_dba
   logic [FL_IDX_W-1:0] cut_level;
   logic [SUM_W-1:0] cut_left;
   logic signed [ROOM_W-1:0] cut_room;
+  logic [TERMS_PER_PORT-1:0] cut_open;
 
   ask_dba_cut u_cut (
       .clk                    (clk),
@@ -438,7 +448,8 @@ module ask_dba
       .cut_dba_level          (cut_level),
       .cut_dba_assured        (cut_assured),
       .cut_dba_left           (cut_left),
-      .cut_dba_room           (cut_room)
+      .cut_dba_room           (cut_room),
+      .cut_dba_open           (cut_open)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -453,38 +464,6 @@ module ask_dba
       end
     end
   end
-
-  // CLASS TALLIES
-  logic [TALLY_W-1:0] tally_reserve_na;
-  logic [TALLY_W-1:0] tally_reserve_be;
-  logic [TALLY_W-1:0] tally_sum_na;
-  logic [TALLY_W-1:0] tally_sum_be;
-  logic [TALLY_W-1:0] tally_weight_na;
-  logic [TALLY_W-1:0] tally_weight_be;
-
-  ask_dba_tally #(
-      .NUM_PORTS(NUM_PORTS)
-  ) u_tally (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .dba_tally_clear             (enter_request),
-      .dba_tally_add_valid_s2      (answer_valid_s2),
-      .dba_tally_add_terminal_s2   (answer_row_s2.terminal),
-      .dba_tally_add_guaranteed_s2 (answer_row_s2.guaranteed != '0),
-      .dba_tally_add_non_assured_s2(answer_class_s2.non_assured),
-      .dba_tally_add_best_effort_s2(answer_class_s2.best_effort),
-      .dba_tally_add_weight_s2     (answer_class_s2.weight),
-      .dba_tally_overhead          (port_plan.overhead),
-      .dba_tally_store             (enter_cut),
-      .dba_tally_store_port        (port_q),
-      .dba_tally_read_port         (port_q),
-      .tally_dba_reserve_na        (tally_reserve_na),
-      .tally_dba_reserve_be        (tally_reserve_be),
-      .tally_dba_sum_na            (tally_sum_na),
-      .tally_dba_sum_be            (tally_sum_be),
-      .tally_dba_weight_na         (tally_weight_na),
-      .tally_dba_weight_be         (tally_weight_be)
-  );
 
   // GUARANTEED SWEEP
   logic grant_done;
@@ -501,12 +480,14 @@ module ask_dba
       .rst_n                      (rst_n),
       .dba_grant_start            (enter_grant),
       .dba_grant_active           (pass_grant),
-      .dba_grant_rotate           (map_frame_q[ALLOC_IDX_W-1:0]),
+      .dba_grant_rotate           (rotate_start),
       .dba_grant_port             (port_q),
       .dba_grant_fits             (cut_fits),
       .dba_grant_level            (cut_level),
       .dba_grant_assured          (cut_assured),
       .dba_grant_left             (cut_left),
+      .dba_grant_overhead         (port_plan.overhead),
+      .dba_grant_open             (cut_open),
       .grant_dba_read_valid       (grant_issue),
       .grant_dba_read_alloc       (grant_alloc_g0),
       .dba_grant_terminal_g1      (request_ram_rdata.terminal),
@@ -529,6 +510,74 @@ module ask_dba
 
   assign grant_complete = grant_done && !place_busy;
 
+  // CLASS TALLIES
+  // Sums and weights come from the request sweep, and the terminals of each
+  // class from the guaranteed sweep, whose class flags follow the grant.
+  logic grant_read_g1;
+  logic grant_read_g2;
+  logic grant_non_assured_g2;
+  logic grant_best_effort_g2;
+  logic grant_non_assured_g3;
+  logic grant_best_effort_g3;
+  logic guaranteed_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_read_g1 <= 1'b0;
+      grant_read_g2 <= 1'b0;
+    end else begin
+      grant_read_g1 <= grant_issue;
+      grant_read_g2 <= grant_read_g1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_read_g1) begin
+      grant_non_assured_g2 <= class_ram_rdata.non_assured != '0;
+      grant_best_effort_g2 <= class_ram_rdata.best_effort != '0;
+    end
+    if (grant_read_g2) begin
+      grant_non_assured_g3 <= grant_non_assured_g2;
+      grant_best_effort_g3 <= grant_best_effort_g2;
+    end
+  end
+
+  assign guaranteed_done = enter_scan && (kind_q == MAP_FALLBACK);
+
+  logic [TALLY_W-1:0] tally_reserve_na;
+  logic [TALLY_W-1:0] tally_reserve_be;
+  logic [TALLY_W-1:0] tally_sum_na;
+  logic [TALLY_W-1:0] tally_sum_be;
+  logic [TALLY_W-1:0] tally_weight_na;
+  logic [TALLY_W-1:0] tally_weight_be;
+
+  ask_dba_tally #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_tally (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .dba_tally_clear              (enter_request),
+      .dba_tally_open_valid_g3      (grant_valid_g3),
+      .dba_tally_open_terminal_g3   (grant_terminal_g3),
+      .dba_tally_open_granted_g3    (grant_size_g3 != '0),
+      .dba_tally_open_non_assured_g3(grant_non_assured_g3),
+      .dba_tally_open_best_effort_g3(grant_best_effort_g3),
+      .dba_tally_add_valid_s2       (answer_valid_s2),
+      .dba_tally_add_non_assured_s2 (answer_class_s2.non_assured),
+      .dba_tally_add_best_effort_s2 (answer_class_s2.best_effort),
+      .dba_tally_add_weight_s2      (answer_class_s2.weight),
+      .dba_tally_overhead           (port_plan.overhead),
+      .dba_tally_store              (guaranteed_done),
+      .dba_tally_store_port         (port_q),
+      .dba_tally_read_port          (port_q),
+      .tally_dba_reserve_na         (tally_reserve_na),
+      .tally_dba_reserve_be         (tally_reserve_be),
+      .tally_dba_sum_na             (tally_sum_na),
+      .tally_dba_sum_be             (tally_sum_be),
+      .tally_dba_weight_na          (tally_weight_na),
+      .tally_dba_weight_be          (tally_weight_be)
+  );
+
   // CLASS AND FILL STEPS
   logic share_grant_valid;
   logic [ALLOC_IDX_W-1:0] share_grant_alloc;
@@ -545,17 +594,18 @@ module ask_dba
       .clk                             (clk),
       .rst_n                           (rst_n),
       .dba_share_port                  (port_q),
-      .dba_share_rotate                (map_frame_q[ALLOC_IDX_W-1:0]),
+      .dba_share_rotate                (rotate_start),
       .dba_share_overhead              (port_plan.overhead),
       .dba_share_frame_words           (port_plan.frame_words),
       .dba_share_quiet_words           (port_plan.quiet_words),
       .dba_share_clear                 (enter_request),
       .dba_share_room                  (cut_room),
+      .dba_share_clipped               (!cut_fits),
       .dba_share_guaranteed_valid_g3   (grant_valid_g3),
       .dba_share_guaranteed_alloc_g3   (grant_alloc_g3),
       .dba_share_guaranteed_terminal_g3(grant_terminal_g3),
       .dba_share_guaranteed_words_g3   (grant_size_g3),
-      .dba_share_guaranteed_done       (enter_scan && (kind_q == MAP_FALLBACK)),
+      .dba_share_guaranteed_done       (guaranteed_done),
       .dba_share_reserve_na            (tally_reserve_na),
       .dba_share_reserve_be            (tally_reserve_be),
       .dba_share_sum_na                (tally_sum_na),

@@ -16,7 +16,8 @@ module ask_dba_fill
     input  logic                     share_fill_grant_valid,
     input  logic [       TERM_W-1:0] share_fill_grant_terminal,
     input  logic [GRANT_WORDS_W-1:0] share_fill_grant_words,
-    input  logic                     share_fill_start,
+    input  logic                     share_fill_start,               // first fill sweep
+    input  logic                     share_fill_sweep_start,         // either fill sweep
     input  logic [   WORD_POS_W-1:0] share_fill_frame_words,
     input  logic [   WORD_POS_W-1:0] share_fill_quiet_words,
     input  logic [       TERM_W-1:0] share_fill_item_terminal_p2,
@@ -35,7 +36,9 @@ module ask_dba_fill
     output logic [  ALLOC_IDX_W-1:0] fill_share_extend_alloc,
     output logic [       TERM_W-1:0] fill_share_extend_terminal,
     output logic                     fill_share_extend_report_req,
-    output logic [GRANT_WORDS_W-1:0] fill_share_extend_size
+    output logic [GRANT_WORDS_W-1:0] fill_share_extend_size,
+    output logic [      TALLY_W-1:0] fill_share_reserve,
+    output logic                     fill_share_has_room             // F above zero
 );
 
   localparam int unsigned ROOM_W = TALLY_W + 3;  // signed, below zero with long quiet windows
@@ -65,6 +68,7 @@ module ask_dba_fill
     end
   end
 
+  assign fill_share_reserve = port_reserve;
   assign grant_opens = share_fill_grant_valid && (share_fill_grant_words != '0) &&
       !port_open[share_fill_grant_terminal];
 
@@ -111,6 +115,8 @@ module ask_dba_fill
   ) - $signed(
       ROOM_W'(port_reserve)
   );
+
+  assign fill_share_has_room = !start_room[ROOM_W-1] && (start_room != '0);
 
   // FILL ITEM
   // Both outcomes, with the terminal open and with it opened now, are
@@ -179,8 +185,9 @@ module ask_dba_fill
   end
 
   // LAST OPEN GRANT
-  // The sweep order decides which grant is last, so the register is simply
-  // overwritten by every grant that is open and below its maximum.
+  // The serving order decides which grant is last, so the register is simply
+  // overwritten by every grant that is open and below its maximum. Only the
+  // second fill sweep, which sees the final words, offers items here.
   logic last_valid_q;
   logic short_q;
   logic [ALLOC_IDX_W-1:0] last_alloc_q;
@@ -197,7 +204,7 @@ module ask_dba_fill
     if (!rst_n) begin
       last_valid_q <= 1'b0;
       short_q <= 1'b0;
-    end else if (share_fill_start) begin
+    end else if (share_fill_sweep_start) begin
       last_valid_q <= 1'b0;
       short_q <= 1'b0;
     end else if (share_fill_item_valid_p4) begin

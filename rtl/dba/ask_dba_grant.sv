@@ -1,11 +1,13 @@
-// Guaranteed grant sweep of one port from the rotating index, with the budget write-back.
+// Guaranteed grant sweep of one port in serving order, with the budget write-back.
 module ask_dba_grant
   import ask_pkg::*;
 #(
     parameter int unsigned ALLOCS_PER_PORT = 512,
     localparam int unsigned ALLOC_IDX_W = $clog2(ALLOCS_PER_PORT),
     localparam int unsigned FL_IDX_W = 6,
-    localparam int unsigned SUM_W = 17
+    localparam int unsigned SUM_W = 17,
+    localparam int unsigned OH_W = OVERHEAD_W + 2,
+    localparam int unsigned TERMS = TERMS_PER_PORT
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -17,6 +19,8 @@ module ask_dba_grant
     input  logic          [     FL_IDX_W-1:0] dba_grant_level,
     input  logic                              dba_grant_assured,
     input  logic          [        SUM_W-1:0] dba_grant_left,
+    input  logic          [         OH_W-1:0] dba_grant_overhead,
+    input  logic          [        TERMS-1:0] dba_grant_open,
     output logic                              grant_dba_read_valid,
     output logic          [  ALLOC_IDX_W-1:0] grant_dba_read_alloc,
     input  logic          [       TERM_W-1:0] dba_grant_terminal_g1,
@@ -50,9 +54,9 @@ module ask_dba_grant
     logic [BUDGET_W-1:0] assured_budget;
   } grant_row_t;
 
-  // SWEEP FROM THE ROTATING INDEX
-  // Every port starts from r = M mod ALLOCS_PER_PORT, so IDs at the cut
-  // level are served in the specified order.
+  // SWEEP IN SERVING ORDER
+  // The k-th ID read is the bit reversal of r + k, with r the reversed index
+  // of the map frame.
   logic [ALLOC_COUNT_W-1:0] grant_count_q;
   logic grant_issue;
   logic grant_valid_g1;
@@ -64,7 +68,13 @@ module ask_dba_grant
 
   assign grant_issue = dba_grant_active && !grant_count_q[ALLOC_IDX_W];
   assign grant_dba_read_valid = grant_issue;
-  assign grant_dba_read_alloc = dba_grant_rotate + grant_count_q[ALLOC_IDX_W-1:0];
+  logic [ALLOC_IDX_W-1:0] grant_order;
+
+  assign grant_order = dba_grant_rotate + grant_count_q[ALLOC_IDX_W-1:0];
+
+  for (genvar b = 0; b < ALLOC_IDX_W; b++) begin : g_reverse
+    assign grant_dba_read_alloc[b] = grant_order[ALLOC_IDX_W-1-b];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,19 +119,49 @@ module ask_dba_grant
   end
 
   // GRANT OF ONE ID
-  // IDs below the cut level get G and above it nothing. At the level, a cut
-  // in the first parts gives what is left of them, and a cut in the assured
-  // parts gives the first part whole and what is left of the assured part.
+  // IDs below the cut level get G and above it nothing. At the level each ID
+  // takes its words in the cut part from what is left, after one overhead
+  // when its terminal is not open yet, which needs more than an overhead
+  // left. A cut in the assured parts adds the first part whole.
+  localparam int unsigned DIFF_W = SUM_W + 2;
   logic [SUM_W-1:0] grant_left_q;
+  logic [TERMS-1:0] grant_opened_q;
   logic [SUM_W-1:0] grant_part_g2;
+  logic [SUM_W-1:0] grant_overhead;
+  logic grant_at_level_g2;
+  logic grant_open_g2;
+  logic grant_can_open_g2;
+  logic grant_take_g2;
+  logic grant_opens_g2;
+  logic [SUM_W-1:0] grant_room_g2;
+  logic signed [DIFF_W-1:0] grant_open_diff_g2;
+  logic signed [DIFF_W-1:0] grant_opened_diff_g2;
+  logic signed [DIFF_W-1:0] grant_diff_g2;
   logic [SUM_W-1:0] grant_share_g2;
   logic [SUM_W-1:0] grant_words_g2;
-  logic grant_at_level_g2;
 
+  assign grant_overhead = SUM_W'(dba_grant_overhead);
   assign grant_at_level_g2 = !dba_grant_fits && (grant_row_g2.bin == dba_grant_level);
   assign grant_part_g2 = dba_grant_assured ? (grant_row_g2.guaranteed - grant_row_g2.first) :
       grant_row_g2.first;
-  assign grant_share_g2 = (grant_part_g2 < grant_left_q) ? grant_part_g2 : grant_left_q;
+  assign grant_open_g2 = dba_grant_open[grant_row_g2.terminal] ||
+      grant_opened_q[grant_row_g2.terminal];
+  assign grant_can_open_g2 = grant_left_q > grant_overhead;
+  assign grant_take_g2 = grant_at_level_g2 && (grant_part_g2 != '0) &&
+      (grant_open_g2 || grant_can_open_g2);
+  assign grant_opens_g2 = grant_take_g2 && !grant_open_g2;
+  assign grant_open_diff_g2 = $signed(DIFF_W'(grant_left_q)) - $signed(DIFF_W'(grant_part_g2));
+  assign grant_opened_diff_g2 = $signed(
+      DIFF_W'(grant_left_q)
+  ) - $signed(
+      DIFF_W'(grant_overhead)
+  ) - $signed(
+      DIFF_W'(grant_part_g2)
+  );
+  assign grant_room_g2 = grant_open_g2 ? grant_left_q : grant_left_q - grant_overhead;
+  assign grant_diff_g2 = grant_open_g2 ? grant_open_diff_g2 : grant_opened_diff_g2;
+  assign grant_share_g2 = !grant_take_g2 ? '0 :
+      (grant_diff_g2[DIFF_W-1] ? grant_room_g2 : grant_part_g2);
 
   always_comb begin
     if (dba_grant_fits || (grant_row_g2.bin < dba_grant_level)) begin
@@ -135,11 +175,16 @@ module ask_dba_grant
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_left_q <= '0;
+      grant_left_q   <= '0;
+      grant_opened_q <= '0;
     end else if (dba_grant_start) begin
-      grant_left_q <= dba_grant_left;
-    end else if (grant_valid_g2 && grant_at_level_g2) begin
-      grant_left_q <= grant_left_q - grant_share_g2;
+      grant_left_q   <= dba_grant_left;
+      grant_opened_q <= '0;
+    end else if (grant_valid_g2 && grant_take_g2) begin
+      grant_left_q <= grant_diff_g2[DIFF_W-1] ? '0 : SUM_W'(grant_diff_g2);
+      if (grant_opens_g2) begin
+        grant_opened_q[grant_row_g2.terminal] <= 1'b1;
+      end
     end
   end
 

@@ -18,6 +18,7 @@ module ask_dba_share
     input  logic        [   WORD_POS_W-1:0] dba_share_quiet_words,
     input  logic                            dba_share_clear,
     input  logic signed [       ROOM_W-1:0] dba_share_room,
+    input  logic                            dba_share_clipped,
     input  logic                            dba_share_guaranteed_valid_g3,
     input  logic        [  ALLOC_IDX_W-1:0] dba_share_guaranteed_alloc_g3,
     input  logic        [       TERM_W-1:0] dba_share_guaranteed_terminal_g3,
@@ -65,6 +66,7 @@ module ask_dba_share
     SH_SWEEP,
     SH_AFTER,
     SH_FILL_WAIT,
+    SH_FILL_NEXT,
     SH_EXTEND
   } share_state_e;
 
@@ -92,13 +94,19 @@ module ask_dba_share
   } class_words_t;
 
   // WORDS LEFT AFTER THE GUARANTEED STEP
+  // The room less the guaranteed words and the overheads of the terminals
+  // that the guaranteed sweep opened, kept with the clip of each port.
   logic [TALLY_W-1:0] guaranteed_sum_q;
+  logic [TALLY_W-1:0] guaranteed_reserve;
   logic signed [SHARE_W-1:0] left_q[NUM_PORTS];
+  logic [NUM_PORTS-1:0] clipped_q;
   logic signed [SHARE_W-1:0] port_left;
+  logic port_clipped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guaranteed_sum_q <= '0;
+      clipped_q <= '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         left_q[p] <= '0;
       end
@@ -110,7 +118,12 @@ module ask_dba_share
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (dba_share_guaranteed_done && (dba_share_port == PORT_W'(p))) begin
-          left_q[p] <= SHARE_W'(dba_share_room) - $signed(SHARE_W'(guaranteed_sum_q));
+          left_q[p] <= SHARE_W'(dba_share_room) - $signed(
+              SHARE_W'(guaranteed_sum_q)
+          ) - $signed(
+              SHARE_W'(guaranteed_reserve)
+          );
+          clipped_q[p] <= dba_share_clipped;
         end
       end
     end
@@ -118,9 +131,11 @@ module ask_dba_share
 
   always_comb begin
     port_left = left_q[0];
+    port_clipped = clipped_q[0];
     for (int p = 1; p < NUM_PORTS; p++) begin
       if (dba_share_port == PORT_W'(p)) begin
         port_left = left_q[p];
+        port_clipped = clipped_q[p];
       end
     end
   end
@@ -150,6 +165,9 @@ module ask_dba_share
   logic [FACTOR_W-1:0] divide_quotient;
   logic [GRANT_WORDS_W-1:0] round_left;
   logic fill_start;
+  logic fill_next_start;
+  logic fill_has_room;
+  logic na_met_q;  // every non-assured request met, or none
   logic [GRANT_WORDS_W-1:0] extend_words;
   logic [GRANT_WORDS_W-1:0] last_left_q;
 
@@ -158,7 +176,9 @@ module ask_dba_share
   logic in_sweep;
   logic in_after;
   logic in_fill_wait;
+  logic in_fill_next;
   logic in_extend;
+  logic fill_final;
   logic mode_round;
   logic mode_last;
   logic mode_fill;
@@ -168,10 +188,12 @@ module ask_dba_share
   assign in_sweep = state_q == SH_SWEEP;
   assign in_after = state_q == SH_AFTER;
   assign in_fill_wait = state_q == SH_FILL_WAIT;
+  assign in_fill_next = state_q == SH_FILL_NEXT;
   assign in_extend = state_q == SH_EXTEND;
   assign mode_round = mode_q == MODE_ROUND;
   assign mode_last = mode_q == MODE_LAST;
   assign mode_fill = mode_q == MODE_FILL;
+  assign fill_final = mode_fill && (class_q == CLASS_BE);
 
   assign class_sum = (class_q == CLASS_BE) ? dba_share_sum_be : dba_share_sum_na;
   assign class_weight = (class_q == CLASS_BE) ? dba_share_weight_be : dba_share_weight_na;
@@ -188,6 +210,7 @@ module ask_dba_share
       mode_q <= MODE_ALL;
       class_q <= CLASS_NA;
       second_round_q <= 1'b0;
+      na_met_q <= 1'b0;
       base_q <= '0;
       round_words_q <= '0;
       factor_q <= '0;
@@ -202,6 +225,9 @@ module ask_dba_share
         end
         SH_CLASS: begin
           second_round_q <= 1'b0;
+          if (class_q == CLASS_NA) begin
+            na_met_q <= class_none ? (class_sum == '0) : class_fits;
+          end
           if (class_none) begin
             // Nothing is given, and a share below zero carries on to the next class.
             base_q <= class_share;
@@ -228,7 +254,14 @@ module ask_dba_share
         end
         SH_SWEEP: begin
           if (sweep_drained) begin
-            state_q <= mode_fill ? SH_EXTEND : SH_AFTER;
+            if (!mode_fill) begin
+              state_q <= SH_AFTER;
+            end else if (class_q == CLASS_NA) begin
+              class_q <= CLASS_BE;
+              state_q <= SH_FILL_NEXT;
+            end else begin
+              state_q <= SH_EXTEND;
+            end
           end
         end
         SH_AFTER: begin
@@ -252,10 +285,16 @@ module ask_dba_share
         end
         SH_FILL_WAIT: begin
           // The port's totals are cleared by the placement walk before the fill adds to them.
+          // The first fill sweep is left out when no guaranteed or non-assured word can be
+          // missing, or when there is no room to give.
           if (dba_share_place_idle) begin
             mode_q  <= MODE_FILL;
+            class_q <= ((port_clipped || !na_met_q) && fill_has_room) ? CLASS_NA : CLASS_BE;
             state_q <= SH_SWEEP;
           end
+        end
+        SH_FILL_NEXT: begin
+          state_q <= SH_SWEEP;
         end
         SH_EXTEND: begin
           state_q <= SH_IDLE;
@@ -268,8 +307,9 @@ module ask_dba_share
   end
 
   assign sweep_start = (in_class && !class_none && class_fits) || (in_divide && divide_done) ||
-      (in_after && mode_round && second_round_q) || fill_start;
+      (in_after && mode_round && second_round_q) || fill_start || fill_next_start;
   assign fill_start = in_fill_wait && dba_share_place_idle;
+  assign fill_next_start = in_fill_next;
   assign divide_start = (in_class && !class_none && !class_fits) ||
       (in_after && mode_round && !second_round_q);
   assign divide_words = in_class ? GRANT_WORDS_W'(class_share) : round_left;
@@ -290,7 +330,7 @@ module ask_dba_share
       .divide_share_quotient(divide_quotient)
   );
 
-  // SWEEP FROM THE ROTATING INDEX
+  // SWEEP IN SERVING ORDER
   logic sweep_active_q;
   logic [ALLOC_COUNT_W-1:0] sweep_count_q;
   logic issue_p0;
@@ -302,7 +342,13 @@ module ask_dba_share
   logic [ALLOC_IDX_W-1:0] alloc_p1;
 
   assign issue_p0 = sweep_active_q && !sweep_count_q[ALLOC_IDX_W];
-  assign alloc_p0 = dba_share_rotate + sweep_count_q[ALLOC_IDX_W-1:0];
+  logic [ALLOC_IDX_W-1:0] order_p0;
+
+  assign order_p0 = dba_share_rotate + sweep_count_q[ALLOC_IDX_W-1:0];
+
+  for (genvar b = 0; b < ALLOC_IDX_W; b++) begin : g_reverse
+    assign alloc_p0[b] = order_p0[ALLOC_IDX_W-1-b];
+  end
   assign sweep_drained = !sweep_active_q && !valid_p1 && !valid_p2 && !valid_p3 && !valid_p4 &&
       !sweep_start;
 
@@ -373,7 +419,7 @@ module ask_dba_share
       .ren  (issue_p0),
       .raddr(alloc_p0),
       .rdata(class_ram_rdata),
-      .wen  (valid_p4 && !mode_fill),
+      .wen  (valid_p4 && (!mode_fill || (class_q == CLASS_NA))),
       .waddr(alloc_p4),
       .wdata(class_words_p4)
   );
@@ -391,6 +437,9 @@ module ask_dba_share
       end else begin
         be_live_q <= 1'b1;
       end
+    end else if (in_fill_next) begin
+      na_live_q <= 1'b1;
+      be_live_q <= 1'b1;
     end
   end
 
@@ -450,11 +499,17 @@ module ask_dba_share
   assign need_p2 = request_p2 - ((class_q == CLASS_BE) ? row_p2.best_effort : row_p2.non_assured);
   assign got_p2 = row_p2.guaranteed + row_p2.non_assured + row_p2.best_effort;
 
-  // One six-operand sum, then a clamp to zero and to the saturated width
+  // One six-operand sum, then a clamp to zero and to the saturated width.
+  // The first fill sweep leaves best effort out.
+  logic [GRANT_WORDS_W-1:0] unmet_best_effort_p2;
+  logic [GRANT_WORDS_W-1:0] unmet_best_effort_got_p2;
+
+  assign unmet_best_effort_p2 = (class_q == CLASS_BE) ? best_effort_p2 : '0;
+  assign unmet_best_effort_got_p2 = (class_q == CLASS_BE) ? row_p2.best_effort : '0;
   assign unmet_raw_p2 = $signed(
       NEED_W'(guaranteed_p2) + NEED_W'(non_assured_p2) +
-      NEED_W'(best_effort_p2) - NEED_W'(row_p2.guaranteed) - NEED_W'(row_p2.non_assured) -
-      NEED_W'(row_p2.best_effort)
+      NEED_W'(unmet_best_effort_p2) - NEED_W'(row_p2.guaranteed) - NEED_W'(row_p2.non_assured) -
+      NEED_W'(unmet_best_effort_got_p2)
   );
   assign unmet_p2 = unmet_raw_p2[NEED_W-1] ? '0 :
       ((unmet_raw_p2[NEED_W-2:TALLY_W] != '0) ? '1 : TALLY_W'(unmet_raw_p2));
@@ -533,7 +588,11 @@ module ask_dba_share
       met_p4 <= add_p3 == need_p3;
       short_p4 <= TALLY_W'(fill_words_p3) != unmet_p3;
       class_words_p4 <= '{
-          non_assured: row_p3.non_assured + ((class_q == CLASS_NA) ? add_p3 : '0),
+          non_assured:
+          row_p3.non_assured
+          + (
+          (class_q == CLASS_NA) ? (mode_fill ? fill_words_p3 : add_p3) : '0
+          ),
           best_effort: row_p3.best_effort + ((class_q == CLASS_BE) ? add_p3 : '0)
       };
     end
@@ -579,6 +638,7 @@ module ask_dba_share
       .share_fill_grant_words       (dba_share_guaranteed_valid_g3 ?
           dba_share_guaranteed_words_g3 : add_p4),
       .share_fill_start(fill_start),
+      .share_fill_sweep_start(fill_start || fill_next_start),
       .share_fill_frame_words(dba_share_frame_words),
       .share_fill_quiet_words(dba_share_quiet_words),
       .share_fill_item_terminal_p2(terminal_p2),
@@ -586,7 +646,7 @@ module ask_dba_share
       .share_fill_item_terminal_p3(terminal_p3),
       .share_fill_item_unmet_p3(unmet_p3),
       .fill_share_words_p3(fill_words_p3),
-      .share_fill_item_valid_p4(valid_p4 && mode_fill),
+      .share_fill_item_valid_p4(valid_p4 && fill_final),
       .share_fill_item_alloc_p4(alloc_p4),
       .share_fill_item_terminal_p4(terminal_p4),
       .share_fill_item_report_req_p4(report_req_p4),
@@ -597,16 +657,18 @@ module ask_dba_share
       .fill_share_extend_alloc(extend_alloc),
       .fill_share_extend_terminal(extend_terminal),
       .fill_share_extend_report_req(extend_report_req),
-      .fill_share_extend_size(extend_size)
+      .fill_share_extend_size(extend_size),
+      .fill_share_reserve(guaranteed_reserve),
+      .fill_share_has_room(fill_has_room)
   );
 
   // FULL GRANTS TO PLACEMENT
-  // Every row of the port is written by the fill sweep, and the extension
-  // rewrites one of them and adds its words to the terminal's total.
+  // Every row of the port is written by the second fill sweep, and the
+  // extension rewrites one of them and adds its words to the terminal's total.
   logic extend_now;
 
   assign extend_now = in_extend && (extend_words != '0);
-  assign share_dba_grant_valid = (valid_p4 && mode_fill) || extend_now;
+  assign share_dba_grant_valid = (valid_p4 && fill_final) || extend_now;
   assign share_dba_grant_alloc = extend_now ? extend_alloc : alloc_p4;
   assign share_dba_grant_terminal = extend_now ? extend_terminal : terminal_p4;
   assign share_dba_grant_report_req = extend_now ? extend_report_req : report_req_p4;

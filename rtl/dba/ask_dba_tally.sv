@@ -1,4 +1,4 @@
-// Class reservations, request sums and weight sums of each port, formed during its request sweep.
+// Class reservations, request sums and weight sums of each port, formed during its first half.
 module ask_dba_tally
   import ask_pkg::*;
 #(
@@ -9,9 +9,12 @@ module ask_dba_tally
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     dba_tally_clear,
+    input  logic                     dba_tally_open_valid_g3,
+    input  logic [       TERM_W-1:0] dba_tally_open_terminal_g3,
+    input  logic                     dba_tally_open_granted_g3,      // g above zero
+    input  logic                     dba_tally_open_non_assured_g3,  // N above zero
+    input  logic                     dba_tally_open_best_effort_g3,  // B above zero
     input  logic                     dba_tally_add_valid_s2,
-    input  logic [       TERM_W-1:0] dba_tally_add_terminal_s2,
-    input  logic                     dba_tally_add_guaranteed_s2,   // G above zero
     input  logic [GRANT_WORDS_W-1:0] dba_tally_add_non_assured_s2,
     input  logic [GRANT_WORDS_W-1:0] dba_tally_add_best_effort_s2,
     input  logic [     WEIGHT_W-1:0] dba_tally_add_weight_s2,
@@ -39,9 +42,11 @@ module ask_dba_tally
   } tally_t;
 
   // FIRST APPEARANCE PER TERMINAL
-  // Each terminal is counted once in each of three nested sets (G, G or N,
+  // Each terminal is counted once in each of three nested sets (g, g or N,
   // any class), and a class reservation is the difference of two of them.
-  // This stays right when a terminal shows its G after its N.
+  // This stays right when a terminal shows its g after its N. The sets are
+  // formed from the guaranteed sweep, so a terminal whose guaranteed words
+  // were all cut is reserved in its class.
   logic [TERMS_PER_PORT-1:0] seen_g_q;
   logic [TERMS_PER_PORT-1:0] seen_gn_q;
   logic [TERMS_PER_PORT-1:0] seen_gnb_q;
@@ -54,12 +59,12 @@ module ask_dba_tally
   logic new_gn;
   logic new_gnb;
 
-  assign has_gn = dba_tally_add_guaranteed_s2 || (dba_tally_add_non_assured_s2 != '0);
-  assign has_gnb = has_gn || (dba_tally_add_best_effort_s2 != '0);
-  assign new_g = dba_tally_add_valid_s2 && dba_tally_add_guaranteed_s2 &&
-      !seen_g_q[dba_tally_add_terminal_s2];
-  assign new_gn = dba_tally_add_valid_s2 && has_gn && !seen_gn_q[dba_tally_add_terminal_s2];
-  assign new_gnb = dba_tally_add_valid_s2 && has_gnb && !seen_gnb_q[dba_tally_add_terminal_s2];
+  assign has_gn = dba_tally_open_granted_g3 || dba_tally_open_non_assured_g3;
+  assign has_gnb = has_gn || dba_tally_open_best_effort_g3;
+  assign new_g = dba_tally_open_valid_g3 && dba_tally_open_granted_g3 &&
+      !seen_g_q[dba_tally_open_terminal_g3];
+  assign new_gn = dba_tally_open_valid_g3 && has_gn && !seen_gn_q[dba_tally_open_terminal_g3];
+  assign new_gnb = dba_tally_open_valid_g3 && has_gnb && !seen_gnb_q[dba_tally_open_terminal_g3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,15 +83,15 @@ module ask_dba_tally
       reserve_gnb_q <= '0;
     end else begin
       if (new_g) begin
-        seen_g_q[dba_tally_add_terminal_s2] <= 1'b1;
+        seen_g_q[dba_tally_open_terminal_g3] <= 1'b1;
         reserve_g_q <= reserve_g_q + TALLY_W'(dba_tally_overhead);
       end
       if (new_gn) begin
-        seen_gn_q[dba_tally_add_terminal_s2] <= 1'b1;
+        seen_gn_q[dba_tally_open_terminal_g3] <= 1'b1;
         reserve_gn_q <= reserve_gn_q + TALLY_W'(dba_tally_overhead);
       end
       if (new_gnb) begin
-        seen_gnb_q[dba_tally_add_terminal_s2] <= 1'b1;
+        seen_gnb_q[dba_tally_open_terminal_g3] <= 1'b1;
         reserve_gnb_q <= reserve_gnb_q + TALLY_W'(dba_tally_overhead);
       end
     end

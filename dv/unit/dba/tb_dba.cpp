@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -84,6 +85,7 @@ struct PortMap {
   std::vector<Record> records[2];  // in slot order
   ClassStats non_assured;
   ClassStats best_effort;
+  bool fill_gave[2] = {};
   int64_t extension = 0;
 };
 
@@ -96,6 +98,13 @@ struct HandCheck {
   bool seen;
 };
 
+// Records of a map counted by hand
+struct HandCount {
+  int port;
+  int kind;
+  int records;
+};
+
 struct Pass {
   uint64_t frame = 0;
   uint32_t map_frame = 0;
@@ -103,10 +112,12 @@ struct Pass {
   std::vector<Request> requests[kPorts];
   PortMap expect[kPorts];
   std::vector<HandCheck> hand;
+  std::vector<HandCount> hand_counts;
   // observed
   std::vector<bool> swept[kPorts];
   std::vector<bool> budget_seen[kPorts];
   std::vector<bool> slot_seen[kPorts][2];
+  std::vector<bool> full_fallback[kPorts];  // rotation test: guaranteed words met
   bool done_seen[kPorts][2] = {};
   bool clipped_seen[kPorts] = {};
   int sweeps = 0;
@@ -120,9 +131,30 @@ struct Pass {
 // REFERENCE MODEL
 int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
 
+int index_bits() {
+  int bits = 0;
+  while ((1 << bits) < kAllocs) bits++;
+  return bits;
+}
+
+int reverse_index(int x) {
+  const int bits = index_bits();
+  int r = 0;
+  for (int b = 0; b < bits; b++) {
+    if ((x >> b) & 1) r |= 1 << (bits - 1 - b);
+  }
+  return r;
+}
+
+// The k-th ID in the serving order of map frame M
+int served(uint32_t map_frame, int k) {
+  const int start = reverse_index(static_cast<int>(map_frame % kAllocs));
+  return reverse_index((start + k) % kAllocs);
+}
+
 // One class step over the requests want, adding to got; returns the words left.
 int64_t class_step(int64_t share, const std::vector<int64_t>& want, const std::vector<Request>& req,
-                   int rotate, std::vector<int64_t>& got, ClassStats& stats) {
+                   uint32_t map_frame, std::vector<int64_t>& got, ClassStats& stats) {
   if (share <= 0) return share;
   int64_t sum = 0;
   for (int i = 0; i < kAllocs; i++) sum += want[i];
@@ -153,7 +185,7 @@ int64_t class_step(int64_t share, const std::vector<int64_t>& want, const std::v
   }
   int64_t left = round_words;
   for (int k = 0; k < kAllocs && left > 0; k++) {
-    int i = (rotate + k) % kAllocs;
+    int i = served(map_frame, k);
     if (got[i] >= want[i]) continue;
     int64_t add = min64(want[i] - got[i], left);
     got[i] += add;
@@ -203,7 +235,7 @@ void model_port(const Pass& pass, int port, PortMap& map) {
   bool quiet_due = regs.length > 0 &&
                    ((static_cast<uint64_t>(pass.map_frame) - regs.phase) & (period - 1)) == 0;
   map.quiet = quiet_due ? regs.length : 0;
-  const int rotate = static_cast<int>(pass.map_frame % kAllocs);
+  const uint32_t frame = pass.map_frame;
   const int64_t oh = map.overhead;
 
   // Requests of active IDs, the guaranteed one in its first (poll and fixed) and assured parts
@@ -218,58 +250,67 @@ void model_port(const Pass& pass, int port, PortMap& map) {
     assured[i] = want_g[i] - first[i];
   }
 
-  // Guaranteed step
-  std::vector<bool> has_g(kTerminals, false), has_n(kTerminals, false), has_b(kTerminals, false);
-  int64_t total = 0;
+  // Guaranteed step. Part 2(f - 1) holds the first parts of level f and part
+  // 2(f - 1) + 1 its assured parts; each terminal's overhead is loaded on its
+  // earliest part with words.
+  constexpr int kParts = 128;
+  auto part_words = [&](int i, int part) {
+    if (req[i].frames_left != part / 2 + 1) return int64_t{0};
+    return part % 2 == 0 ? first[i] : assured[i];
+  };
+  std::vector<int> first_part(kTerminals, kParts);
   for (int i = 0; i < kAllocs; i++) {
-    total += want_g[i];
-    if (want_g[i] > 0) has_g[req[i].terminal] = true;
-    if (want_n[i] > 0) has_n[req[i].terminal] = true;
-    if (want_b[i] > 0) has_b[req[i].terminal] = true;
+    if (want_g[i] == 0) continue;
+    int part = 2 * (req[i].frames_left - 1) + (first[i] > 0 ? 0 : 1);
+    int t = req[i].terminal;
+    first_part[t] = std::min(first_part[t], part);
   }
-  int64_t n_g = 0, n_n = 0, n_b = 0;
+  std::vector<int64_t> load(kParts, 0);
+  for (int i = 0; i < kAllocs; i++) {
+    for (int part = 0; part < kParts; part++) load[part] += part_words(i, part);
+  }
   for (int t = 0; t < kTerminals; t++) {
-    if (has_g[t]) n_g++;
-    if (!has_g[t] && has_n[t]) n_n++;
-    if (!has_g[t] && !has_n[t] && has_b[t]) n_b++;
+    if (first_part[t] < kParts) load[first_part[t]] += oh;
   }
-  int64_t room = static_cast<int64_t>(map.words) - map.quiet - n_g * oh;
+  const int64_t room = static_cast<int64_t>(map.words) - map.quiet;
 
   std::vector<int64_t> g(kAllocs, 0);
-  if (total <= room) {
-    map.clipped = false;
+  int64_t running = 0;
+  int cut = -1;
+  for (int part = 0; part < kParts && cut < 0; part++) {
+    if (running + load[part] > room) {
+      cut = part;
+    } else {
+      running += load[part];
+    }
+  }
+  map.clipped = cut >= 0;
+  if (!map.clipped) {
     g = want_g;
   } else {
-    map.clipped = true;
-    int64_t running = 0;
-    int cut = -1;
-    bool cut_assured = false;
-    for (int f = 1; f <= 127 && cut < 0; f++) {
-      for (int part = 0; part < 2 && cut < 0; part++) {
-        const std::vector<int64_t>& words = part == 0 ? first : assured;
-        int64_t level_sum = 0;
-        for (int i = 0; i < kAllocs; i++) {
-          if (req[i].frames_left == f) level_sum += words[i];
-        }
-        if (running + level_sum > room) {
-          cut = f;
-          cut_assured = part == 1;
-        } else {
-          running += level_sum;
-        }
-      }
-    }
-    int64_t left = room - running;
-    if (left < 0) left = 0;
+    const int cut_level = cut / 2 + 1;
+    const bool cut_assured = cut % 2 == 1;
+    int64_t left = std::max<int64_t>(0, room - running);
+    std::vector<bool> open(kTerminals, false);
+    for (int t = 0; t < kTerminals; t++) open[t] = first_part[t] < cut;
     for (int i = 0; i < kAllocs; i++) {
-      if (req[i].frames_left < cut) g[i] = want_g[i];
+      if (req[i].frames_left < cut_level) g[i] = want_g[i];
     }
     for (int k = 0; k < kAllocs; k++) {
-      int i = (rotate + k) % kAllocs;
-      if (req[i].frames_left != cut) continue;
-      int64_t share = min64(cut_assured ? assured[i] : first[i], left);
-      g[i] = (cut_assured ? first[i] : 0) + share;
+      int i = served(frame, k);
+      if (req[i].frames_left != cut_level) continue;
+      int64_t x = cut_assured ? assured[i] : first[i];
+      int64_t share = 0;
+      int t = req[i].terminal;
+      if (x > 0 && open[t]) {
+        share = min64(x, left);
+      } else if (x > 0 && left > oh) {
+        open[t] = true;
+        left -= oh;
+        share = min64(x, left);
+      }
       left -= share;
+      g[i] = (cut_assured ? first[i] : 0) + share;
     }
   }
 
@@ -284,14 +325,29 @@ void model_port(const Pass& pass, int port, PortMap& map) {
     map.assured_remaining[i] = static_cast<uint32_t>(req[i].assured - ga);
   }
 
-  // Non-assured and best-effort steps
+  // Class reservations from the terminals of the guaranteed grants
+  std::vector<bool> has_g(kTerminals, false), has_n(kTerminals, false), has_b(kTerminals, false);
   int64_t sum_g = 0;
-  for (int i = 0; i < kAllocs; i++) sum_g += g[i];
-  std::vector<int64_t> n(kAllocs, 0), b(kAllocs, 0);
-  int64_t left_n = class_step(room - sum_g - n_n * oh, want_n, req, rotate, n, map.non_assured);
-  class_step(left_n - n_b * oh, want_b, req, rotate, b, map.best_effort);
+  for (int i = 0; i < kAllocs; i++) {
+    sum_g += g[i];
+    if (g[i] > 0) has_g[req[i].terminal] = true;
+    if (want_n[i] > 0) has_n[req[i].terminal] = true;
+    if (want_b[i] > 0) has_b[req[i].terminal] = true;
+  }
+  int64_t n_g = 0, n_n = 0, n_b = 0;
+  for (int t = 0; t < kTerminals; t++) {
+    if (has_g[t]) n_g++;
+    if (!has_g[t] && has_n[t]) n_n++;
+    if (!has_g[t] && !has_n[t] && has_b[t]) n_b++;
+  }
 
-  // Fill step with the release of unused reservations
+  // Non-assured and best-effort steps
+  std::vector<int64_t> n(kAllocs, 0), b(kAllocs, 0);
+  int64_t left_g = room - sum_g - n_g * oh;
+  int64_t left_n = class_step(left_g - n_n * oh, want_n, req, frame, n, map.non_assured);
+  class_step(left_n - n_b * oh, want_b, req, frame, b, map.best_effort);
+
+  // Fill in class order with the release of unused reservations
   std::vector<bool> open(kTerminals, false);
   int64_t granted = 0;
   for (int i = 0; i < kAllocs; i++) {
@@ -301,29 +357,35 @@ void model_port(const Pass& pass, int port, PortMap& map) {
   }
   int64_t n_open = 0;
   for (bool o : open) n_open += o ? 1 : 0;
-  int64_t fill = static_cast<int64_t>(map.words) - map.quiet - granted - n_open * oh;
+  int64_t fill = room - granted - n_open * oh;
   std::vector<int64_t> words(kAllocs, 0);
-  bool short_left = false;
-  int last = -1;
-  for (int k = 0; k < kAllocs; k++) {
-    int i = (rotate + k) % kAllocs;
-    int64_t unmet = (want_g[i] + want_n[i] + want_b[i]) - (g[i] + n[i] + b[i]);
-    int64_t f = 0;
-    if (unmet > 0) {
+  for (int i = 0; i < kAllocs; i++) words[i] = g[i] + n[i] + b[i];
+  for (int sweep = 0; sweep < 2; sweep++) {
+    for (int k = 0; k < kAllocs; k++) {
+      int i = served(frame, k);
+      int64_t unmet = want_g[i] + want_n[i] - g[i] - n[i];
+      if (sweep == 1) unmet = want_g[i] + want_n[i] + want_b[i] - words[i];
+      if (unmet <= 0) continue;
+      int64_t f = 0;
       int t = req[i].terminal;
       if (open[t]) {
         f = min64(unmet, std::max<int64_t>(fill, 0));
-        fill -= f;
       } else if (fill > oh) {
         open[t] = true;
         fill -= oh;
         f = min64(unmet, fill);
-        fill -= f;
       }
+      fill -= f;
+      words[i] += f;
+      if (f > 0) map.fill_gave[sweep] = true;
     }
-    words[i] = g[i] + n[i] + b[i] + f;
+  }
+  bool short_left = false;
+  int last = -1;
+  for (int k = 0; k < kAllocs; k++) {
+    int i = served(frame, k);
     if (words[i] > 0 && words[i] < req[i].maximum) last = i;
-    if (unmet - f > 0) short_left = true;
+    if (want_g[i] + want_n[i] + want_b[i] - words[i] > 0) short_left = true;
   }
   map.extension = 0;
   if (short_left && fill > 0 && last >= 0) {
@@ -457,6 +519,80 @@ void hand(Pass& pass, int port, int kind, int alloc, int size) {
   pass.hand.push_back({port, kind, alloc, size, false});
 }
 
+// C1: a one-frame ID of 38,000 fixed words beside 127 terminals polled at
+// eight frames left. The polls are cut, and their overheads with them.
+void case_overhead_polls(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  req[0] = fixed_only(true, 0, 1, 38000, false);
+  req[0].maximum = 38000;
+  for (int t = 1; t < kTerminals; t++) {
+    req[t] = fixed_only(true, t, 8, 0, true);
+    req[t].maximum = 1;
+  }
+  // 872 words are left at the cut, which opens 96 terminals of 9 words each
+  hand(pass, p, kFallback, 0, 38000);
+  hand(pass, p, kFull, 0, 38000);
+  pass.hand_counts.push_back({p, kFallback, 97});
+  pass.hand_counts.push_back({p, kFull, 97});
+}
+
+// C1 at a cut in the assured parts: two terminals with assured words only
+// open at the cut, and only the first served fits its overhead.
+void case_overhead_assured(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  req[10] = fixed_assured(0, 1, 30000, 5000);
+  req[20] = fixed_assured(1, 1, 0, 5000);
+  req[30] = fixed_assured(2, 1, 0, 5000);
+  // Map frame 2 serves 10, 30, 20; 8,872 words are left at the cut
+  hand(pass, p, kFallback, 10, 35000);
+  hand(pass, p, kFallback, 30, 3864);
+  hand(pass, p, kFallback, 20, 0);
+}
+
+// C8: the non-assured step has no room after its two reservations, and the
+// fill gives its 12 words to a non-assured request ahead of best effort
+// served earlier.
+void case_fill_classes(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  req[100] = direct(0, 38860, 0, 0, 1, 65535);
+  req[2] = direct(3, 0, 0, 30, 1, 65535);
+  req[5] = direct(1, 0, 30, 0, 1, 65535);
+  req[6] = direct(2, 0, 30, 0, 1, 65535);
+  // Map frame 2 serves 2, 6, 5: 6 opens its terminal and takes the 4 words left
+  hand(pass, p, kFull, 100, 38860);
+  hand(pass, p, kFull, 6, 4);
+  hand(pass, p, kFull, 5, 0);
+  hand(pass, p, kFull, 2, 0);
+}
+
+// C8 on a clipped port: the 3 words left by the non-assured step go to a
+// guaranteed request above the cut on an open terminal.
+void case_fill_guaranteed(Pass& pass, int p) {
+  std::vector<Request>& req = pass.requests[p];
+  req[100] = fixed_only(true, 0, 1, 38864, false);
+  req[101] = fixed_only(true, 1, 2, 100, false);
+  req[102] = fixed_only(true, 0, 3, 50, false);
+  req[103] = direct(0, 0, 5, 0, 1, 65535);
+  hand(pass, p, kFallback, 100, 38864);
+  hand(pass, p, kFallback, 101, 0);
+  hand(pass, p, kFallback, 102, 0);
+  hand(pass, p, kFull, 100, 38864);
+  hand(pass, p, kFull, 101, 0);
+  hand(pass, p, kFull, 102, 3);
+  hand(pass, p, kFull, 103, 5);
+}
+
+// C15: IDs 0 to a - 1 of one level over capacity, one of them cut short in
+// every frame
+constexpr int kRotationIds[] = {4, 3, 8, 2};
+constexpr uint32_t kRotationWords[] = {12000, 15000, 5000, 20000};
+
+void case_rotation(Pass& pass, int p) {
+  for (int i = 0; i < kRotationIds[p]; i++) {
+    pass.requests[p][i] = fixed_only(true, i, 1, kRotationWords[p], false);
+  }
+}
+
 // Shares at a round boundary: k is exact and every share a whole number
 void case_boundary(Pass& pass, int p) {
   std::vector<Request>& req = pass.requests[p];
@@ -479,8 +615,9 @@ void case_zero_weight(Pass& pass, int p) {
   req[100] = direct(0, 38842, 0, 0, 1, 65535);
   req[101] = direct(0, 0, 20, 0, 0, 65535);
   req[102] = direct(0, 0, 20, 0, 0, 65535);
-  hand(pass, p, kFull, 101, 20);
-  hand(pass, p, kFull, 102, 10);
+  // Served 102 then 101 in the order of map frame 2
+  hand(pass, p, kFull, 102, 20);
+  hand(pass, p, kFull, 101, 10);
 }
 
 // Requests equal to the share in both classes
@@ -505,9 +642,10 @@ void case_s5(Pass& pass, int p) {
   req[102] = direct(0, 0, 60, 0, 3, 65535);
   req[103] = direct(0, 0, 60, 0, 1, 65535);
   req[104] = direct(0, 0, 0, 50, 1, 65535);
+  // 102 is the first of the three in the order of map frame 2
   hand(pass, p, kFull, 100, 38772);
-  hand(pass, p, kFull, 101, 44);
-  hand(pass, p, kFull, 102, 42);
+  hand(pass, p, kFull, 101, 42);
+  hand(pass, p, kFull, 102, 44);
   hand(pass, p, kFull, 103, 14);
   hand(pass, p, kFull, 104, 0);
 }
@@ -523,10 +661,12 @@ void case_r7(Pass& pass, int p) {
   for (int t = 28; t < kTerminals; t++) {
     req[100 + t] = direct(t, 0, 0, 50, 1, 65535);
   }
-  hand(pass, p, kFull, 128, 50);
-  hand(pass, p, kFull, 129, 50);
-  hand(pass, p, kFull, 130, 32);
-  hand(pass, p, kFull, 131, 0);
+  // Map frames 2 and 3 serve 128 + M, 192 + M, 160 + M and 224 + M first among them
+  const int m = static_cast<int>(pass.map_frame);
+  hand(pass, p, kFull, 128 + m, 50);
+  hand(pass, p, kFull, 192 + m, 50);
+  hand(pass, p, kFull, 160 + m, 32);
+  hand(pass, p, kFull, 224 + m, 0);
 }
 
 // 12 words left under a 12-word overhead: the last open grant below its maximum grows
@@ -546,9 +686,12 @@ void case_r10(Pass& pass, int p) {
 // Cut in the assured parts: every first part fits, assured words run out
 void case_cut_assured(Pass& pass, int p) {
   std::vector<Request>& req = pass.requests[p];
+  // Map frame 3 serves 101 and 109 last of the ten
   for (int k = 0; k < 10; k++) req[100 + k] = fixed_assured(k, 1, 3000, 1000);
-  for (int k = 0; k < 8; k++) hand(pass, p, kFallback, 100 + k, 4000);
-  hand(pass, p, kFallback, 108, 3800);
+  for (int k = 0; k < 10; k++) {
+    if (k != 1 && k != 9) hand(pass, p, kFallback, 100 + k, 4000);
+  }
+  hand(pass, p, kFallback, 101, 3800);
   hand(pass, p, kFallback, 109, 3000);
 }
 
@@ -559,15 +702,17 @@ void case_cut_first(Pass& pass, int p) {
     req[100 + k] = fixed_assured(k, 1, 2000, 2000);
     hand(pass, p, kFallback, 100 + k, 4000);
   }
+  // Each level-2 terminal opens at the cut, and map frame 3 serves 109 last
   for (int k = 5; k < 15; k++) req[100 + k] = fixed_assured(k, 2, 2000, 500);
-  for (int k = 5; k < 14; k++) hand(pass, p, kFallback, 100 + k, 2000);
-  hand(pass, p, kFallback, 114, 760);
+  for (int k = 5; k < 15; k++) hand(pass, p, kFallback, 100 + k, k == 9 ? 760 : 2000);
 }
 
-// Every ID active on four IDs a terminal; variant picks the load
-void worst_port(std::mt19937_64& rng, Pass& pass, int p, int variant) {
+// Every ID active on four IDs a terminal; variant picks the load, and each
+// load runs at both rates over eight passes
+void worst_port(std::mt19937_64& rng, Pass& pass, int p, int index) {
+  const int variant = index % 4;
   PortRegs& regs = pass.regs[p];
-  regs.rate_low = variant % 2 == 1;
+  regs.rate_low = (index + index / 4) % 2 == 1;
   regs.period_log = 0;
   regs.length = regs.rate_low ? 300 : 1000;
   const int scale = regs.rate_low ? 4 : 1;
@@ -617,7 +762,31 @@ void scenario(const std::string& test, std::mt19937_64& rng, Pass& pass, int ind
     return;
   }
   if (test == "worst") {
-    for (int p = 0; p < kPorts; p++) worst_port(rng, pass, p, index % 4);
+    for (int p = 0; p < kPorts; p++) worst_port(rng, pass, p, index % 8);
+    return;
+  }
+  if (test == "overhead") {
+    if (index == 0) {
+      case_overhead_polls(pass, 0);
+      if (kPorts > 1) case_overhead_assured(pass, 1);
+      for (int p = 2; p < kPorts; p++) random_port(rng, pass, p, 3);
+    } else {
+      for (int p = 0; p < kPorts; p++) random_port(rng, pass, p, 3);
+    }
+    return;
+  }
+  if (test == "fill-order") {
+    if (index == 0) {
+      case_fill_classes(pass, 0);
+      if (kPorts > 1) case_fill_guaranteed(pass, 1);
+      for (int p = 2; p < kPorts; p++) random_port(rng, pass, p, 2);
+    } else {
+      for (int p = 0; p < kPorts; p++) random_port(rng, pass, p, 1 + index % 3);
+    }
+    return;
+  }
+  if (test == "rotation") {
+    for (int p = 0; p < kPorts; p++) case_rotation(pass, p);
     return;
   }
   if (test == "clip" && index == 0) {
@@ -727,6 +896,7 @@ class Bench {
   void observe_write();
   void observe_done();
   void drive_regs();
+  void check_rotation();
 
   VerilatedContext* context_;
   std::string test_;
@@ -743,6 +913,8 @@ class Bench {
   int rounds_seen_ = 0;
   int last_sweeps_giving_ = 0;
   int extensions_ = 0;
+  std::map<uint32_t, int> rotation_short_[kPorts][8];  // frames cut short, by map frame
+  std::vector<uint32_t> rotation_frames_;
   Pass pass_;
   struct Answer {
     uint64_t cycle;
@@ -772,6 +944,43 @@ void Bench::reset(int cycles) {
   top_->eval();
   top_->rst_n = 1;
   top_->eval();
+}
+
+// With 2^(j-1) < a <= 2^j competing IDs, every run of 2^j map frames from a
+// multiple of 2^j cuts each of them short in exactly one frame when a = 2^j
+// and in one or two otherwise.
+void Bench::check_rotation() {
+  int runs_checked = 0;
+  for (int p = 0; p < kPorts; p++) {
+    const int a = kRotationIds[p];
+    int run = 1;
+    while (run < a) run *= 2;
+    for (uint32_t start : rotation_frames_) {
+      if (start % run != 0) continue;
+      bool complete = true;
+      for (int f = 0; f < run; f++) {
+        complete = complete && std::find(rotation_frames_.begin(), rotation_frames_.end(),
+                                         start + f) != rotation_frames_.end();
+      }
+      if (!complete) continue;
+      runs_checked++;
+      for (int i = 0; i < a; i++) {
+        int cut = 0;
+        for (int f = 0; f < run; f++) {
+          auto found = rotation_short_[p][i].find(start + f);
+          if (found != rotation_short_[p][i].end()) cut += found->second;
+        }
+        std::printf("port %d ID %d: cut short in %d of map frames %u to %u\n", p, i, cut, start,
+                    start + run - 1);
+        if (a == run) {
+          check(cut == 1, "cut short once per run", 1, cut);
+        } else {
+          check(cut >= 1 && cut <= 2, "cut short once or twice per run", 1, cut);
+        }
+      }
+    }
+  }
+  check(runs_checked >= kPorts, "rotation runs checked", kPorts, runs_checked);
 }
 
 void Bench::drive_regs() {
@@ -814,6 +1023,7 @@ void Bench::start_pass(uint64_t frame) {
     model_port(pass_, p, pass_.expect[p]);
     pass_.swept[p].assign(kAllocs, false);
     pass_.budget_seen[p].assign(kAllocs, false);
+    pass_.full_fallback[p].assign(kAllocs, false);
     for (int k = 0; k < 2; k++) {
       pass_.slot_seen[p][k].assign(pass_.expect[p].records[k].size(), false);
     }
@@ -837,6 +1047,24 @@ void Bench::finish_pass() {
     check(h.seen == (h.size > 0), h.kind == kFull ? "worked full grant present"
                                                    : "worked fallback grant present",
           h.size > 0, h.seen);
+  }
+  for (const HandCount& h : pass_.hand_counts) {
+    int written = 0;
+    for (bool seen : pass_.slot_seen[h.port][h.kind]) written += seen ? 1 : 0;
+    check(written == h.records, "worked record count", h.records, written);
+  }
+  if (test_ == "rotation") {
+    // Exactly one ID of each port is cut short, and its count is kept per run of 2^j frames
+    for (int p = 0; p < kPorts; p++) {
+      int short_ids = 0;
+      for (int i = 0; i < kRotationIds[p]; i++) {
+        if (pass_.full_fallback[p][i]) continue;
+        short_ids++;
+        rotation_short_[p][i][pass_.map_frame]++;
+      }
+      check(short_ids == 1, "one ID cut short", 1, short_ids);
+    }
+    rotation_frames_.push_back(pass_.map_frame);
   }
   check(static_cast<int>(top_->pass_cycles) == pass_.last_done_cycle, "pass cycles",
         pass_.last_done_cycle, top_->pass_cycles);
@@ -901,6 +1129,10 @@ void Bench::observe_write() {
       check(top_->write_size == h.size, "worked grant size", h.size, top_->write_size);
       h.seen = true;
     }
+  }
+  if (test_ == "rotation" && kind == kFallback && top_->write_alloc < kAllocs &&
+      top_->write_size == kRotationWords[p]) {
+    pass_.full_fallback[p][top_->write_alloc] = true;
   }
   if (test_ == "clip" && pass_index_ == 0 && p == 0 && top_->write_alloc == 9) {
     check(top_->write_size == 1000, "one-frame ID keeps its words", 1000, top_->write_size);
@@ -1050,6 +1282,7 @@ int Bench::run(int passes, int reset_cycle) {
     check(last_sweeps_giving_ > 0, "last sweep gave words", 1, last_sweeps_giving_);
     check(extensions_ > 0, "last open grant extended", 1, extensions_);
   }
+  if (test_ == "rotation") check_rotation();
   if (test_ == "worst") {
     check(max_pass_by_rate_[0] >= 0 && max_pass_by_rate_[1] >= 0, "both rates measured", 1, 0);
     std::printf("worst pass end: %d cycles at 9.95328 Gb/s, %d at 2.48832 Gb/s (target %d)\n",
