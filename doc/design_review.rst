@@ -176,7 +176,8 @@ The rules for the assured, non-assured and best-effort classes, congestion
 scaling, the fill step and traffic-monitoring estimates were reviewed in the
 same way before their RTL was written, by a reviewer who saw only the
 requirements and the interface note. Cases C3, C4, C9 and C11 changed the
-rules. The others are listed as known issues with the reason they stay.
+rules before the RTL was written, and C1, C8 and C15 after it. The others are
+listed as known issues with the reason they stay.
 
 .. list-table::
    :header-rows: 1
@@ -193,9 +194,14 @@ rules. The others are listed as known issues with the reason they stay.
        an overhead. A one-frame ID with 38,000 fixed words beside 127 polled
        terminals ended 137 fixed words short although the load fits.
      - high
-     - None yet. Reserving overhead in serving order needs a per-terminal
-       first level in the cut scan. Listed as a known issue.
-     - Not covered.
+     - Overhead is reserved in serving order. Each part of the cut scan is
+       loaded with one overhead for every terminal whose earliest part with
+       words it is, and at the cut a terminal is opened, in serving order,
+       only while more than an overhead is left. Class reservations count
+       terminals by their guaranteed grants.
+     - ``unit-dba-overhead`` (the case itself, with its 38,000 words, and a
+       cut in the assured parts), ``unit-dba-clip``,
+       ``top-grant-overhead-order``
    * - C2
      - A poll clipped in the first frame of its interval is not carried over,
        so an ID with no report behind a large fixed ID is never polled.
@@ -242,9 +248,13 @@ rules. The others are listed as known issues with the reason they stay.
      - When the non-assured step has no room, the fill serves best effort
        ahead of non-assured requests in index order.
      - medium
-     - None yet. A fill in class order needs three sweeps. Listed as a
-       known issue.
-     - Not covered.
+     - The fill serves the classes in order: a first sweep gives missing
+       guaranteed and non-assured words, a second what is then still
+       missing, which can only be best effort, and the extension follows.
+       The first sweep is left out when nothing can be missing or no words
+       are left, so the longest pass keeps its length.
+     - ``unit-dba-fill-order`` (the case itself and a guaranteed request above
+       the cut filled first), ``unit-dba-share``, ``top-grant-fill-order``
    * - C9
      - A scaling row with ``Up <= Lo`` had two readings and divided by zero
        or a negative span.
@@ -289,5 +299,10 @@ rules. The others are listed as known issues with the reason they stay.
      - The rotating index ``M mod ALLOCS_PER_PORT`` barely moves when only a
        few low indices are used, so one of them is clipped in most frames.
      - low
-     - None yet. Listed as a known issue.
-     - Not covered.
+     - Every sweep that serves IDs in turn takes them in a bit-reversed
+       order that starts at ``M mod ALLOCS_PER_PORT``, so the place of a few
+       low-index IDs changes in every frame. Of ``a`` competing IDs with
+       indices below ``a``, where ``2^(j-1) < a <= 2^j``, each is served last
+       once or twice in every aligned run of ``2^j`` frames, and exactly
+       once when ``a = 2^j``.
+     - ``unit-dba-rotation``, ``top-grant-clip-rotation``

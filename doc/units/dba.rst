@@ -42,8 +42,9 @@ Full half, per port:
 #. fill: a first sweep for missing guaranteed and non-assured words, a second
    for what is still missing, then the extension of the last open grant. The
    first sweep is left out when it has nothing to give, that is when the map
-   was not clipped and the non-assured step met every request or had none.
-   The second always runs, because it sends every full grant to placement;
+   was not clipped and the non-assured step met every request or had none,
+   or when ``F`` is zero or below. The second always runs, because it sends
+   every full grant to placement;
 #. terminal scan and record sweep, which place the full map.
 
 Cycle budget
@@ -51,11 +52,14 @@ Cycle budget
 
 When the non-assured requests exceed their share, the last sweep of the step
 gives out every word that is left, so the best-effort share is zero or below
-and that step does nothing. The longest port therefore has non-assured
-requests that fit (one sweep) and over-subscribed best-effort requests (two
-divides and three sweeps), and runs the fill. A clipped port has nothing left
-after the guaranteed step and is shorter. No step depends on the rate or the
-quiet window.
+and that step does nothing. Two mixes are then the longest, and take the same
+time to within a cycle: non-assured requests that fit (one sweep) with
+over-subscribed best-effort requests (two divides and three sweeps) and the
+second fill sweep alone, or over-subscribed non-assured requests with both
+fill sweeps. Best-effort rounds leave ``F`` at zero on a clipped port and
+follow a met non-assured step on any other, so they never meet both fill
+sweeps. A clipped port has at most an overhead left after the guaranteed
+step and is shorter. No step depends on the rate or the quiet window.
 
 Each sweep of 512 IDs takes 512 issue cycles and drains before the next
 begins, so rows written back never meet a read of the next sweep.
@@ -65,25 +69,29 @@ step                                            per port     four ports
 =============================================== ============ ==========
 setup and done                                  2            8
 request sweep and answer drain                  519          2,076
-cut scan, 128 parts fetched a cycle ahead       130          520
+cut scan, fetch and load a cycle each           131          524
 guaranteed sweep and write-back                 517          2,068
 terminal scan and record sweep                  650          2,600
-**fallback half**                               **1,818**    **7,272**
+**fallback half**                               **1,819**    **7,276**
 setup, hand-over to the scan and done           3            12
 non-assured step, one sweep                     519          2,076
 best-effort step, two divides and three sweeps  1,621        6,484
-fill sweep and extension                        519          2,076
+second fill sweep and extension                 519          2,076
 terminal scan and record sweep                  649          2,596
 **full half**                                   **3,311**    **13,244**
-**end of the pass**                                          **20,516**
+**end of the pass**                                          **20,520**
 =============================================== ============ ==========
 
 A sweep takes 517 cycles with its drain and a divide 33, and each class step
 spends one cycle on every decision between them.
 
-The measured worst case is 20,516 cycles at 9.95328 Gb/s and 20,517 at
-2.48832 Gb/s (``unit-dba-worst``), against the target of 30,000. A pass in
-which every port is clipped ends at about 12,470.
+The measured worst case is 20,521 cycles at both 9.95328 and 2.48832 Gb/s,
+for both longest mixes (``unit-dba-worst``, which runs each load at both
+rates), against the target of 30,000. A pass in which every port is clipped
+ends at about 14,540. The pass of a frame with a commit starts after the
+apply's replay and ends later by the apply's length. Added to the 4,288-cycle
+apply of ``top-commit-pass-start``, the worst case above would end at cycle
+24,809, a sum that no test runs.
 
 Ports
 -----
@@ -112,9 +120,9 @@ Modules
 module         contents
 ============== ==============================================================
 ask_dba        pass sequencer, request sweep and request RAMs
-ask_dba_cut    part sums, guaranteed reservation, room and cut scan
+ask_dba_cut    part sums, terminal first parts and counts, room, cut scan
 ask_dba_tally  class reservations, request sums and weight sums per port
-ask_dba_grant  guaranteed sweep and budget write-back
+ask_dba_grant  guaranteed sweep, terminals opened at the cut, budget write-back
 ask_dba_share  class steps, fill sweep and the grants so far
 ask_dba_divide serial divider for ``k``
 ask_dba_fill   open terminals per port, fill words and the last open grant
@@ -267,11 +275,13 @@ The request, class-request and guaranteed-grant RAMs hold every port, since
 the full half starts after all fallback maps. The budgets are used only by
 the guaranteed sweep and hold the port in hand. The grant store holds the
 fallback grants until the port's fallback map is written, and then its full
-grants. The 128 part sums, the tally flags of the port in hand and the open
-flags of every port (4 x 128) are flops. In the layout build (one port, 256
-IDs) the request, class-request and budget RAMs map to two fakeram7_256x32
-each, the grant store to one, the class words to two fakeregfile_128x64, and
-the guaranteed grants and terminal totals stay in flops.
+grants. The 128 part sums and terminal counts, the first part of each
+terminal, the open flags at the cut, the tally flags of the port in hand and
+the open flags of every port (4 x 128) are flops. In the layout build (one
+port, 256 IDs) the request, class-request and budget RAMs map to two
+fakeram7_256x32 each, the grant store to one, the class words to two
+fakeregfile_128x64, and the guaranteed grants and terminal totals stay in
+flops.
 
 Reset and errors
 ----------------
@@ -294,14 +304,18 @@ The checker asserts:
   idle at every frame start and from frame cycle 30,000;
 - no guaranteed grant above ``G``, no share of the cut part above the words
   left, a terminal opened at the cut only with more than ``OH`` words left,
-  and no terminal count taken below zero;
+  and guaranteed words with the overheads they open never above a room of
+  zero or more;
 - no class grant above the class need, no last-sweep grant above the words
   left, no fill grant above the unmet words or the room, the class totals
   never above the share, and full grants sent to placement only by the
   second fill sweep and the extension;
 - the divider started only when idle and answering only after a start, and a
   divide state always with the divider running or answering;
-- ordered class reservations, so no class reservation is below zero.
+- ordered class reservations, so no class reservation is below zero;
+- in a checker of its own on ask_dba_cut, no terminal count taken below zero,
+  and the counts summing to the terminals with words once no move is in
+  flight.
 
 Cover points: a clipped map, a cut in the assured parts, a terminal opened
 at the cut, a terminal left closed at the cut with words left, both rounds
@@ -324,16 +338,19 @@ The named cases are also checked against sizes worked out by hand.
 ========================== ================================================================= =======
 test                       stimulus                                                          checks
 ========================== ================================================================= =======
-``unit-dba-random``        six passes of random rates, overheads, windows and loads          249,018
-``unit-dba-random-init``   four random passes from a random initial state                    146,234
-``unit-dba-clip``          the clipping cases below, then a random pass                      86,288
-``unit-dba-quiet``         eight passes of quiet windows at both rates                       388,176
+``unit-dba-random``        six passes of random rates, overheads, windows and loads          248,567
+``unit-dba-random-init``   four random passes from a random initial state                    146,498
+``unit-dba-clip``          the clipping cases below, then a random pass                      87,036
+``unit-dba-quiet``         eight passes of quiet windows at both rates                       388,198
 ``unit-dba-load``          all 2,048 IDs active, four on each of 512 terminals               183,644
-``unit-dba-reset``         a reset in the fallback half, then three passes                   133,720
-``unit-dba-share``         the class cases below, then six over-subscribed random passes     318,365
-``unit-dba-reset-share``   a reset in the full half, then the class cases and random passes  197,012
-``unit-dba-worst``         the worst case at both rates, printed against the target          226,885
-``unit-dba-layout``        one port with 256 IDs, four random passes                         16,587
+``unit-dba-reset``         a reset in the fallback half, then three passes                   134,611
+``unit-dba-share``         the class cases below, then six over-subscribed random passes     318,618
+``unit-dba-reset-share``   a reset in the full half, then the class cases and random passes  197,111
+``unit-dba-overhead``      the overhead cases below, then three clipped random passes        75,030
+``unit-dba-fill-order``    the fill cases below, then three random passes                    142,510
+``unit-dba-rotation``      16 map frames of a few low-index IDs over capacity on each port   269,553
+``unit-dba-worst``         the worst case, each load at both rates, printed against target   455,108
+``unit-dba-layout``        one port with 256 IDs, four random passes                         16,246
 ========================== ================================================================= =======
 
 Random loads range from light to far over capacity in each class: light,
@@ -372,6 +389,34 @@ The class cases, each on a port of its own:
 * R10: a 12-word overhead with 12 words left, every open terminal met and
   one unopened terminal waiting. The last open grant below its maximum grows
   by 12 words, and an ID at its maximum later in the sweep is passed over.
+
+The overhead cases (review case C1):
+
+* the review's case: a one-frame ID with 38,000 fixed words, at its maximum,
+  beside 127 terminals each polled for one word at eight frames left. The ID
+  gets all 38,000 words in both maps. The polls are cut with 872 words left,
+  which open 96 terminals of 9 words each, so both maps hold 97 records;
+* a cut in the assured parts with two terminals that have assured words
+  only. After the first part of 30,000 words, 8,872 words are left. The open
+  terminal's ID gets its 5,000 assured words, the first closed terminal
+  served opens with 3,864, and the other gets nothing.
+
+The fill cases (review case C8):
+
+* 12 words left for two non-assured terminals, whose reservations leave the
+  step no room, and a best-effort terminal served before both. The fill
+  gives the first non-assured ID served 4 words after its overhead, and best
+  effort nothing;
+* a clipped port with 8 words left at the cut, too few to open the cut
+  level's terminal. The non-assured step gives its 5 words on an open
+  terminal, and the first fill sweep gives the 3 words left to a guaranteed
+  request above the cut on that terminal.
+
+The rotation test (review case C15) places 4, 3, 8 and 2 IDs of equal fixed
+requests at indices 0 up on the four ports, so that exactly one of them is
+cut short in every frame. Over map frames 2 to 17, in every run of ``2^j``
+frames from a multiple of ``2^j``, each ID must be cut short exactly once
+when the port has ``2^j`` of them, and once or twice on the port with three.
 
 Synthesis
 ---------
