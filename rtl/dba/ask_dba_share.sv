@@ -341,14 +341,15 @@ module ask_dba_share
   logic [ALLOC_IDX_W-1:0] alloc_p0;
   logic [ALLOC_IDX_W-1:0] alloc_p1;
 
-  assign issue_p0 = sweep_active_q && !sweep_count_q[ALLOC_IDX_W];
   logic [ALLOC_IDX_W-1:0] order_p0;
 
+  assign issue_p0 = sweep_active_q && !sweep_count_q[ALLOC_IDX_W];
   assign order_p0 = dba_share_rotate + sweep_count_q[ALLOC_IDX_W-1:0];
 
   for (genvar b = 0; b < ALLOC_IDX_W; b++) begin : g_reverse
     assign alloc_p0[b] = order_p0[ALLOC_IDX_W-1-b];
   end
+
   assign sweep_drained = !sweep_active_q && !valid_p1 && !valid_p2 && !valid_p3 && !valid_p4 &&
       !sweep_start;
 
@@ -575,6 +576,9 @@ module ask_dba_share
   logic met_p4;
   logic short_p4;
   logic [WEIGHT_W-1:0] weight_p4;
+  logic [GRANT_WORDS_W-1:0] non_assured_add_p3;  // the first fill sweep adds to the class words
+
+  assign non_assured_add_p3 = mode_fill ? fill_words_p3 : add_p3;
 
   always_ff @(posedge clk) begin
     if (valid_p3) begin
@@ -588,11 +592,7 @@ module ask_dba_share
       met_p4 <= add_p3 == need_p3;
       short_p4 <= TALLY_W'(fill_words_p3) != unmet_p3;
       class_words_p4 <= '{
-          non_assured:
-          row_p3.non_assured
-          + (
-          (class_q == CLASS_NA) ? (mode_fill ? fill_words_p3 : add_p3) : '0
-          ),
+          non_assured: row_p3.non_assured + ((class_q == CLASS_NA) ? non_assured_add_p3 : '0),
           best_effort: row_p3.best_effort + ((class_q == CLASS_BE) ? add_p3 : '0)
       };
     end
