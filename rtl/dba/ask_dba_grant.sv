@@ -127,29 +127,58 @@ module ask_dba_grant
   logic [SUM_W-1:0] grant_left_q;
   logic [TERMS-1:0] grant_opened_q;
   logic [SUM_W-1:0] grant_part_g2;
+  logic grant_open_read_g2;
+  logic grant_opened_last_q;
+  logic [TERM_W-1:0] grant_opened_terminal_q;
   logic [SUM_W-1:0] grant_overhead;
   logic grant_at_level_g2;
   logic grant_open_g2;
   logic grant_can_open_g2;
   logic grant_take_g2;
   logic grant_opens_g2;
+  logic grant_short_g2;
   logic [SUM_W-1:0] grant_room_g2;
+  logic [SUM_W-1:0] grant_left_less_g2;
+  logic [SUM_W-1:0] grant_first_left_g2;
+  logic [SUM_W-1:0] grant_first_left_less_g2;
   logic signed [DIFF_W-1:0] grant_open_diff_g2;
   logic signed [DIFF_W-1:0] grant_opened_diff_g2;
   logic signed [DIFF_W-1:0] grant_diff_g2;
   logic [SUM_W-1:0] grant_share_g2;
   logic [SUM_W-1:0] grant_words_g2;
 
+  // The part and the open flag are taken a cycle ahead, so neither the
+  // subtraction nor the 128-way select meets the room arithmetic. An opening
+  // by the item just before is not in that read yet and comes from a bypass.
+  always_ff @(posedge clk) begin
+    if (grant_valid_g1) begin
+      grant_part_g2 <= dba_grant_assured ? (dba_grant_guaranteed_g1 - dba_grant_first_g1) :
+          dba_grant_first_g1;
+      grant_open_read_g2 <= dba_grant_open[dba_grant_terminal_g1] ||
+          grant_opened_q[dba_grant_terminal_g1];
+    end
+    grant_opened_terminal_q <= grant_row_g2.terminal;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_opened_last_q <= 1'b0;
+    end else begin
+      grant_opened_last_q <= grant_valid_g2 && grant_opens_g2;
+    end
+  end
+
   assign grant_overhead = SUM_W'(dba_grant_overhead);
   assign grant_at_level_g2 = !dba_grant_fits && (grant_row_g2.bin == dba_grant_level);
-  assign grant_part_g2 = dba_grant_assured ? (grant_row_g2.guaranteed - grant_row_g2.first) :
-      grant_row_g2.first;
-  assign grant_open_g2 = dba_grant_open[grant_row_g2.terminal] ||
-      grant_opened_q[grant_row_g2.terminal];
+  assign grant_open_g2 = grant_open_read_g2 ||
+      (grant_opened_last_q && (grant_opened_terminal_q == grant_row_g2.terminal));
   assign grant_can_open_g2 = grant_left_q > grant_overhead;
   assign grant_take_g2 = grant_at_level_g2 && (grant_part_g2 != '0) &&
       (grant_open_g2 || grant_can_open_g2);
   assign grant_opens_g2 = grant_take_g2 && !grant_open_g2;
+
+  // Both outcomes, open and opened now, and the words with the first part
+  // added, are formed in parallel, so only selects follow the sign.
   assign grant_open_diff_g2 = $signed(DIFF_W'(grant_left_q)) - $signed(DIFF_W'(grant_part_g2));
   assign grant_opened_diff_g2 = $signed(
       DIFF_W'(grant_left_q)
@@ -158,18 +187,27 @@ module ask_dba_grant
   ) - $signed(
       DIFF_W'(grant_part_g2)
   );
-  assign grant_room_g2 = grant_open_g2 ? grant_left_q : grant_left_q - grant_overhead;
+  assign grant_left_less_g2 = grant_left_q - grant_overhead;
+  assign grant_first_left_g2 = grant_row_g2.first + grant_left_q;
+  assign grant_first_left_less_g2 = grant_row_g2.first + grant_left_q - grant_overhead;
   assign grant_diff_g2 = grant_open_g2 ? grant_open_diff_g2 : grant_opened_diff_g2;
-  assign grant_share_g2 = !grant_take_g2 ? '0 :
-      (grant_diff_g2[DIFF_W-1] ? grant_room_g2 : grant_part_g2);
+  assign grant_short_g2 = grant_diff_g2[DIFF_W-1];
+  assign grant_room_g2 = grant_open_g2 ? grant_left_q : grant_left_less_g2;
+  assign grant_share_g2 = !grant_take_g2 ? '0 : (grant_short_g2 ? grant_room_g2 : grant_part_g2);
 
   always_comb begin
     if (dba_grant_fits || (grant_row_g2.bin < dba_grant_level)) begin
       grant_words_g2 = grant_row_g2.guaranteed;
-    end else if (grant_at_level_g2) begin
-      grant_words_g2 = (dba_grant_assured ? grant_row_g2.first : '0) + grant_share_g2;
-    end else begin
+    end else if (!grant_at_level_g2) begin
       grant_words_g2 = '0;
+    end else if (!dba_grant_assured) begin
+      grant_words_g2 = grant_share_g2;
+    end else if (!grant_take_g2) begin
+      grant_words_g2 = grant_row_g2.first;
+    end else if (!grant_short_g2) begin
+      grant_words_g2 = grant_row_g2.guaranteed;
+    end else begin
+      grant_words_g2 = grant_open_g2 ? grant_first_left_g2 : grant_first_left_less_g2;
     end
   end
 
@@ -181,7 +219,7 @@ module ask_dba_grant
       grant_left_q   <= dba_grant_left;
       grant_opened_q <= '0;
     end else if (grant_valid_g2 && grant_take_g2) begin
-      grant_left_q <= grant_diff_g2[DIFF_W-1] ? '0 : SUM_W'(grant_diff_g2);
+      grant_left_q <= grant_short_g2 ? '0 : SUM_W'(grant_diff_g2);
       if (grant_opens_g2) begin
         grant_opened_q[grant_row_g2.terminal] <= 1'b1;
       end
