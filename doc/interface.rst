@@ -183,6 +183,14 @@ their apply at the next frame start.
   scheduling), which only the frame path reads. A read command of any table
   is immediate.
 
+A group scaling row with ``Up > Lo`` has its reciprocal ``K`` (see Congestion
+scaling) computed when it is staged. After the ``TBL_CMD`` write that stages
+it, accepted in cycle ``W``, ``s_axil_awready`` and ``s_axil_wready`` are low
+in cycles ``W + 1`` to ``W + 33``, so the next write is accepted in cycle
+``W + 34`` at the earliest. Reads are not held. A staged group scaling row
+with ``Up = 0`` or ``Up <= Lo``, and a row of any other staged table, holds
+nothing.
+
 A write of ``COMMIT`` with bit 0 set in cycle ``W`` arms the apply at the
 first frame start ``F >= W + 3``, a multiple of 38,880. A write with bit 0
 clear does nothing. A write of ``COMMIT`` gets SLVERR, whatever its bit 0,
@@ -190,35 +198,42 @@ while ``STATUS.table_busy`` is set. The apply runs as follows:
 
 - In cycle ``F - 1`` every shadowed register is copied to its active
   register, so the block uses the new values from cycle ``F`` on.
-- The staged rows ``k = 0, 1, ... n - 1`` are replayed in the order they were
-  staged. Row ``k`` acts exactly as a ``TBL_CMD`` write of that row written
-  in cycle ``W_k``, with ``W_0 = F - 1`` and ``W_(k+1) = W_k + d_k``. The
-  slot ``d_k`` is 48 cycles for a group scaling row and 16 cycles for the
-  other staged tables. Each table's own timing rules apply from ``W_k``, for
-  example a policer row is applied by the maintenance op at the smallest
-  ``M >= W_k + 2`` with ``M mod 4 = 0``. When the owner answers a replayed
-  row with an error (a group scaling row with ``Up > 0`` and ``Up <= Lo``),
-  the row is not written, ``STATUS.table_error`` is set and the replay goes
-  on. Replayed rows never clear ``STATUS.table_error``, so after the apply it
-  shows whether any row was refused since the last firmware table command.
-- The allocation pass of frame ``F / 38,880`` waits for the apply. It starts
-  in cycle ``P = W_n + 1``, which is ``F`` when no row was staged, so it uses
-  every shadowed register and every replayed row of the apply.
+- The staged rows are replayed one at a time, first the profile, group
+  scaling and terminal rows in the order they were staged, then the policer
+  configuration rows in the order they were staged. With ``a`` rows of the
+  first kind and ``n`` rows in all, row ``k = 0, 1, ... n - 1`` of this
+  order acts exactly as a ``TBL_CMD`` write of that row written in cycle
+  ``W_k``, with ``W_0 = F - 1`` and ``W_(k+1) = W_k + d_k``. The slot
+  ``d_k`` is 4 cycles for a profile, group scaling or terminal row and 16
+  cycles for a policer configuration row. Each table's own timing rules apply
+  from ``W_k``, for example a policer row is applied by the maintenance op at
+  the smallest ``M >= W_k + 2`` with ``M mod 4 = 0``. When the owner answers
+  a replayed row with an error (a group scaling row with ``Up > 0`` and
+  ``Up <= Lo``), the row is not written, ``STATUS.table_error`` is set and
+  the replay goes on. Replayed rows never clear ``STATUS.table_error``, so
+  after the apply it shows whether any row was refused since the last
+  firmware table command.
+- The allocation pass of frame ``F / 38,880`` starts in cycle
+  ``P = W_a + 1 = F + 4 a``, after the last profile, group scaling and
+  terminal row, so it uses every shadowed register and every row of those
+  tables. ``P = F`` when none was staged. The policer rows are replayed
+  while the pass runs, because the pass does not read them.
 
-A commit is pending from cycle ``W + 1`` to cycle ``P - 1``. While it is
+A commit is pending from cycle ``W + 1`` to cycle ``W_n``, the end of the
+last slot, which is ``P - 1`` when no policer row was staged. While it is
 pending every write gets SLVERR and changes nothing, except writes of
 ``IRQ_STATUS``, ``IRQ_ENABLE``, ``STAT_INDEX`` and ``STAT_CMD``, which act as
 usual. Reads are always served. ``COMMIT_STATUS`` shows ``pending`` and the
 number of rows in the staged-write queue, which falls by one in each
-``W_k`` and reads zero from ``P`` on. Rows staged and shadows written
-without a ``COMMIT`` wait for one, however many frames pass. A reset
-empties the queue, disarms the commit, stops a replay between rows and sets
-shadow and active registers to their reset values. The replay does not set
-``STATUS.table_busy``.
+``W_k`` with ``k < n``. Rows staged and shadows written without a ``COMMIT``
+wait for one, however many frames pass. A reset empties the queue, disarms
+the commit, stops a replay between rows and sets shadow and active registers
+to their reset values. The replay does not set ``STATUS.table_busy``.
 
-An apply of ``n`` rows takes ``16 n`` cycles, ``48 n`` for group scaling rows,
-at most 12,288 cycles for 256 group scaling rows. The pass time target is for
-a pass with no rows staged, and ``PASS_CYCLES`` includes the apply.
+The pass starts at most 1,024 cycles after ``F``, for 256 profile, group
+scaling or terminal rows, and the policer rows end at most
+``4 a + 16 (n - a) <= 4,096`` cycles after ``F``. The pass time target counts
+from ``F`` whatever the apply, and ``PASS_CYCLES`` includes the apply.
 
 Run-time modes change through a commit as follows:
 
@@ -459,11 +474,22 @@ Budgets and polls:
   map share. Words not granted stay in the budgets until the interval ends. A
   disabled or suppressed ID requests nothing, but its budgets still open and
   carry over.
-- The poll ``q`` is one report word in status-reporting mode and
-  ``monitor_step`` words in traffic-monitoring mode, in the first frame of the
-  interval (``pos = 0``), and zero in the other frames. A grant carries the
-  ``report_req`` flag, in both maps, when its ID's poll is a report word and
-  its guaranteed grant ``g`` is at least one word.
+- An ID in status-reporting mode is polled in the first frame of its
+  interval. Its poll ``q`` is one report word when ``pos = 0`` or when it has
+  a pending poll, and zero otherwise. The poll is pending after a pass in
+  which the ID took part with ``q = 1`` and received ``g = 0``, so a poll
+  that was clipped away is asked for again in every later frame until a
+  guaranteed grant serves it, across the end of the interval if need be.
+  Every other pass clears the pending poll, including a pass in which the ID
+  does not take part. Reset clears it, and a profile write leaves it. A grant
+  carries the ``report_req`` flag, in both maps, when its ID has ``q = 1``
+  and its guaranteed grant ``g`` is at least one word.
+- An ID in traffic-monitoring mode has no poll (``q = 0``). Its probe of
+  ``monitor_step`` words is added to its demand in the first frame of its
+  interval: ``d = E + monitor_step`` when ``pos = 0``, else ``d = E`` (see
+  Demand). The probe is therefore served from the fixed budget, then from
+  the assured budget, and only the words beyond both become non-assured and
+  best-effort words, which are scaled.
 - ``frames_left = I - pos``.
 
 Requests, in words, with ``d1 = max(0, d - bf)`` the demand left after the
@@ -475,8 +501,10 @@ fixed words:
   ``room = max(0, maximum - G - N)``.
 
 ``S(x) = floor(x * s / 65,536)`` scales a request by the group's scale ``s``,
-from 0 to 65,536. Fixed, assured and poll words are never scaled. An inactive
-ID has ``G = N = B = 0``.
+from 0 to 65,536. Poll, fixed and assured words are never scaled, and every
+word above them is. A probe into a group whose yellow depth is at or above
+its upper threshold (``s = 0``) therefore adds nothing beyond the ID's
+budgets. An inactive ID has ``G = N = B = 0``.
 
 A guaranteed grant of ``g`` words is split in the order poll, fixed, assured:
 ``gq = min(g, q)``, ``gf = min(g - gq, bf)`` and ``ga' = g - gq - gf``. The
@@ -504,13 +532,12 @@ counts every yellow or re-marked red frame of the group admitted at
 - otherwise ``s = floor((Up - Y) * K / 65,536)`` with
   ``K = floor(2^32 / (Up - Lo))``.
 
-``K`` is 33 bits wide and is computed when the row is written. A row with
-``Up > 0`` and ``Up <= Lo`` is not written. Its ``TBL_CMD`` write gets OKAY,
-and the mapper answers the command with an error, which sets
-``STATUS.table_error``.
-A group scaling row is staged and replayed at an apply, in a 48-cycle slot
-within which ``K`` is ready. The pass of the apply's frame ``N`` uses the
-rows as the apply left them, with ``Y`` sampled in cycle ``F``.
+``K`` is 33 bits wide and is computed when the row is staged (see Shadow
+registers and commit). A row with ``Up > 0`` and ``Up <= Lo`` is staged but
+not written. Its ``TBL_CMD`` write gets OKAY, and the mapper answers its
+replay with an error, which sets ``STATUS.table_error``. The pass of the
+apply's frame ``N`` uses the rows as the apply left them, with ``Y`` sampled
+in cycle ``F``.
 
 Guaranteed step
 ~~~~~~~~~~~~~~~
@@ -664,7 +691,8 @@ which the pass reads the ID, is used from the pass of ``N + 1``. A report for a
 disabled ID is ignored and counted.
 
 In traffic-monitoring mode the demand is the ID's estimate ``E``, which is
-zero after reset. The pass of frame ``N`` first updates ``E`` from frame
+zero after reset, plus the probe in the first frame of the ID's interval (see
+Map contents). The pass of frame ``N`` first updates ``E`` from frame
 ``N - 2``, using ``g``, the ID's data words in the selected map of frame
 ``N - 2`` (counted as for ``S``), and ``u``, its used words in that frame:
 

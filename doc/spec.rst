@@ -155,14 +155,17 @@ run-time mode reads (policer config, profile, group scaling and terminal) are
 appended to a 256-row staged-write queue instead of going to their owner.
 Writing ``COMMIT`` arms the apply. In the last cycle before the next frame
 starts, the shadows are copied to the active registers, and from the frame's
-first cycle the queue is replayed over the configuration bus in fixed slots,
-16 cycles per row and 48 for a group scaling row, whose reciprocal takes 33
-divider steps. The allocation pass starts when the replay ends, so it sees the
-whole apply, while the group yellow depths are still sampled in the frame's
-first cycle. Fixed slots keep every replayed row's cycle a function of the
-commit alone, which the model needs for the policer rows. The tables that
-only the frame path reads (membership, VLAN, admission and scheduling) stay
-immediate, because no mode or pass decision depends on them.
+first cycle the queue is replayed over the configuration bus in fixed slots.
+Profile, group scaling and terminal rows, which the pass reads, go first in
+4-cycle slots, and the allocation pass starts when they are done, so it sees
+them all, while the group yellow depths are still sampled in the frame's
+first cycle. Policer rows follow in 16-cycle slots while the pass runs. A
+group scaling row gets its reciprocal from a serial divider when it is
+staged, so its replay needs no divide. Fixed slots keep every replayed row's
+cycle a function of the commit alone, which the model needs for the policer
+rows. The tables that only the frame path reads (membership, VLAN, admission
+and scheduling) stay immediate, because no mode or pass decision depends on
+them.
 
 Errors
 ------

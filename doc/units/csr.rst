@@ -9,7 +9,8 @@ raises ``irq``. Three modules sit below it. ``ask_csr_ports`` holds the
 per-port register windows with their drop counters and event-queue reads,
 ``ask_csr_table`` checks table commands and drives the configuration bus, and
 ``ask_csr_commit`` holds what a commit needs: the active copy of the shadowed
-registers, the staged-write queue and the replay. It also gives the
+registers, the staged-write queue with the divider for the scaling
+reciprocals, and the replay. It also gives the
 allocation pass its start pulse.
 
 Firmware reads and writes the shadowed registers in ``ask_csr``, and the
@@ -52,11 +53,31 @@ Staged-write queue
 ------------------
 
 A row is the table number, the index and ``TBL_DATA0`` to ``TBL_DATA3``, 148
-bits, in a 256-row ``ask_ram_1p``. The row count rises in the staging cycle,
-and the row itself reaches the RAM one cycle later from a push register, so
-that the RAM write does not hang on the write decode. The queue always drains
-completely at an apply, so the count is the write address and the replay
-reads from row 0. No pointer wraps.
+bits, in a 256-row ``ask_ram_1p``. The queue is filled from both ends:
+profile, group scaling and terminal rows from row 0 upwards, policer rows
+from row 255 downwards, each in staging order. Both counts rise in the
+staging cycle, and their sum is the row count of ``COMMIT_STATUS``, so the
+two ends never meet. The row itself reaches the RAM one cycle later from a
+push register, so that the RAM write does not hang on the write decode. The
+queue always drains completely at an apply, so each count is its write
+address and the replay reads from the ends. No pointer wraps.
+
+A group scaling row with ``Up > Lo`` also takes its reciprocal
+``K = floor(2^32 / (Up - Lo))`` into bits 74:42 of its data, where the row
+has no field. A restoring divider, one quotient bit per cycle, computes it
+before the push:
+
+============ ==================================================================
+cycle        staging write of a group scaling row with ``Up > Lo`` in ``W``
+============ ==================================================================
+W            row into the push register, span registered, divider cleared
+W + 1        33 division steps, to ``W + 33``; the write channel is held
+W + 34       row and ``K`` written to the RAM; the next write may be accepted
+============ ==================================================================
+
+The hold is ``awready`` and ``wready`` low, so the block needs no second
+divider and no queue of rows waiting for one. Any other staged row has
+bits 74:42 cleared and is pushed in ``W + 1``.
 
 Pushes stop once a commit is pending, and reads happen only in the replay.
 One port is therefore enough. The last push can fall in the ``COMMIT`` cycle
@@ -65,18 +86,25 @@ One port is therefore enough. The last push can fall in the ``COMMIT`` cycle
 Apply
 -----
 
+The rows that the pass reads (profile, group scaling, terminal) go first, in
+4-cycle slots, and the pass starts after them. Policer rows follow in
+16-cycle slots while the pass runs, because their owner needs a maintenance
+op and the pass never reads them.
+
 ============= ==============================================================
 cycle         action
 ============= ==============================================================
 ``W``         ``COMMIT`` with bit 0 accepted, pending from ``W + 1``
-``F - 2``     pending seen in frame cycle 38,878, replay starts, row 0 read
+``F - 2``     pending seen in frame cycle 38,878, replay starts, the first
+              row read (row 0, or row 255 when only policer rows are staged)
 ``F - 1``     shadows copied to the active registers, which the block uses
               from ``F``; this is also ``W_0``
-``W_k``       row ``k`` goes into the request register, the row count falls by
-              one and the slot counter loads 15, or 47 for a group scaling row
-``W_k + 15``  row ``k + 1`` read ahead (``W_k + 47`` after a group scaling row)
+``W_k``       row ``k`` goes into the request register, its count falls by
+              one and the slot counter loads 3, or 15 for a policer row
+``W_k + 3``   row ``k + 1`` read ahead (``W_k + 15`` after a policer row)
+``W_a``       no profile, group scaling or terminal row left
+``P``         pass start, ``W_a + 1 = F + 4a``
 ``W_n``       no row left, pending cleared
-``P``         pass start, ``W_n + 1``
 ============= ==============================================================
 
 The rule that ``F >= W + 3`` needs no arithmetic of its own. A ``COMMIT``
@@ -84,19 +112,19 @@ written in ``F - 3`` or earlier is pending in ``F - 2``, and one written in
 ``F - 2`` or ``F - 1`` is not yet, so it waits for the next frame.
 
 The pass start is the timer's frame start unless the replay is running in
-``F``, or a registered pulse in the cycle after ``W_n``. With nothing staged
-``W_n`` is ``F - 1``, and both fall in ``F``, so a frame without staged rows
-starts its pass exactly as before. The engine counts ``PASS_CYCLES`` on the
-timer's frame cycle, so the apply is included.
+``F``, or a registered pulse in the cycle after ``W_a``. With nothing staged
+ahead of the pass ``W_a`` is ``F - 1``, and both fall in ``F``, so such a
+frame starts its pass exactly as before. The engine counts ``PASS_CYCLES``
+on the timer's frame cycle, so the apply is included.
 
 A replayed row picks its owner as a firmware command does, but sets neither
 ``table_busy`` nor clears ``table_error``. An error answer to it sets
 ``table_error``, which stays set through the rest of the replay, so firmware
 sees after the apply whether any row was refused. Because writes are refused
 while pending and ``COMMIT`` is refused while a command is busy, the bus is
-idle in ``F - 1`` and nothing else meets a replayed row. A reset clears the
-count, the pending flag and the replay, and the RAM contents are dropped with
-the count.
+idle in ``F - 1`` and nothing else meets a replayed row, including the policer
+rows of the pass's first 4,096 cycles. A reset clears the counts, the pending
+flag and the replay, and the RAM contents are dropped with the counts.
 
 Replay latency
 --------------
@@ -107,21 +135,23 @@ request is on the bus from ``W_k + 1`` and must be off it by ``W_(k+1)``.
 ======================================== ====== ============
 row                                      slot   ack
 ======================================== ====== ============
+profile                                  4      ``W_k + 2``
+terminal                                 4      ``W_k + 2``
+group scaling, written or refused        4      ``W_k + 2``
 policer configuration                    16     ``W_k + 13``
-profile                                  16     ``W_k + 2``
-terminal                                 16     ``W_k + 2``
-group scaling, ``Up > Lo`` (divide)      48     ``W_k + 36``
-group scaling, ``Up = 0``                48     ``W_k + 3``
-group scaling, refused                   48     ``W_k + 2``
 ======================================== ====== ============
 
 Every ``W_k`` is 3 mod 4, because ``F`` is a multiple of 16 and both slots
 are multiples of 4, so a policer row always meets its maintenance op in
-``W_k + 5`` and is acknowledged 8 cycles later. A group scaling row commits
-its row and reciprocal in the cycle of its ack, 12 cycles before the next
-``W``. A profile row waits for a cycle without a sweep. The sweep of the
-previous frame's pass has ended by ``F - 1`` unless that pass ran into the
-next frame, which the pass time target excludes.
+``W_k + 5`` and is acknowledged 8 cycles later. The mapper and the timeline
+ignore a request in its ack cycle and the one after, which the 4-cycle slot
+leaves free. A profile row waits for a cycle without a sweep. The sweep of
+the previous frame's pass has ended by ``F - 1`` unless that pass ran into
+the next frame, which the pass time target excludes, and the sweep of this
+frame's pass starts after ``P``.
+
+The longest apply ahead of the pass is 256 profile, group scaling or terminal
+rows, 1,024 cycles, so the pass starts by frame cycle 1,024.
 
 RAMs and flops
 --------------
@@ -132,8 +162,8 @@ RAM         rows   width wrapper        macro at both sizes
 queue       256    148   ``ask_ram_1p`` one ``fakeram7_256x256``
 =========== ====== ===== ============== ===========================================
 
-The active copy adds 614 flops of registers and 32 of drift limits, the push
-register 157 and the replay control 27.
+The active copy adds 614 flops of registers and 32 of drift limits, and the
+push register 157.
 
 Verification
 ------------

@@ -145,7 +145,8 @@ cut is in the first parts, and ``h + min(ga, left)`` when it is in the assured
 parts, with ``h = min(q + bf, G)`` and ``ga = G - h``. The write-back keeps
 ``bf - rest`` fixed words and ``ba`` assured words, or, when ``rest`` passes
 ``bf``, none and ``bf + ba - rest``, which is the split in the order poll,
-fixed, assured.
+fixed, assured. It also sets ``poll_missed`` when the grant is smaller than
+the poll, which the mapper keeps as the ID's pending poll.
 
 ============ ======================================================================
 cycle        class or fill sweep

@@ -20,9 +20,9 @@ field              value
 ``active``         ``enable`` and not ``tl_map_suppressed[port][terminal]``
 ``budget``         ``bf``, that is ``fixed`` when ``pos = 0``, else the stored budget
 ``assured_budget`` ``ba``, that is ``assured`` when ``pos = 0``, else the stored budget
-``poll``           ``q``: 1 in status-reporting mode and ``monitor_step`` in
-                   traffic-monitoring mode when ``pos = 0``, else 0
-``report_req``     ``active``, status-reporting mode and ``pos = 0``
+``poll``           ``q``: 1 in status-reporting mode when ``pos = 0`` or the stored
+                   pending flag is set, else 0, and always 0 in traffic-monitoring mode
+``report_req``     ``active`` and ``q = 1``
 ``guaranteed``     ``G = q + bf + min(ba, d1)``
 ``non_assured``    ``N = S(na)``
 ``best_effort``    ``B = S(min(room, d1 - ga - na))``
@@ -32,12 +32,20 @@ field              value
 ``maximum``
 ================== ==================================================================
 
+Here ``d`` is the tracker's demand, plus ``monitor_step`` in
+traffic-monitoring mode when ``pos = 0``. That sum is the probe, so the probe
+is served from the fixed and assured budgets first and only its words beyond
+them pass through ``S``.
+
 An inactive ID, and an ID whose demand read was not answered, answers with
 ``poll``, ``guaranteed``, ``non_assured`` and ``best_effort`` at zero but with
 both budgets, so the engine writes them back
 unchanged and they open and carry over as for an active ID. The engine splits
 each guaranteed grant as poll, fixed, assured and returns both remainders in
-``budget_write_t``.
+``budget_write_t``, with ``poll_missed`` set when the grant was smaller than
+the poll (``g < q``, so ``q = 1`` and ``g = 0``). The mapper stores that bit
+as the ID's pending flag beside the budgets. An inactive ID answers
+``q = 0``, so its write-back clears the flag.
 
 Ports
 -----
@@ -48,7 +56,7 @@ port                                                dir   use
 ``dba_map_sweep_valid``, ``dba_map_sweep``          in    one ID per cycle, never in a pass's first two cycles
 ``dba_map_frame``                                   in    map frame ``M``, only bits 5:0 are used
 ``map_dba_request_valid``, ``map_dba_request``      out   answer four cycles after the sweep
-``dba_map_budget_valid``, ``dba_map_budget``        in    fixed and assured words left for one ID
+``dba_map_budget_valid``, ``dba_map_budget``        in    budgets left and ``poll_missed`` for one ID
 ``map_dem_read_valid``, ``map_dem_read``            out   the sweep itself, in the sweep cycle
 ``dem_map_demand_valid``, ``dem_map_demand``        in    demand ``d``, two cycles after the read
 ``qm_map_group_yellow``                             in    sampled in the frame-start cycle
@@ -65,13 +73,15 @@ Request pipeline
 cycle        sweep in cycle ``c``
 ============ ==================================================================
 c            profile and budget RAMs read, demand read issued
-c + 1        interval position, budgets opened, poll chosen and the group's
-             scale looked up, all from the RAM outputs
-c + 2        ``d`` arrives; the three differences ``d - bf``, ``d - bf - ba`` and
-             ``d - bf - ba - non_assured`` and the three candidates for ``G``,
-             side by side; the signs then select ``G``, the words to be scaled
-             into ``N`` and the best-effort cap. Beside them,
-             ``room = maximum - poll - bf - ba - S(non_assured)``
+c + 1        interval position, budgets opened, poll and probe chosen and the
+             group's scale looked up, all from the RAM outputs. Beside them,
+             the three demand offsets ``bf - p``, ``bf + ba - p`` and
+             ``bf + ba + non_assured - p``, with ``p`` the probe, each formed
+             for the opening and the stored budgets and then selected
+c + 2        ``d`` arrives; the three differences of ``d`` and the offsets and
+             the three candidates for ``G``, side by side; the signs then select
+             ``G``, the words to be scaled into ``N`` and the best-effort cap.
+             Beside them, ``room = maximum - q - bf - ba - S(non_assured)``
 c + 3        ``N``, ``S(room)`` and ``S(cap)`` side by side, the compare picks
              ``B``
 c + 4        ``map_dba_request_valid`` and the request, from flops
@@ -79,17 +89,20 @@ c + 4        ``map_dba_request_valid`` and the request, from flops
 
 We never chain the demand subtraction and a multiply. The demand reaches no
 multiplier in cycle ``c + 2``, where the only product, ``S(non_assured)``, is
-taken from flops and followed by one 26-bit subtraction. Cycle ``c + 3``
-multiplies flop outputs only. The room assumes that ``d`` covers
-``bf + ba + non_assured``. When it does not, the cap is zero and ``B`` is zero
-for any room, so the room never waits for ``d``. Because ``S`` is monotonic,
-``S(min(a, b))`` is ``S(a)`` or ``S(b)`` as ``a < b`` decides, so the compare
-runs beside the multipliers. The four multipliers are 16 by 17 bits.
+taken from flops and followed by one 16-bit subtraction. Each difference of
+``d`` is a single subtraction of a registered offset, because the probe is
+folded into the offsets in ``c + 1``. Cycle ``c + 3`` multiplies flop outputs
+only. The room assumes that ``d`` covers ``bf + ba + non_assured``. When it
+does not, the cap is zero and ``B`` is zero for any room, so the room never
+waits for ``d``. Because ``S`` is monotonic, ``S(min(a, b))`` is ``S(a)`` or
+``S(b)`` as ``a < b`` decides, so the compare runs beside the multipliers. The
+four multipliers are 16 by 17 bits.
 
 The budget RAM has one read and one write port. A sweep read and an engine
 write can meet in one cycle on different IDs. The engine writes an ID only
 after its answer, so the read never needs the write that is still on its way,
-and there is no forwarding.
+and there is no forwarding. The pending flag travels with the budgets, so it
+needs none either.
 
 Congestion scale
 ----------------
@@ -117,21 +130,20 @@ The first sweep may come in cycle ``P + 2``. It looks its scale up in
 ``Up - Y < Up - Lo``, the product stays below 2^32 and its bits 31:16 are the
 scale. A group whose case is full or zero skips the product.
 
-The serial divider runs when a scaling row is written with ``Up > Lo``. It is
-a restoring division of 2^32 by ``Up - Lo``, one quotient bit per cycle.
+The reciprocal is computed by the register block when the row is staged, and
+a replayed group scaling write carries it in bits 74:42 of the request data,
+above the row in bits 41:0. The unit divides nothing.
 
 ============ ==================================================================
-cycle        group scaling write taken in cycle ``T``
+cycle        group scaling command taken in cycle ``T``
 ============ ==================================================================
-T            row and span registered, divider cleared
-T + 1        33 division steps, to ``T + 33``
-T + 34       done
-T + 35       ack; the row and ``K`` are written at the end of this cycle
+T            row and ``K`` registered, checked and the read row selected
+T + 1        ack, with ``error`` for a refused row or a bad index; a written
+             row and its ``K`` are stored at the end of this cycle
 ============ ==================================================================
 
-A row with ``Up = 0`` needs no divide and is acknowledged in ``T + 2`` with
-``K = 0``. A row with ``Up > 0`` and ``Up <= Lo`` is refused with ``error`` in
-``T + 1`` and changes nothing. A read is answered in ``T + 1``.
+A row with ``Up > 0`` and ``Up <= Lo`` is refused and changes nothing. A row
+with ``Up = 0`` is stored with ``K = 0`` whatever the request carries.
 
 The row and its ``K`` become visible in the cycle after the ack, so a row
 acknowledged before ``P`` is sampled in ``P`` and one acknowledged in ``P``
@@ -139,9 +151,9 @@ is not. An ack in ``P`` or ``P + 1`` would otherwise change ``K`` between the
 sample and its multiply round, so the write is held back until the end of
 ``P + 2`` and the row counts from the next pass. The unit takes no new
 command while a write is held back. Group scaling rows are staged, so in the
-design each one is acknowledged in its replay slot, at ``W_k + 36``, well
-before ``P``, and the hold never acts. The unit test still drives acks at the
-pass start to cover it.
+design each one is acknowledged in its replay slot, at ``W_k + 2``, before
+``P``, and the hold never acts. The unit test still drives acks at the pass
+start to cover it.
 
 Tables
 ------
@@ -170,7 +182,7 @@ RAMs and flops
 RAM         rows                    width wrapper        macros, full size and layout size
 =========== ======================= ===== ============== =========================================
 profile     ``NUM_PORTS * ALLOCS``  123   ``ask_ram_1p`` 8 and 1 ``fakeram7_256x256``
-budgets     ``NUM_PORTS * ALLOCS``  44    ``ask_ram_2p`` 16 and 2 ``fakeregfile_128x64``
+budgets     ``NUM_PORTS * ALLOCS``  45    ``ask_ram_2p`` 16 and 2 ``fakeregfile_128x64``
 =========== ======================= ===== ============== =========================================
 
 The scaling unit holds 32 rows of 42 bits, 32 reciprocals of 33 bits, 32
@@ -216,9 +228,10 @@ request invariants (zero requests when inactive, ``G`` between ``q + bf`` and
 ``q + bf + ba``, ``report_req`` with a one-word poll, ``frames_left`` within 1
 to 64, best effort within ``maximum``), scales within 0 to 65,536, that no
 table access takes the profile RAM in a sweep cycle, that the engine never
-writes the budget it is reading, the table handshake, and the divider
-handshake: no ack while dividing, the committed ``K`` equal to
-``floor(2^32 / (Up - Lo))`` and no commit in ``P`` or ``P + 1``. Cover points
+writes the budget it is reading, the table handshake, a ``poll_missed``
+write-back only for an ID answered with a poll, and for the scaling rows the
+stored ``K`` equal to ``floor(2^32 / (Up - Lo))`` and no store in ``P`` or
+``P + 1``. Cover points
 count scales strictly between 0 and 65,536, writes held back at pass start,
 and answers with both non-assured and best-effort words.
 
@@ -232,7 +245,9 @@ test                            what it covers
                                 rows with ``Up = 0``, spans of 1, 2 and up to 2^21 - 1, refused
                                 rows, rows acknowledged in a pass's first two cycles, clipped
                                 guaranteed grants split into both budgets and carried over,
-                                suppression changes, profile writes and reads that wait behind the
+                                polls missed by the engine and asked for again until served or
+                                the ID drops out, monitoring probes inside and beyond the
+                                budgets in scaled groups, suppression changes, profile writes and reads that wait behind the
                                 sweep, table errors, a reset in mid-sweep and sweeps in the first
                                 cycles after it
 ``unit-mapdem-map-random``      the same from a random initial state
@@ -242,8 +257,9 @@ test                            what it covers
 =============================== ===================================================================
 
 The testbench's model forms each request, the scales and the budget split
-from the interface note alone, and the run fails unless polls, monitoring
-probes, clipped grants, assured words carried over, scaled non-assured words,
+from the interface note alone, and the run fails unless polls, pending
+polls, monitoring probes beyond the budgets at scales of 0 and between,
+clipped grants, assured words carried over, scaled non-assured words,
 best effort held to the maximum, scaling off, zero and between scales, held
 back rows, refused rows, a span of 1, and depths between the thresholds at a
 span of 2 and at spans of 2^20 or more all occur.
