@@ -76,8 +76,9 @@ W + 34       row and ``K`` written to the RAM; the next write may be accepted
 ============ ==================================================================
 
 The hold is ``awready`` and ``wready`` low, so the block needs no second
-divider and no queue of rows waiting for one. Any other staged row has
-bits 74:42 cleared and is pushed in ``W + 1``.
+divider and no queue of rows waiting for one. A group scaling row with
+``Up = 0`` or ``Up <= Lo`` carries zero in bits 74:42, and the rows of the
+other tables are kept as written. Either is pushed in ``W + 1``.
 
 Pushes stop once a commit is pending, and reads happen only in the replay.
 One port is therefore enough. The last push can fall in the ``COMMIT`` cycle
@@ -172,10 +173,11 @@ The bound checker asserts that every replayed row is off the bus with no
 command waiting at each ``W_k`` and at ``W_n``, that the request after a
 replayed row carries exactly that row, that rows are replayed only while
 pending and the count falls by one with each, a queue depth of at most 256,
-the copy in frame cycle 38,879, and that only the four exempt registers are
-written while pending. It also asserts one pass start per frame, in ``F``
-unless the apply replays rows, and otherwise in the cycle after the last
-slot. Cover points count replayed group scaling rows, a full queue and
+the copy in frame cycle 38,879, that only the four exempt registers are
+written while pending, that no write lands while a reciprocal is computed,
+and that policer rows come only after the other rows. It also asserts one
+pass start per frame, in ``F`` unless the apply replays profile, group
+scaling or terminal rows, and otherwise in the cycle after the last of them. Cover points count replayed group scaling rows, a full queue and
 passes started after a replay.
 
 ================================= ==============================================================
@@ -191,10 +193,16 @@ test                              what it covers
                                   refused while pending and the four exceptions, a staging write
                                   two cycles before ``COMMIT``, a write accepted in ``P``,
                                   ``COMMIT_STATUS`` read every other cycle through a replay,
-                                  every row on the bus in ``W_k + 1`` in slots of 16 and 48,
+                                  every row on the bus in ``W_k + 1`` in slots of 4 and 16 with
+                                  the policer rows last, the reciprocal in each replayed group
+                                  scaling row, the write channel held 33 cycles after staging a
+                                  row with ``Up > Lo`` and not after one with ``Up = 0``,
                                   ``COMMIT`` refused while busy, owner errors on replayed rows, a
-                                  full queue of 256 group scaling rows (12,288 cycles), a reset
-                                  in mid-replay and the pass start of every frame
+                                  full queue of 256 group scaling rows (pass start 1,024 cycles
+                                  after ``F``), a full queue of 128 policer and 128 profile and
+                                  terminal rows with writes refused up to ``W_n``, policer rows
+                                  alone with the pass at ``F``, a reset in mid-replay and the
+                                  pass start of every frame
 ``unit-csr-random-init``           ``unit-csr`` from a random initial state
 ``unit-csr-commit-random-init``   ``unit-csr-commit`` from a random initial state
 ``unit-csr-table-commands``       acceptance of every table number and index edge, with write

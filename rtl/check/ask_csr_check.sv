@@ -33,7 +33,11 @@ module ask_csr_check
     input logic     [              8:0] commit_rows,
     input cfg_req_t                     commit_replay,
     input logic                         replay_slot_end,
-    input logic                         replay_copy
+    input logic                         replay_copy,
+    input logic                         replay_front_end,
+    input logic                         replay_back_run,
+    input logic     [              8:0] replay_front_rows,
+    input logic                         commit_write_hold
 );
 
   localparam logic [FRAME_CYCLE_W-1:0] LAST_FRAME_CYCLE = FRAME_CYCLE_W'(FRAME_CYCLES - 1);
@@ -117,13 +121,21 @@ module ask_csr_check
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_copy |-> timer_csr_frame_cycle == LAST_FRAME_CYCLE);
 
+  // No write lands while a reciprocal is computed, and no policer row runs ahead of the pass.
+  assert property (@(posedge clk) disable iff (!rst_n) commit_write_hold |-> !write_fire);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_replay.valid && (commit_replay.table_id == TBL_POL_CFG) |-> replay_back_run ||
+      replay_front_end);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_replay.valid && (commit_replay.table_id != TBL_POL_CFG) |-> !replay_back_run);
+
   // Only the interrupt and counter window registers are written while a commit is pending
   assert property (@(posedge clk) disable iff (!rst_n)
       write_fire && commit_pending && !write_exempt |-> write_error);
 
   // PASS START ONCE PER FRAME
   logic pass_seen_q;  // a pass has started in this frame before this cycle
-  logic rows_at_apply_q;  // the apply of this frame replays rows
+  logic rows_at_apply_q;  // the apply of this frame replays rows ahead of the pass
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +148,7 @@ module ask_csr_check
         pass_seen_q <= 1'b1;
       end
       if (replay_copy) begin
-        rows_at_apply_q <= commit_rows != '0;
+        rows_at_apply_q <= replay_front_rows != '0;
       end else if (timer_csr_frame_cycle == LAST_FRAME_CYCLE) begin
         rows_at_apply_q <= 1'b0;
       end
@@ -149,12 +161,9 @@ module ask_csr_check
   assert property (@(posedge clk) disable iff (!rst_n)
       timer_csr_frame_start |-> csr_all_pass_start == !rows_at_apply_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_all_pass_start && !timer_csr_frame_start |->
-      $past(
-      replay_slot_end
-  ) && ($past(
-      commit_rows
-  ) == '0) && rows_at_apply_q);
+      csr_all_pass_start && !timer_csr_frame_start |-> $past(
+      replay_front_end
+  ) && rows_at_apply_q);
 
   // COVER POINTS
   logic command_pending_q;
@@ -186,6 +195,9 @@ endmodule
 
 bind ask_csr ask_csr_check u_ask_csr_check (
     .*,
-    .replay_slot_end(u_commit.slot_end),
-    .replay_copy    (u_commit.copy_q)
+    .replay_slot_end  (u_commit.slot_end),
+    .replay_copy      (u_commit.copy_q),
+    .replay_front_end (u_commit.front_end),
+    .replay_back_run  (u_commit.back_run_q),
+    .replay_front_rows(u_commit.rows_front_q)
 );

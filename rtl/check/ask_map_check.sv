@@ -15,6 +15,7 @@ module ask_map_check
     input logic                                               dba_map_budget_valid,
     input logic             [    PORT_W-1:0]                  dba_map_budget_port,
     input logic             [   ALLOC_W-1:0]                  dba_map_budget_alloc,
+    input logic                                               dba_map_budget_poll_missed,
     input logic                                               map_dem_read_valid,
     input sweep_req_t                                         map_dem_read,
     input logic                                               dem_map_demand_valid,
@@ -24,13 +25,11 @@ module ask_map_check
     input logic                                               map_csr_cfg_init_done,
     input logic                                               cfg_profile_ram_s0,
     input logic             [NUM_GROUPS-1:0][GRANT_WORDS_W:0] group_scale,
-    input logic                                               scale_divide,
-    input logic                                               scale_ack,
     input logic                                               scale_commit,
     input logic                                               scale_commit_pending,
     input logic                                               scale_round_first,
     input group_scale_row_t                                   scale_command_row,
-    input logic             [          32:0]                  scale_quotient
+    input logic             [          32:0]                  scale_reciprocal
 );
 
   // Assertions are disabled through a copy of the reset, so that lint does not
@@ -93,6 +92,34 @@ module ask_map_check
       dba_map_budget_valid |->
       (32'(dba_map_budget_port) < NUM_PORTS) && (32'(dba_map_budget_alloc) < ALLOCS_PER_PORT));
 
+  // MISSED POLLS
+  // Only an ID whose last answer carried a poll can have missed it.
+  localparam int unsigned ID_ROWS = NUM_PORTS * ALLOCS_PER_PORT;
+  logic [ID_ROWS-1:0] polled_q;
+  logic [3:0] answer_valid_q;
+  sweep_req_t [3:0] answer_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      polled_q <= '0;
+      answer_valid_q <= '0;
+    end else begin
+      answer_valid_q <= {answer_valid_q[2:0], dba_map_sweep_valid};
+      answer_id_q <= {answer_id_q[2:0], dba_map_sweep};
+      if (map_dba_request_valid && answer_valid_q[3] &&
+          (32'(answer_id_q[3].port) < NUM_PORTS) &&
+          (32'(answer_id_q[3].alloc) < ALLOCS_PER_PORT)) begin
+        polled_q[32'(answer_id_q[3].port)*ALLOCS_PER_PORT+32'(answer_id_q[3].alloc)] <=
+            map_dba_request.poll != '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (in_reset)
+      dba_map_budget_valid && dba_map_budget_poll_missed &&
+      (32'(dba_map_budget_port) < NUM_PORTS) && (32'(dba_map_budget_alloc) < ALLOCS_PER_PORT) |->
+      polled_q[32'(dba_map_budget_port)*ALLOCS_PER_PORT+32'(dba_map_budget_alloc)]);
+
   // PROFILE RAM SHARED WITH THE SWEEP
   assert property (@(posedge clk) disable iff (in_reset) cfg_profile_ram_s0 |-> !dba_map_sweep_valid);
 
@@ -102,12 +129,14 @@ module ask_map_check
         group_scale[g] <= (GRANT_WORDS_W + 1)'(TWO_TO_32 >> GRANT_WORDS_W));
   end
 
-  // DIVIDER HANDSHAKE
-  // A write is acknowledged only after the divide, and commits the exact reciprocal.
-  assert property (@(posedge clk) disable iff (in_reset) scale_ack |-> !scale_divide);
+  // SCALING ROW STORE
+  // The reciprocal comes from the register block, so its value is checked where it is stored.
   assert property (@(posedge clk) disable iff (in_reset)
       scale_commit && (scale_command_row.upper > scale_command_row.lower) |->
-      scale_quotient == 33'(TWO_TO_32 / 33'(scale_command_row.upper - scale_command_row.lower)));
+      scale_reciprocal == 33'(TWO_TO_32 / 33'(scale_command_row.upper - scale_command_row.lower)));
+  assert property (@(posedge clk) disable iff (in_reset)
+      scale_commit && (scale_command_row.upper <= scale_command_row.lower) |->
+      scale_command_row.upper == '0 && scale_reciprocal == '0);
   assert property (@(posedge clk) disable iff (in_reset)
       scale_commit |-> !csr_map_pass_start && !scale_round_first);
   assert property (@(posedge clk) disable iff (in_reset)
@@ -155,30 +184,29 @@ bind ask_map ask_map_check #(
     .NUM_PORTS      (NUM_PORTS),
     .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
 ) u_ask_map_check (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .csr_map_pass_start   (csr_map_pass_start),
-    .dba_map_sweep_valid  (dba_map_sweep_valid),
-    .dba_map_sweep        (dba_map_sweep),
-    .map_dba_request_valid(map_dba_request_valid),
-    .map_dba_request      (map_dba_request),
-    .dba_map_budget_valid (dba_map_budget_valid),
-    .dba_map_budget_port  (dba_map_budget.port),
-    .dba_map_budget_alloc (dba_map_budget.alloc),
-    .map_dem_read_valid   (map_dem_read_valid),
-    .map_dem_read         (map_dem_read),
-    .dem_map_demand_valid (dem_map_demand_valid),
-    .csr_map_cfg_valid    (csr_map_cfg_req.valid),
-    .csr_map_cfg_table    (csr_map_cfg_req.table_id),
-    .map_csr_cfg_ack      (map_csr_cfg_rsp.ack),
-    .map_csr_cfg_init_done(map_csr_cfg_rsp.init_done),
-    .cfg_profile_ram_s0   (cfg_profile_ram_s0),
-    .group_scale          (group_scale),
-    .scale_divide         (u_scale.state_q == u_scale.CMD_DIVIDE),
-    .scale_ack            (scale_ack),
-    .scale_commit         (u_scale.commit_now),
-    .scale_commit_pending (u_scale.commit_pending_q),
-    .scale_round_first    (u_scale.round_first_q),
-    .scale_command_row    (u_scale.command_row_q),
-    .scale_quotient       (u_scale.quotient_q)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .csr_map_pass_start        (csr_map_pass_start),
+    .dba_map_sweep_valid       (dba_map_sweep_valid),
+    .dba_map_sweep             (dba_map_sweep),
+    .map_dba_request_valid     (map_dba_request_valid),
+    .map_dba_request           (map_dba_request),
+    .dba_map_budget_valid      (dba_map_budget_valid),
+    .dba_map_budget_port       (dba_map_budget.port),
+    .dba_map_budget_alloc      (dba_map_budget.alloc),
+    .dba_map_budget_poll_missed(dba_map_budget.poll_missed),
+    .map_dem_read_valid        (map_dem_read_valid),
+    .map_dem_read              (map_dem_read),
+    .dem_map_demand_valid      (dem_map_demand_valid),
+    .csr_map_cfg_valid         (csr_map_cfg_req.valid),
+    .csr_map_cfg_table         (csr_map_cfg_req.table_id),
+    .map_csr_cfg_ack           (map_csr_cfg_rsp.ack),
+    .map_csr_cfg_init_done     (map_csr_cfg_rsp.init_done),
+    .cfg_profile_ram_s0        (cfg_profile_ram_s0),
+    .group_scale               (group_scale),
+    .scale_commit              (u_scale.commit_now),
+    .scale_commit_pending      (u_scale.commit_pending_q),
+    .scale_round_first         (u_scale.round_first_q),
+    .scale_command_row         (u_scale.command_row_q),
+    .scale_reciprocal          (u_scale.command_reciprocal_q)
 );

@@ -134,9 +134,12 @@ module ask_csr
   logic write_error;
   logic [1:0] bresp_next;
 
-  // Readies are gated by reset itself, so no handshake completes while it is asserted.
-  assign s_axil_awready = rst_n && !aw_held && !s_axil_bvalid;
-  assign s_axil_wready  = rst_n && !w_held && !s_axil_bvalid;
+  // Readies are gated by reset itself, so no handshake completes while it is asserted. They
+  // also stay low while a staged scaling row has its reciprocal computed.
+  logic commit_write_hold;
+
+  assign s_axil_awready = rst_n && !aw_held && !s_axil_bvalid && !commit_write_hold;
+  assign s_axil_wready  = rst_n && !w_held && !s_axil_bvalid && !commit_write_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,6 +467,7 @@ module ask_csr
       .commit_csr_pending      (commit_pending),
       .commit_csr_rows         (commit_rows),
       .commit_csr_full         (commit_full),
+      .commit_csr_write_hold   (commit_write_hold),
       .commit_csr_regs         (csr_all_regs),
       .commit_csr_drift_limit  (active_drift_limit),
       .commit_csr_replay       (commit_replay),

@@ -21,6 +21,7 @@ module ask_csr_commit
     output logic                             commit_csr_pending,
     output logic         [QUEUE_COUNT_W-1:0] commit_csr_rows,
     output logic                             commit_csr_full,
+    output logic                             commit_csr_write_hold,   // reciprocal being computed
 
     // ACTIVE COPY AND REPLAY
     output cfg_regs_t                    commit_csr_regs,
@@ -30,10 +31,14 @@ module ask_csr_commit
 );
 
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_ROWS);
-  localparam int unsigned SLOT_W = 6;
-  localparam logic [SLOT_W-1:0] SLOT_LAST_ROW = SLOT_W'(15);
-  localparam logic [SLOT_W-1:0] SLOT_LAST_SCALE = SLOT_W'(47);  // divider needs 36 cycles
+  localparam int unsigned SLOT_W = 4;
+  localparam logic [SLOT_W-1:0] SLOT_LAST_ROW = SLOT_W'(3);
+  localparam logic [SLOT_W-1:0] SLOT_LAST_POLICER = SLOT_W'(15);  // maintenance op and its ack
   localparam logic [FRAME_CYCLE_W-1:0] START_CYCLE = FRAME_CYCLE_W'(FRAME_CYCLES - 2);
+  localparam int unsigned DIVIDE_STEPS = RECIPROCAL_W;
+  localparam int unsigned STEP_W = $clog2(DIVIDE_STEPS + 1);
+  localparam int unsigned RECIPROCAL_LSB = $bits(group_scale_row_t);
+  localparam logic [QUEUE_ADDR_W-1:0] BACK_FIRST = '1;
 
   typedef struct packed {
     cfg_table_e table_id;
@@ -41,24 +46,84 @@ module ask_csr_commit
     logic [CFG_DATA_W-1:0] data;
   } staged_row_t;
 
-  // QUEUE WRITE
-  // A staged row reaches the RAM one cycle after its command, well before any read of it.
-  logic push_q;
-  logic [QUEUE_ADDR_W-1:0] push_addr_q;
-  staged_row_t push_row_q;
-  logic [QUEUE_COUNT_W-1:0] rows_q;
+  // STAGING
+  // Rows the pass reads fill the queue from row 0 up and policer rows from row 255 down, so
+  // the replay can take them in two runs without a search.
+  group_scale_row_t stage_scale_row;
+  logic stage_policer;
+  logic stage_divide;
+  logic [QUEUE_COUNT_W-1:0] rows_front_q;
+  logic [QUEUE_COUNT_W-1:0] rows_back_q;
+
+  assign stage_scale_row = csr_commit_stage.data[RECIPROCAL_LSB-1:0];
+  assign stage_policer = csr_commit_stage.table_id == TBL_POL_CFG;
+  assign stage_divide = csr_commit_stage.valid &&
+      (csr_commit_stage.table_id == TBL_GROUP_SCALE) &&
+      (stage_scale_row.upper > stage_scale_row.lower);
+
+  // Every staged row is a write
+  logic stage_write_unused;
+  assign stage_write_unused = csr_commit_stage.write;
+
+  // RECIPROCAL DIVIDER
+  // Restoring division of 2^32 by the span, one quotient bit per cycle. The quotient is
+  // cleared by every staged row, so a scaling row that needs no divide is pushed with zero.
+  logic [STEP_W-1:0] steps_left_q;
+  logic [BYTES_W-1:0] divisor_q;
+  logic [BYTES_W-1:0] remainder_q;
+  logic [RECIPROCAL_W-1:0] quotient_q;
+  logic [BYTES_W:0] remainder_shifted;
+  logic remainder_fits;
+  logic dividing;
+
+  assign dividing = steps_left_q != '0;
+  assign remainder_shifted = {remainder_q, steps_left_q == STEP_W'(DIVIDE_STEPS)};
+  assign remainder_fits = remainder_shifted >= (BYTES_W + 1)'(divisor_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_q <= 1'b0;
-    end else begin
-      push_q <= csr_commit_stage.valid;
+      steps_left_q <= '0;
+    end else if (stage_divide) begin
+      steps_left_q <= STEP_W'(DIVIDE_STEPS);
+    end else if (dividing) begin
+      steps_left_q <= steps_left_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (csr_commit_stage.valid) begin
-      push_addr_q <= rows_q[QUEUE_ADDR_W-1:0];
+      divisor_q   <= stage_scale_row.upper - stage_scale_row.lower;
+      remainder_q <= '0;
+      quotient_q  <= '0;
+    end else if (dividing) begin
+      remainder_q <= remainder_fits ? BYTES_W'(remainder_shifted - (BYTES_W + 1)'(divisor_q)) :
+          BYTES_W'(remainder_shifted);
+      quotient_q <= {quotient_q[RECIPROCAL_W-2:0], remainder_fits};
+    end
+  end
+
+  // The write channel stays closed while dividing, so no second row can arrive.
+  assign commit_csr_write_hold = dividing;
+
+  // QUEUE WRITE
+  // A staged row reaches the RAM one cycle after its command, or after its divide.
+  logic push_q;
+  logic [QUEUE_ADDR_W-1:0] push_addr_q;
+  staged_row_t push_row_q;
+  staged_row_t push_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= (csr_commit_stage.valid && !stage_divide) || (steps_left_q == STEP_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (csr_commit_stage.valid) begin
+      push_addr_q <= stage_policer ? BACK_FIRST - rows_back_q[QUEUE_ADDR_W-1:0] :
+          rows_front_q[QUEUE_ADDR_W-1:0];
       push_row_q <= '{
           table_id: csr_commit_stage.table_id,
           index: csr_commit_stage.index,
@@ -67,19 +132,27 @@ module ask_csr_commit
     end
   end
 
-  // Every staged row is a write
-  logic stage_write_unused;
-  assign stage_write_unused = csr_commit_stage.write;
+  always_comb begin
+    push_row = push_row_q;
+    if (push_row_q.table_id == TBL_GROUP_SCALE) begin
+      push_row.data[RECIPROCAL_LSB+:RECIPROCAL_W] = quotient_q;
+    end
+  end
 
   // REPLAY CONTROL
   logic pending_q;
   logic replay_q;  // from W_0 to W_n
+  logic back_run_q;  // policer rows, from W_a
   logic copy_q;  // cycle F - 1
-  logic resume_q;  // cycle after W_n
+  logic resume_q;  // cycle after W_a
   logic [SLOT_W-1:0] slot_left_q;
-  logic [QUEUE_ADDR_W-1:0] read_index_q;
+  logic [QUEUE_ADDR_W-1:0] read_front_q;
+  logic [QUEUE_ADDR_W-1:0] read_back_q;
   logic replay_start;
   logic slot_end;
+  logic front_issue;
+  logic front_end;
+  logic back_issue;
   logic row_issue;
   logic replay_end;
   staged_row_t read_row;
@@ -87,21 +160,27 @@ module ask_csr_commit
   // Pending at F - 2 means the COMMIT was written in F - 3 or earlier.
   assign replay_start = pending_q && !replay_q && (timer_commit_frame_cycle == START_CYCLE);
   assign slot_end = replay_q && (slot_left_q == '0);
-  assign row_issue = slot_end && (rows_q != '0);
-  assign replay_end = slot_end && (rows_q == '0);
+  assign front_issue = slot_end && !back_run_q && (rows_front_q != '0);
+  assign front_end = slot_end && !back_run_q && (rows_front_q == '0);
+  assign back_issue = slot_end && !front_issue && (rows_back_q != '0);
+  assign row_issue = front_issue || back_issue;
+  assign replay_end = slot_end && !front_issue && (rows_back_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= 1'b0;
       replay_q <= 1'b0;
+      back_run_q <= 1'b0;
       copy_q <= 1'b0;
       resume_q <= 1'b0;
       slot_left_q <= '0;
-      read_index_q <= '0;
-      rows_q <= '0;
+      read_front_q <= '0;
+      read_back_q <= BACK_FIRST;
+      rows_front_q <= '0;
+      rows_back_q <= '0;
     end else begin
       copy_q   <= replay_start;
-      resume_q <= replay_end;
+      resume_q <= front_end;
 
       if (csr_commit_arm) begin
         pending_q <= 1'b1;
@@ -114,36 +193,56 @@ module ask_csr_commit
         slot_left_q <= '0;
       end else if (replay_end) begin
         replay_q <= 1'b0;
-      end else if (row_issue) begin
-        slot_left_q <= (read_row.table_id == TBL_GROUP_SCALE) ? SLOT_LAST_SCALE : SLOT_LAST_ROW;
+      end else if (front_issue) begin
+        slot_left_q <= SLOT_LAST_ROW;
+      end else if (back_issue) begin
+        slot_left_q <= SLOT_LAST_POLICER;
       end else if (replay_q) begin
         slot_left_q <= slot_left_q - 1'b1;
       end
 
       if (replay_end) begin
-        read_index_q <= '0;
-      end else if (row_issue) begin
-        read_index_q <= read_index_q + 1'b1;
+        back_run_q <= 1'b0;
+      end else if (front_end) begin
+        back_run_q <= 1'b1;
       end
 
-      if (csr_commit_stage.valid) begin
-        rows_q <= rows_q + 1'b1;
-      end else if (row_issue) begin
-        rows_q <= rows_q - 1'b1;
+      if (replay_end) begin
+        read_front_q <= '0;
+        read_back_q  <= BACK_FIRST;
+      end else if (front_issue) begin
+        read_front_q <= read_front_q + 1'b1;
+      end else if (back_issue) begin
+        read_back_q <= read_back_q - 1'b1;
+      end
+
+      if (csr_commit_stage.valid && !stage_policer) begin
+        rows_front_q <= rows_front_q + 1'b1;
+      end else if (front_issue) begin
+        rows_front_q <= rows_front_q - 1'b1;
+      end
+
+      if (csr_commit_stage.valid && stage_policer) begin
+        rows_back_q <= rows_back_q + 1'b1;
+      end else if (back_issue) begin
+        rows_back_q <= rows_back_q - 1'b1;
       end
     end
   end
 
   // QUEUE RAM
   // Pushes stop while a commit is pending and reads run only in the replay, so one port is
-  // enough. Row k is read in the cycle before its W_k, row 0 in F - 2.
+  // enough. Row k is read in the cycle before its W_k, the first one in F - 2. The front run
+  // is read while rows of it are left, which the count already shows for the row in flight.
   logic queue_en;
   logic queue_read;
+  logic [QUEUE_ADDR_W-1:0] queue_read_addr;
   logic [QUEUE_ADDR_W-1:0] queue_addr;
 
   assign queue_read = replay_start || (replay_q && (slot_left_q == SLOT_W'(1)));
-  assign queue_en   = push_q || queue_read;
-  assign queue_addr = push_q ? push_addr_q : read_index_q;
+  assign queue_read_addr = (!back_run_q && (rows_front_q != '0)) ? read_front_q : read_back_q;
+  assign queue_en = push_q || queue_read;
+  assign queue_addr = push_q ? push_addr_q : queue_read_addr;
 
   ask_ram_1p #(
       .WIDTH($bits(staged_row_t)),
@@ -153,7 +252,7 @@ module ask_csr_commit
       .en   (queue_en),
       .we   (push_q),
       .addr (queue_addr),
-      .wdata(push_row_q),
+      .wdata(push_row),
       .rdata(read_row)
   );
 
@@ -177,11 +276,11 @@ module ask_csr_commit
   end
 
   // PASS START
-  // With no rows staged W_n is F - 1, and the resume meets the frame start.
+  // With no row ahead of the pass W_a is F - 1, and the resume meets the frame start.
   assign commit_csr_pass_start = (timer_commit_frame_start && !replay_q) || resume_q;
 
   assign commit_csr_pending = pending_q;
-  assign commit_csr_rows = rows_q;
-  assign commit_csr_full = rows_q == QUEUE_COUNT_W'(QUEUE_ROWS);
+  assign commit_csr_rows = rows_front_q + rows_back_q;
+  assign commit_csr_full = commit_csr_rows == QUEUE_COUNT_W'(QUEUE_ROWS);
 
 endmodule

@@ -172,6 +172,7 @@ module ask_dba_grant
   logic [BUDGET_W-1:0] split_budget_g4;
   logic [BUDGET_W-1:0] split_assured_budget_g4;
   logic [BUDGET_W:0] split_both_g4;
+  logic split_poll_missed_g4;
   logic signed [SPLIT_W-1:0] split_fixed_left_g4;
   logic [BUDGET_W-1:0] split_both_left_g4;
 
@@ -189,6 +190,7 @@ module ask_dba_grant
     if (grant_valid_g3) begin
       grant_alloc_g4 <= grant_dba_alloc_g3;
       split_rest_g4 <= (grant_dba_size_g3 > grant_poll_g3) ? grant_dba_size_g3 - grant_poll_g3 : '0;
+      split_poll_missed_g4 <= grant_dba_size_g3 < grant_poll_g3;
       split_budget_g4 <= grant_budget_g3;
       split_assured_budget_g4 <= grant_assured_budget_g3;
       split_both_g4 <= (BUDGET_W + 1)'(grant_budget_g3) + (BUDGET_W + 1)'(grant_assured_budget_g3);
@@ -205,6 +207,7 @@ module ask_dba_grant
   always_ff @(posedge clk) begin
     if (grant_valid_g4) begin
       dba_map_budget <= '{
+          poll_missed: split_poll_missed_g4,
           alloc: ALLOC_W'(grant_alloc_g4),
           port: dba_grant_port,
           remaining: split_fixed_left_g4[SPLIT_W-1] ? '0 : BUDGET_W'(split_fixed_left_g4),

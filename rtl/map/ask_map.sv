@@ -35,11 +35,13 @@ module ask_map
   localparam int unsigned SCALE_W = GRANT_WORDS_W + 1;
   localparam int unsigned GUARANTEED_W = BUDGET_W + 2;
   localparam int unsigned LEFT_W = DEMAND_W + 2;  // demand less budgets, signed
+  localparam int unsigned OFFSET_W = BUDGET_W + 3;  // budgets and cap less the probe, signed
   localparam int unsigned ROOM_W = GUARANTEED_W + 2;  // maximum less G, signed
   localparam int unsigned SCALED_W = GRANT_WORDS_W + SCALE_W;
 
   // Budgets kept per ID between passes.
   typedef struct packed {
+    logic poll_pending;  // a poll offered and not granted
     logic [BUDGET_W-1:0] assured;
     logic [BUDGET_W-1:0] fixed;
   } budget_row_t;
@@ -164,6 +166,7 @@ module ask_map
     budget_waddr = profile_row(dba_map_budget.port, dba_map_budget.alloc);
     budget_wdata.fixed = dba_map_budget.remaining;
     budget_wdata.assured = dba_map_budget.assured_remaining;
+    budget_wdata.poll_pending = dba_map_budget.poll_missed;
     if (walk_active_q) begin
       budget_wen   = walk_write;
       budget_waddr = walk_row_q;
@@ -206,7 +209,7 @@ module ask_map
       .map_scale_cfg_valid    (cfg_group_req),
       .map_scale_cfg_write    (csr_map_cfg_req.write),
       .map_scale_cfg_index    (csr_map_cfg_req.index),
-      .map_scale_cfg_row      (csr_map_cfg_req.data[$bits(group_scale_row_t)-1:0]),
+      .map_scale_cfg_command  (csr_map_cfg_req.data[$bits(group_scale_cmd_t)-1:0]),
       .scale_map_cfg_ack      (scale_ack),
       .scale_map_cfg_error    (scale_error),
       .scale_map_cfg_rdata    (scale_rdata),
@@ -245,21 +248,49 @@ module ask_map
   logic [POS_W-1:0] pos_mask_s1;
   logic [POS_W-1:0] pos_s1;
   logic opens_s1;
+  logic status_mode_s1;
+  logic poll_due_s1;
   logic [GRANT_WORDS_W-1:0] poll_s1;
+  logic [GRANT_WORDS_W-1:0] probe_s1;
+  logic [GRANT_WORDS_W-1:0] extra_s1;  // poll or probe, never both
 
   assign interval_log_s1 = (profile_rdata_s1.interval_log > MAX_INTERVAL_LOG) ? MAX_INTERVAL_LOG :
       profile_rdata_s1.interval_log;
   assign pos_mask_s1 = POS_W'((FRAMES_LEFT_W'(1) << interval_log_s1) - 1'b1);
   assign pos_s1 = (map_frame_s1 - profile_rdata_s1.phase) & pos_mask_s1;
   assign opens_s1 = (pos_s1 == '0);
+  assign status_mode_s1 = profile_rdata_s1.mode == MODE_STATUS;
 
-  always_comb begin
-    poll_s1 = '0;
-    if (opens_s1) begin
-      poll_s1 = (profile_rdata_s1.mode == MODE_MONITOR) ? profile_rdata_s1.monitor_step :
-          GRANT_WORDS_W'(1);
-    end
-  end
+  // A poll the engine could not grant stays due until a grant serves it.
+  assign poll_due_s1 = status_mode_s1 && (opens_s1 || budget_rdata_s1.poll_pending);
+  assign poll_s1 = poll_due_s1 ? GRANT_WORDS_W'(1) : '0;
+  assign probe_s1 = (!status_mode_s1 && opens_s1) ? profile_rdata_s1.monitor_step : '0;
+  assign extra_s1 = status_mode_s1 ? poll_s1 : probe_s1;
+
+  // SWEEP STAGE 1, DEMAND OFFSETS
+  // The probe is demand, so it is taken off the budget sums here and stage 2 subtracts one
+  // registered offset from the demand. Both budget cases are summed before the position
+  // selects one, which keeps the adders beside the interval arithmetic.
+  logic [OFFSET_W-1:0] open_fixed_offset_s1;
+  logic [OFFSET_W-1:0] open_assured_offset_s1;
+  logic [OFFSET_W-1:0] open_non_assured_offset_s1;
+  logic [OFFSET_W-1:0] stored_fixed_offset_s1;
+  logic [OFFSET_W-1:0] stored_assured_offset_s1;
+  logic [OFFSET_W-1:0] stored_non_assured_offset_s1;
+  logic [GRANT_WORDS_W-1:0] open_probe_s1;
+
+  assign open_probe_s1 = status_mode_s1 ? '0 : profile_rdata_s1.monitor_step;
+  assign open_fixed_offset_s1 = OFFSET_W'(profile_rdata_s1.fixed) - OFFSET_W'(open_probe_s1);
+  assign open_assured_offset_s1 = OFFSET_W'(profile_rdata_s1.fixed) +
+      OFFSET_W'(profile_rdata_s1.assured) - OFFSET_W'(open_probe_s1);
+  assign open_non_assured_offset_s1 = OFFSET_W'(profile_rdata_s1.fixed) +
+      OFFSET_W'(profile_rdata_s1.assured) + OFFSET_W'(profile_rdata_s1.non_assured) -
+      OFFSET_W'(open_probe_s1);
+  assign stored_fixed_offset_s1 = OFFSET_W'(budget_rdata_s1.fixed);
+  assign stored_assured_offset_s1 = OFFSET_W'(budget_rdata_s1.fixed) +
+      OFFSET_W'(budget_rdata_s1.assured);
+  assign stored_non_assured_offset_s1 = OFFSET_W'(budget_rdata_s1.fixed) +
+      OFFSET_W'(budget_rdata_s1.assured) + OFFSET_W'(profile_rdata_s1.non_assured);
 
   // SWEEP STAGE 2, OPERANDS REGISTERED
   logic sweep_valid_s2;
@@ -273,6 +304,10 @@ module ask_map
   logic [BUDGET_W-1:0] fixed_s2;
   logic [BUDGET_W-1:0] assured_s2;
   logic [GRANT_WORDS_W-1:0] poll_s2;
+  logic [GRANT_WORDS_W-1:0] extra_s2;
+  logic [OFFSET_W-1:0] fixed_offset_s2;
+  logic [OFFSET_W-1:0] assured_offset_s2;
+  logic [OFFSET_W-1:0] non_assured_offset_s2;
   logic [GRANT_WORDS_W-1:0] non_assured_s2;
   logic [GRANT_WORDS_W-1:0] maximum_s2;
   logic [SCALE_W-1:0] scale_s2;
@@ -290,13 +325,17 @@ module ask_map
       sweep_live_s2 <= sweep_live_s1;
       sweep_port_s2 <= sweep_port_s1;
       enable_s2 <= profile_rdata_s1.enable;
-      status_poll_s2 <= opens_s1 && (profile_rdata_s1.mode == MODE_STATUS);
+      status_poll_s2 <= poll_due_s1;
       terminal_s2 <= profile_rdata_s1.terminal;
       weight_s2 <= profile_rdata_s1.weight;
       frames_left_s2 <= (FRAMES_LEFT_W'(1) << interval_log_s1) - FRAMES_LEFT_W'(pos_s1);
       fixed_s2 <= opens_s1 ? profile_rdata_s1.fixed : budget_rdata_s1.fixed;
       assured_s2 <= opens_s1 ? profile_rdata_s1.assured : budget_rdata_s1.assured;
       poll_s2 <= poll_s1;
+      extra_s2 <= extra_s1;
+      fixed_offset_s2 <= opens_s1 ? open_fixed_offset_s1 : stored_fixed_offset_s1;
+      assured_offset_s2 <= opens_s1 ? open_assured_offset_s1 : stored_assured_offset_s1;
+      non_assured_offset_s2 <= opens_s1 ? open_non_assured_offset_s1 : stored_non_assured_offset_s1;
       non_assured_s2 <= profile_rdata_s1.non_assured;
       maximum_s2 <= profile_rdata_s1.maximum;
       scale_s2 <= group_scale[profile_rdata_s1.group];
@@ -322,7 +361,7 @@ module ask_map
 
   // SWEEP STAGE 2, DEMAND LEFT AFTER EACH BUDGET
   // The three differences and every candidate sum are formed side by side from registered
-  // operands, and the signs only select.
+  // operands, and the signs only select. The demand here includes the probe.
   logic [LEFT_W-1:0] demand_s2;
   logic [LEFT_W-1:0] after_fixed_s2;
   logic [LEFT_W-1:0] after_assured_s2;
@@ -332,10 +371,9 @@ module ask_map
   logic short_of_non_assured_s2;
 
   assign demand_s2 = LEFT_W'(dem_map_demand);
-  assign after_fixed_s2 = demand_s2 - LEFT_W'(fixed_s2);
-  assign after_assured_s2 = demand_s2 - LEFT_W'(fixed_s2) - LEFT_W'(assured_s2);
-  assign after_non_assured_s2 = demand_s2 - LEFT_W'(fixed_s2) - LEFT_W'(assured_s2) -
-      LEFT_W'(non_assured_s2);
+  assign after_fixed_s2 = demand_s2 - LEFT_W'($signed(fixed_offset_s2));
+  assign after_assured_s2 = demand_s2 - LEFT_W'($signed(assured_offset_s2));
+  assign after_non_assured_s2 = demand_s2 - LEFT_W'($signed(non_assured_offset_s2));
   assign short_of_fixed_s2 = after_fixed_s2[LEFT_W-1];
   assign short_of_assured_s2 = after_assured_s2[LEFT_W-1];
   assign short_of_non_assured_s2 = after_non_assured_s2[LEFT_W-1];
@@ -351,7 +389,7 @@ module ask_map
   logic [GUARANTEED_W-1:0] guaranteed_full_s2;
 
   assign guaranteed_fixed_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(fixed_s2);
-  assign guaranteed_demand_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(demand_s2);
+  assign guaranteed_demand_s2 = GUARANTEED_W'(extra_s2) + GUARANTEED_W'(demand_s2);
   assign guaranteed_full_s2 = GUARANTEED_W'(poll_s2) + GUARANTEED_W'(fixed_s2) +
       GUARANTEED_W'(assured_s2);
 

@@ -1,4 +1,4 @@
-// Congestion scale per group: scaling rows, their divider and the pass-start sample.
+// Congestion scale per group: scaling rows and the pass-start sample.
 module ask_map_scale
   import ask_pkg::*;
 #(
@@ -16,7 +16,7 @@ module ask_map_scale
     input logic map_scale_cfg_valid,  // group scaling request on the bus
     input logic map_scale_cfg_write,
     input logic [CFG_INDEX_W-1:0] map_scale_cfg_index,
-    input group_scale_row_t map_scale_cfg_row,
+    input group_scale_cmd_t map_scale_cfg_command,
     output logic scale_map_cfg_ack,
     output logic scale_map_cfg_error,
     output logic [CFG_DATA_W-1:0] scale_map_cfg_rdata,
@@ -25,9 +25,6 @@ module ask_map_scale
     output logic [NUM_GROUPS-1:0][SCALE_W-1:0] scale_map_scale
 );
 
-  localparam int unsigned RECIPROCAL_W = 33;  // 2^32 / 1 needs the extra bit
-  localparam int unsigned DIVIDE_STEPS = RECIPROCAL_W;
-  localparam int unsigned STEP_W = $clog2(DIVIDE_STEPS + 1);
   localparam int unsigned GROUP_SCALE_W = $bits(group_scale_row_t);
   localparam int unsigned MULTIPLIERS = NUM_GROUPS / 2;
   localparam int unsigned PRODUCT_W = BYTES_W + RECIPROCAL_W;
@@ -43,14 +40,9 @@ module ask_map_scale
   group_scale_row_t [NUM_GROUPS-1:0] row_q;
   logic [NUM_GROUPS-1:0][RECIPROCAL_W-1:0] reciprocal_q;
 
-  // COMMAND STATE
-  typedef enum logic [1:0] {
-    CMD_IDLE,
-    CMD_DIVIDE,
-    CMD_ACK
-  } command_state_e;
-
-  command_state_e state_q;
+  // COMMAND
+  // Every command is answered in the cycle after it is taken. The reciprocal comes with the
+  // write, computed when the row was staged.
   logic ack_q;
   logic ack_gap_q;
   logic error_q;
@@ -58,6 +50,7 @@ module ask_map_scale
   logic commit_pending_q;
   logic [GROUP_W-1:0] command_group_q;
   group_scale_row_t command_row_q;
+  logic [RECIPROCAL_W-1:0] command_reciprocal_q;
   logic round_first_q;  // first multiply round, the cycle after the sample
   logic round_second_q;
 
@@ -65,90 +58,37 @@ module ask_map_scale
   logic cfg_in_range;
   logic cfg_take;
   group_scale_row_t cfg_row;
-  logic [BYTES_W-1:0] cfg_span;
-  logic cfg_needs_divide;
   logic cfg_refused;  // upper threshold set but not above the lower one
+  logic cfg_store;
 
   assign cfg_group = map_scale_cfg_index[GROUP_W-1:0];
   assign cfg_in_range = 32'(map_scale_cfg_index) < NUM_GROUPS;
-  assign cfg_row = map_scale_cfg_row;
-  assign cfg_span = cfg_row.upper - cfg_row.lower;
-  assign cfg_needs_divide = cfg_row.upper > cfg_row.lower;
-  assign cfg_refused = (cfg_row.upper != '0) && !cfg_needs_divide;
+  assign cfg_row = map_scale_cfg_command.row;
+  assign cfg_refused = (cfg_row.upper != '0) && (cfg_row.upper <= cfg_row.lower);
 
   // The register block keeps the request up for the ack cycle and the one after.
-  assign cfg_take = map_scale_cfg_valid && (state_q == CMD_IDLE) && !ack_q && !ack_gap_q &&
-      !commit_pending_q;
+  assign cfg_take = map_scale_cfg_valid && !ack_q && !ack_gap_q && !commit_pending_q;
+  assign cfg_store = cfg_take && cfg_in_range && map_scale_cfg_write && !cfg_refused;
 
-  // DIVIDER
-  // Restoring division of 2^32 by the span, one quotient bit per cycle.
-  logic [BYTES_W-1:0] divisor_q;
-  logic [BYTES_W-1:0] remainder_q;
-  logic [RECIPROCAL_W-1:0] quotient_q;
-  logic [STEP_W-1:0] steps_left_q;
-  logic [BYTES_W:0] remainder_shifted;
-  logic remainder_fits;
-
-  assign remainder_shifted = {remainder_q, steps_left_q == STEP_W'(DIVIDE_STEPS)};
-  assign remainder_fits = remainder_shifted >= (BYTES_W + 1)'(divisor_q);
-
-  always_ff @(posedge clk) begin
-    if (cfg_take && map_scale_cfg_write) begin
-      divisor_q   <= cfg_span;
-      remainder_q <= '0;
-      quotient_q  <= '0;
-    end else if (state_q == CMD_DIVIDE) begin
-      remainder_q <= remainder_fits ? BYTES_W'(remainder_shifted - (BYTES_W + 1)'(divisor_q)) :
-          BYTES_W'(remainder_shifted);
-      quotient_q <= {quotient_q[RECIPROCAL_W-2:0], remainder_fits};
-    end
-  end
-
-  // COMMAND SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= CMD_IDLE;
-      steps_left_q <= '0;
       ack_q <= 1'b0;
       ack_gap_q <= 1'b0;
       error_q <= 1'b0;
       rdata_q <= '0;
       command_group_q <= '0;
       command_row_q <= '0;
+      command_reciprocal_q <= '0;
     end else begin
-      ack_q <= 1'b0;
+      ack_q <= cfg_take;
       ack_gap_q <= ack_q;
-      error_q <= 1'b0;
-      rdata_q <= '0;
-      unique case (state_q)
-        CMD_IDLE: begin
-          if (cfg_take) begin
-            command_group_q <= cfg_group;
-            command_row_q   <= cfg_row;
-            if (!cfg_in_range || !map_scale_cfg_write || cfg_refused) begin
-              ack_q   <= 1'b1;
-              error_q <= !cfg_in_range || map_scale_cfg_write;
-              rdata_q <= (cfg_in_range && !map_scale_cfg_write) ? row_q[cfg_group] : '0;
-            end else if (cfg_needs_divide) begin
-              state_q <= CMD_DIVIDE;
-              steps_left_q <= STEP_W'(DIVIDE_STEPS);
-            end else begin
-              state_q <= CMD_ACK;
-            end
-          end
-        end
-        CMD_DIVIDE: begin
-          steps_left_q <= steps_left_q - 1'b1;
-          if (steps_left_q == STEP_W'(1)) begin
-            state_q <= CMD_ACK;
-          end
-        end
-        CMD_ACK: begin
-          ack_q   <= 1'b1;
-          state_q <= CMD_IDLE;
-        end
-        default: state_q <= CMD_IDLE;
-      endcase
+      error_q <= cfg_take && (!cfg_in_range || (map_scale_cfg_write && cfg_refused));
+      rdata_q <= (cfg_take && cfg_in_range && !map_scale_cfg_write) ? row_q[cfg_group] : '0;
+      if (cfg_store) begin
+        command_group_q <= cfg_group;
+        command_row_q <= cfg_row;
+        command_reciprocal_q <= (cfg_row.upper != '0) ? map_scale_cfg_command.reciprocal : '0;
+      end
     end
   end
 
@@ -168,9 +108,8 @@ module ask_map_scale
       if (commit_now) begin
         commit_pending_q <= 1'b0;
         row_q[command_group_q] <= command_row_q;
-        reciprocal_q[command_group_q] <= (command_row_q.upper > command_row_q.lower) ?
-            quotient_q : '0;
-      end else if (state_q == CMD_ACK) begin
+        reciprocal_q[command_group_q] <= command_reciprocal_q;
+      end else if (cfg_store) begin
         commit_pending_q <= 1'b1;
       end
     end

@@ -335,6 +335,14 @@ package ask_pkg;
     logic [BYTES_W-1:0] lower;
   } group_scale_row_t;
 
+  localparam int unsigned RECIPROCAL_W = 33;  // 2^32 / 1 needs the extra bit
+
+  // A replayed group scaling write carries the reciprocal computed at staging.
+  typedef struct packed {
+    logic [RECIPROCAL_W-1:0] reciprocal;
+    group_scale_row_t row;
+  } group_scale_cmd_t;
+
   // MAPPER TO ALLOCATION ENGINE
   typedef struct packed {
     logic [ALLOC_W-1:0] alloc;
@@ -357,6 +365,7 @@ package ask_pkg;
   } request_t;
 
   typedef struct packed {
+    logic                poll_missed;  // guaranteed grant below the poll
     logic [ALLOC_W-1:0]  alloc;
     logic [PORT_W-1:0]   port;
     logic [BUDGET_W-1:0] remaining;  // fixed words left after this map

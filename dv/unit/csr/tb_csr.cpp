@@ -95,6 +95,7 @@ struct Bench {
   // Owner stand-in: acknowledges a request after a fixed delay, stores rows per table.
   std::map<uint64_t, std::array<uint32_t, 4>> rows;
   int owner_delay = 3;
+  int policer_delay = -1;  // policer rows, when set
   int owner_wait = -1;
   bool owner_init_done = false;
   int pending_owner_seen = -1;
@@ -313,7 +314,8 @@ struct Bench {
     ++cycle;
     drive_timer();
     if (req_valid()) {
-      if (owner_wait < 0) owner_wait = owner_delay;
+      if (owner_wait < 0) owner_wait = (policer_delay >= 0 && req_table() == 2) ? policer_delay
+                                                                             : owner_delay;
       else if (owner_wait == 0) owner_wait = -1;
       else --owner_wait;
     } else {
@@ -699,15 +701,20 @@ void register_tests(Bench& bench) {
 
 // COMMIT TESTS
 // Expected cycles follow the interface note: a COMMIT written in W applies at the first frame
-// start F >= W + 3, row k acts as a table command written in W_k with W_0 = F - 1 and slots of
-// 48 cycles for group scaling rows and 16 for the others, and the pass starts in W_n + 1.
+// start F >= W + 3, the profile, group scaling and terminal rows go first in staging order and
+// then the policer rows, row k acts as a table command written in W_k with W_0 = F - 1 and slots
+// of 4 cycles, or 16 for a policer row, and the pass starts in W_a + 1 after the last row of the
+// first kind. The commit is pending up to W_n.
+
+std::array<uint32_t, 4> replay_data(const StagedRow& row);
 
 struct Commit {
   uint64_t written;  // W
   uint64_t frame;    // F
-  std::vector<StagedRow> rows;
+  std::vector<StagedRow> rows;       // in replay order
   std::vector<uint64_t> row_cycles;  // W_k
   uint64_t pass;                     // P
+  uint64_t end;                      // W_n
 };
 
 struct CommitBench {
@@ -718,7 +725,8 @@ struct CommitBench {
 
   explicit CommitBench(Bench& b) : bench(b) {}
 
-  static uint64_t slot(uint32_t table) { return table == 7 ? 48 : 16; }
+  static bool beside_pass(uint32_t table) { return table == 2; }
+  static uint64_t slot(uint32_t table) { return beside_pass(table) ? 16 : 4; }
 
   uint32_t write_shadow(uint16_t address, uint32_t value) {
     uint32_t resp = bench.write(address, value);
@@ -752,14 +760,21 @@ struct CommitBench {
     bench.check(resp == 0, "COMMIT accepted", 0, resp);
     c.written = bench.last_write_cycle;
     c.frame = Bench::apply_frame(c.written);
-    c.rows = staged;
+    for (const auto& row : staged) {
+      if (!beside_pass(row.table)) c.rows.push_back(row);
+    }
+    for (const auto& row : staged) {
+      if (beside_pass(row.table)) c.rows.push_back(row);
+    }
     staged.clear();
     uint64_t w = c.frame - 1;
+    c.pass = c.frame;
     for (const auto& row : c.rows) {
       c.row_cycles.push_back(w);
       w += slot(row.table);
+      if (!beside_pass(row.table)) c.pass = w + 1;
     }
-    c.pass = w + 1;
+    c.end = w;
     bench.apply_snapshot = bench.shadow;
     bench.apply_at = c.frame;
     if (!c.rows.empty()) {
@@ -773,7 +788,7 @@ struct CommitBench {
   void check_replay(const Commit& c) {
     std::vector<Request> seen;
     for (const auto& request : bench.requests) {
-      if (request.cycle >= c.frame - 1 && request.cycle <= c.pass) seen.push_back(request);
+      if (request.cycle >= c.frame - 1 && request.cycle <= c.end) seen.push_back(request);
     }
     bench.check(seen.size() == c.rows.size(), "replayed rows of the commit at " +
                 std::to_string(c.written), c.rows.size(), seen.size());
@@ -786,7 +801,13 @@ struct CommitBench {
       bench.check(request.write && request.table == row.table && request.index == row.index,
                   what + " table and index", (row.table << 16) | row.index,
                   (request.table << 16) | request.index);
-      bench.check(request.data == row.data, what + " data", row.data[0], request.data[0]);
+      std::array<uint32_t, 4> want = replay_data(row);
+      bench.check(request.data == want, what + " data", want[1], request.data[1]);
+      if (request.data != want) {
+        std::printf("  table %u index %u want %08x %08x %08x %08x seen %08x %08x %08x %08x\n",
+                    row.table, row.index, want[3], want[2], want[1], want[0], request.data[3],
+                    request.data[2], request.data[1], request.data[0]);
+      }
     }
   }
 
@@ -813,6 +834,19 @@ struct CommitBench {
   }
 };
 
+// A replayed group scaling row carries K = floor(2^32 / (Up - Lo)) in bits 74:42, or zero
+// there when Up <= Lo. Rows of the other tables go out as written.
+std::array<uint32_t, 4> replay_data(const StagedRow& row) {
+  std::array<uint32_t, 4> data = row.data;
+  if (row.table != 7) return data;
+  uint32_t lower = Bench::bits(data.data(), 0, 21);
+  uint32_t upper = Bench::bits(data.data(), 21, 21);
+  uint64_t reciprocal = upper > lower ? (uint64_t{1} << 32) / (upper - lower) : 0;
+  Bench::set_bits(data.data(), 42, 22, (uint32_t)reciprocal);
+  Bench::set_bits(data.data(), 64, 11, (uint32_t)(reciprocal >> 22));
+  return data;
+}
+
 std::array<uint32_t, 4> row_data(uint32_t seed) {
   return {0x11110000u ^ seed * 0x9E3779B9u, 0x22220000u ^ seed * 0x85EBCA6Bu,
           0x33330000u ^ seed * 0xC2B2AE35u, 0x44440000u ^ seed * 0x27D4EB2Fu};
@@ -827,6 +861,9 @@ std::array<uint32_t, 4> scaling_row(uint32_t lower, uint32_t upper) {
 void commit_tests(Bench& bench) {
   CommitBench cb(bench);
   bench.owner_init_done = true;
+  // Owners answer as the design's do: a replayed row in W_k + 2, a policer row in W_k + 13.
+  bench.owner_delay = 1;
+  bench.policer_delay = 12;
   for (int i = 0; i < 20; ++i) bench.step();
 
   // Shadows change at once and the active copy waits
@@ -858,12 +895,23 @@ void commit_tests(Bench& bench) {
                 bench.read(kStatus) & 6);
     size_t requests = bench.requests.size();
     bench.check(cb.stage(7, 3, scaling_row(1000, 5000)) == 0, "staged group scaling write", 0, 2);
+    uint64_t staged_at = bench.last_write_cycle;
     bench.check((bench.read(kStatus) & 6) == 0, "staging clears table_error and leaves busy low", 0,
                 bench.read(kStatus) & 6);
+    bench.check(bench.last_read_cycle < staged_at + 10, "reads are not held by the divide",
+                staged_at + 10, bench.last_read_cycle);
+    bench.write(kData0, 0);
+    bench.check(bench.last_write_cycle == staged_at + 34,
+                "next write accepted 34 cycles after a scaling row with Up > Lo", staged_at + 34,
+                bench.last_write_cycle);
     bench.check(cb.stage(2, 100, row_data(1)) == 0, "staged policer write", 0, 2);
     bench.check(cb.stage(6, 513, row_data(2)) == 0, "staged profile write", 0, 2);
     bench.check(cb.stage(11, 200, row_data(3)) == 0, "staged terminal write", 0, 2);
     bench.check(cb.stage(7, 31, scaling_row(0, 0)) == 0, "staged group scaling write", 0, 2);
+    staged_at = bench.last_write_cycle;
+    bench.write(kData0, 0);
+    bench.check(bench.last_write_cycle == staged_at + 2, "no hold after a row with Up = 0",
+                staged_at + 2, bench.last_write_cycle);
     bench.check(cb.stage(2, 4095, row_data(4)) == 0, "staged policer write", 0, 2);
     for (int i = 0; i < 10; ++i) bench.step();
     bench.check(bench.requests.size() == requests, "staging puts nothing on the bus", requests,
@@ -954,21 +1002,23 @@ void commit_tests(Bench& bench) {
     bench.check(bench.requests.size() == requests, "no row before the apply", requests,
                 bench.requests.size());
 
-    // COMMIT_STATUS from F - 4 to past P, one read after another.
+    // COMMIT_STATUS from F - 4 to past W_n, one read after another.
+    bench.check(c.pass == c.frame + 16 && c.end == c.frame + 47,
+                "four rows ahead of the pass and two policer rows beside it", c.frame + 47, c.end);
     int reads = 0;
-    while (bench.cycle < c.pass + 3) {
+    while (bench.cycle < c.end + 3) {
       uint32_t value = cb.commit_status();
       uint64_t at = bench.last_read_cycle;
       uint32_t fallen = 0;
       for (uint64_t w : c.row_cycles) fallen += (w < at) ? 1 : 0;
-      uint32_t rows = at >= c.pass ? 0 : (uint32_t)c.rows.size() - fallen;
-      uint32_t pending = (at >= c.written + 1 && at <= c.pass - 1) ? 1 : 0;
+      uint32_t rows = (uint32_t)c.rows.size() - fallen;
+      uint32_t pending = (at >= c.written + 1 && at <= c.end) ? 1 : 0;
       bench.check(value == ((rows << 16) | pending),
                   "COMMIT_STATUS read in cycle " + std::to_string(at), (rows << 16) | pending,
                   value);
       ++reads;
     }
-    bench.check(reads > 60, "COMMIT_STATUS read through the replay", 60, reads);
+    bench.check(reads > 20, "COMMIT_STATUS read through the replay", 20, reads);
     cb.check_replay(c);
     cb.check_shadow("after the apply");
   }
@@ -1021,7 +1071,7 @@ void commit_tests(Bench& bench) {
     bench.write(kCmd, 1);
     bench.check(bench.write(kCommit, 1) == 2, "COMMIT while table_busy", 2, 0);
     bench.check(cb.commit_status() == 0, "nothing armed", 0, cb.commit_status());
-    bench.owner_delay = 3;
+    bench.owner_delay = 1;
     for (int i = 0; i < 20; ++i) bench.step();
     cb.write_shadow(kHandover, 12345);
     cb.stage(2, 1, row_data(7));
@@ -1043,7 +1093,7 @@ void commit_tests(Bench& bench) {
     cb.stage(7, 10, scaling_row(70, 60));
     bench.run_to_frame_cycle(1000);
     Commit c = cb.commit();
-    bench.run_until(c.pass + 5);
+    bench.run_until(c.end + 5);
     cb.check_replay(c);
     bench.check((bench.read(kStatus) & 6) == 4, "table_error after the refused last row", 4,
                 bench.read(kStatus) & 6);
@@ -1066,11 +1116,54 @@ void commit_tests(Bench& bench) {
     for (int i = 0; i < 10; ++i) bench.step();
     bench.run_to_frame_cycle(kFrameCycles - 400);
     Commit c = cb.commit();
-    bench.check(c.pass == c.frame + 12288, "256 group scaling rows take 12,288 cycles",
-                c.frame + 12288, c.pass);
-    bench.run_until(c.pass + 5);
+    bench.check(c.pass == c.frame + 1024, "256 group scaling rows take 1,024 cycles",
+                c.frame + 1024, c.pass);
+    bench.run_until(c.end + 5);
     cb.check_replay(c);
     bench.check(cb.commit_status() == 0, "queue empty after the apply", 0, cb.commit_status());
+    uint64_t seen_pass = 0;
+    for (uint64_t start : bench.pass_starts) {
+      if (start >= c.frame && start < c.frame + kFrameCycles) seen_pass = start;
+    }
+    std::printf("apply of 256 group scaling rows: pass start %llu cycles after the frame start\n",
+                (unsigned long long)(seen_pass - c.frame));
+  }
+
+  // Full queue of both kinds: the policer rows fill from the far end and run beside the pass,
+  // and the commit stays pending until the last of them
+  {
+    for (int k = 0; k < kQueueRows; ++k) {
+      uint32_t resp = (k % 2 == 0) ? cb.stage(2, 50 + k, row_data(100 + k))
+                                   : cb.stage(k % 4 == 1 ? 6 : 11, k, row_data(100 + k));
+      if (resp != 0) bench.check(false, "staging mixed row " + std::to_string(k), 0, resp);
+    }
+    bench.check(cb.commit_status() == (256u << 16), "mixed queue holds 256 rows", 256u << 16,
+                cb.commit_status());
+    bench.check(bench.write(kCmd, 0x106) == 2, "profile row into a full mixed queue", 2, 0);
+    bench.run_to_frame_cycle(kFrameCycles - 100);
+    Commit c = cb.commit();
+    bench.check(c.pass == c.frame + 512 && c.end == c.frame - 1 + 512 + 16 * 128,
+                "128 rows ahead of the pass and 128 policer rows beside it", c.frame + 512, c.pass);
+    bench.run_until(c.pass);
+    bench.check(bench.write(kReserve, 9) == 2, "write refused while policer rows replay", 2, 0);
+    bench.run_until(c.end);
+    bench.check(bench.write(kReserve, 10) == 2, "write refused in W_n", 2, 0);
+    bench.check(bench.last_write_cycle == c.end, "that write acted in W_n", c.end,
+                bench.last_write_cycle);
+    bench.check(cb.write_shadow(kReserve, 11) == 0, "write accepted after W_n", 0, 2);
+    cb.check_replay(c);
+    bench.check(cb.commit_status() == 0, "mixed queue empty after the apply", 0,
+                cb.commit_status());
+  }
+
+  // Policer rows alone leave the pass at F
+  {
+    for (int k = 0; k < 3; ++k) cb.stage(2, 7 + k, row_data(400 + k));
+    bench.run_to_frame_cycle(kFrameCycles - 50);
+    Commit c = cb.commit();
+    bench.check(c.pass == c.frame, "policer rows alone: pass at F", c.frame, c.pass);
+    bench.run_until(c.end + 5);
+    cb.check_replay(c);
   }
 
   cb.check_pass_starts();

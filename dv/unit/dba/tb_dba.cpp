@@ -81,6 +81,7 @@ struct PortMap {
   std::vector<int64_t> size[2];  // full and fallback words per ID
   std::vector<uint32_t> remaining;
   std::vector<uint32_t> assured_remaining;
+  std::vector<bool> poll_missed;
   std::vector<Record> records[2];  // in slot order
   ClassStats non_assured;
   ClassStats best_effort;
@@ -276,7 +277,9 @@ void model_port(const Pass& pass, int port, PortMap& map) {
   // Budgets after the split in the order poll, fixed, assured
   map.remaining.assign(kAllocs, 0);
   map.assured_remaining.assign(kAllocs, 0);
+  map.poll_missed.assign(kAllocs, false);
   for (int i = 0; i < kAllocs; i++) {
+    map.poll_missed[i] = g[i] < static_cast<int64_t>(req[i].poll);
     int64_t gq = min64(g[i], req[i].poll);
     int64_t gf = min64(g[i] - gq, req[i].budget);
     int64_t ga = g[i] - gq - gf;
@@ -980,6 +983,8 @@ void Bench::observe() {
       check(top_->budget_assured_remaining == pass_.expect[p].assured_remaining[i],
             "assured budget left", pass_.expect[p].assured_remaining[i],
             top_->budget_assured_remaining);
+      check(top_->budget_poll_missed == pass_.expect[p].poll_missed[i], "poll missed",
+            pass_.expect[p].poll_missed[i], top_->budget_poll_missed);
     }
     pass_.budgets++;
   }

@@ -38,6 +38,7 @@ module tb_dba
     output logic [       PORT_W-1:0]                 budget_port,
     output logic [     BUDGET_W-1:0]                 budget_remaining,
     output logic [     BUDGET_W-1:0]                 budget_assured_remaining,
+    output logic                                     budget_poll_missed,
     output logic                                     write_valid,
     output logic [       PORT_W-1:0]                 write_port,
     output logic                                     write_fallback,
@@ -155,6 +156,7 @@ module tb_dba
   assign budget_port = budget.port;
   assign budget_remaining = budget.remaining;
   assign budget_assured_remaining = budget.assured_remaining;
+  assign budget_poll_missed = budget.poll_missed;
   assign write_port = write.port;
   assign write_fallback = write.kind == MAP_FALLBACK;
   assign write_slot = write.slot;

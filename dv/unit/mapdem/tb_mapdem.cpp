@@ -144,6 +144,14 @@ struct ScaleRow {
     row.set(21, 21, upper);
     return row;
   }
+
+  // A replayed write carries K, computed by the register block at staging, in bits 74:42.
+  // A row that needs no divide carries zero there.
+  Row command() const {
+    Row row = pack();
+    if (upper > lower) row.set(42, 33, (uint64_t{1} << 32) / (upper - lower));
+    return row;
+  }
 };
 
 // Scale of a group from its row and yellow depth, as the interface note defines it.
@@ -338,7 +346,7 @@ class Bench {
     command.write = true;
     command.table = kTableGroupScale;
     command.index = static_cast<uint32_t>(group);
-    command.data = row.pack();
+    command.data = row.command();
     // A row whose upper threshold is set but not above the lower one is refused.
     bool refused = row.upper != 0 && row.upper <= row.lower;
     command.done = [this, group, row, refused](bool error, const Row&, uint64_t cycle) {
@@ -436,6 +444,7 @@ int Bench::run_map() {
   std::vector<std::vector<Profile>> profiles(kPorts, std::vector<Profile>(kAllocs));
   std::vector<std::vector<uint32_t>> budgets(kPorts, std::vector<uint32_t>(kAllocs, 0));
   std::vector<std::vector<uint32_t>> assured_budgets(kPorts, std::vector<uint32_t>(kAllocs, 0));
+  std::vector<std::vector<bool>> pending_polls(kPorts, std::vector<bool>(kAllocs, false));
   std::vector<std::vector<bool>> suppressed(kPorts, std::vector<bool>(kTerminals, false));
 
   // IDS UNDER TEST
@@ -611,6 +620,11 @@ int Bench::run_map() {
   long sweeps = 0;
   long polls = 0;
   long probes = 0;
+  long pending_offered = 0;  // a poll asked for again after pos = 0
+  long pending_dropped = 0;  // a pending poll cleared because the ID did not take part
+  long polls_missed = 0;
+  long probes_scaled_zero = 0;  // probe words beyond the budgets in a group at scale 0
+  long probes_scaled_between = 0;
   long clipped = 0;
   long opened = 0;
   long suppressed_seen = 0;
@@ -636,16 +650,20 @@ int Bench::run_map() {
     request.assured_budget = pos == 0 ? profile.assured : assured_budgets[port][alloc];
     bool is_suppressed = suppressed[port][profile.terminal];
     request.active = profile.enable && !is_suppressed;
-    request.report_req = request.active && profile.mode == 0 && pos == 0;
+    bool pending = pending_polls[port][alloc];
+    bool poll_due = profile.mode == 0 && (pos == 0 || pending);
+    request.report_req = request.active && poll_due;
     request.frames_left = static_cast<int>(interval - pos);
     request.terminal = profile.terminal;
     request.weight = profile.weight;
     request.maximum = profile.maximum;
     if (request.active) {
-      uint64_t poll = pos == 0 ? (profile.mode == 1 ? profile.monitor_step : 1) : 0;
+      uint64_t poll = poll_due ? 1 : 0;
+      uint64_t probe = profile.mode == 1 && pos == 0 ? profile.monitor_step : 0;
+      uint64_t probed_demand = uint64_t{demand} + probe;
       uint64_t fixed = request.budget;
       uint64_t assured = request.assured_budget;
-      uint64_t left = demand > fixed ? demand - fixed : 0;
+      uint64_t left = probed_demand > fixed ? probed_demand - fixed : 0;
       uint64_t assured_words = std::min<uint64_t>(assured, left);
       uint64_t guaranteed = poll + fixed + assured_words;
       uint64_t non_assured = std::min<uint64_t>(profile.non_assured, left - assured_words);
@@ -659,13 +677,19 @@ int Bench::run_map() {
       request.guaranteed = static_cast<uint32_t>(guaranteed);
       request.non_assured = static_cast<uint32_t>(scaled_non_assured);
       request.best_effort = static_cast<uint32_t>(best_effort);
-      probes += profile.mode == 1 && poll > 0;
+      probes += probe > 0;
+      bool probe_beyond = probe > 0 && probed_demand > fixed + assured &&
+                          demand < fixed + assured + profile.non_assured;
+      probes_scaled_zero += probe_beyond && scale == 0;
+      probes_scaled_between += probe_beyond && scale > 0 && scale < 65536;
+      pending_offered += poll > 0 && pos != 0;
       assured_granted += assured_words > 0;
       assured_carried += assured_words > 0 && pos != 0;
       non_assured_scaled += scaled_non_assured > 0 && scale > 0 && scale < 65536;
       best_effort_seen += best_effort > 0;
       best_effort_capped += best_effort > 0 && room_words < left - assured_words - non_assured;
     }
+    pending_dropped += !request.active && pending && demand != 0;
     opened += pos == 0;
     polls += request.report_req;
     suppressed_seen += profile.enable && is_suppressed;
@@ -723,10 +747,10 @@ int Bench::run_map() {
       }
       if (chance(5)) move_yellow();
 
-      // A row written 35 cycles before a pass starts is acknowledged in the pass's first or
-      // second cycle, and must wait for the next pass.
+      // A row written one cycle before a pass starts, or in its first cycle, is acknowledged
+      // in the pass's first or second cycle, and must wait for the next pass.
       uint64_t before_start = (frame_len_ + pass_delay_ - frame_cycle(cycle_)) % frame_len_;
-      if (cfg_idle() && frame % 2 == 0 && (before_start == 35 || before_start == 34)) {
+      if (cfg_idle() && frame % 2 == 0 && (before_start == 1 || before_start == 0)) {
         ScaleRow row;
         row.lower = random(1u << 18);
         row.upper = row.lower + 1 + random(1u << 18);
@@ -750,9 +774,11 @@ int Bench::run_map() {
               // The engine grants all of G or a clipped part, split as poll, fixed, assured.
               uint32_t granted = budget_request.guaranteed;
               if (budget_request.active && chance(40)) {
-                granted = random(budget_request.guaranteed + 1);
+                granted = chance(30) ? 0 : random(budget_request.guaranteed + 1);
                 clipped += granted < budget_request.guaranteed;
               }
+              bool poll_missed = granted < budget_request.poll;
+              polls_missed += poll_missed;
               uint32_t poll_words = std::min(granted, budget_request.poll);
               uint32_t fixed_words = std::min(granted - poll_words, budget_request.budget);
               uint32_t assured_words = granted - poll_words - fixed_words;
@@ -763,6 +789,8 @@ int Bench::run_map() {
               top_->budget_alloc = budget_request.alloc;
               top_->budget_remaining = remaining;
               top_->budget_assured_remaining = assured_remaining;
+              top_->budget_poll_missed = poll_missed;
+              pending_polls[budget_request.port][budget_request.alloc] = poll_missed;
               budgets[budget_request.port][budget_request.alloc] = remaining;
               assured_budgets[budget_request.port][budget_request.alloc] = assured_remaining;
               budget_writes.pop_front();
@@ -834,6 +862,7 @@ int Bench::run_map() {
   for (auto& row : profiles) std::fill(row.begin(), row.end(), Profile{});
   for (auto& row : budgets) std::fill(row.begin(), row.end(), 0u);
   for (auto& row : assured_budgets) std::fill(row.begin(), row.end(), 0u);
+  for (auto& row : pending_polls) std::fill(row.begin(), row.end(), false);
 
   // Sweeps from the first cycle the engine may sweep after reset, before the clear, answer
   // with an empty request.
@@ -891,6 +920,10 @@ int Bench::run_map() {
               "%ld scaled non-assured, %ld best effort (%ld held to the maximum)\n",
               sweeps, opened, polls, probes, clipped, suppressed_seen, assured_granted,
               assured_carried, non_assured_scaled, best_effort_seen, best_effort_capped);
+  std::printf("map: %ld polls missed, %ld pending polls asked for again, %ld dropped while "
+              "not taking part; probes beyond the budgets at scale 0: %ld, between: %ld\n",
+              polls_missed, pending_offered, pending_dropped, probes_scaled_zero,
+              probes_scaled_between);
   std::printf("map: group scales per frame: %ld off, %ld full, %ld zero, %ld between; "
               "%ld rows acknowledged in a pass's first two cycles\n",
               scale_off, scale_full, scale_zero, scale_between, scale_acks_at_start_);
@@ -901,7 +934,8 @@ int Bench::run_map() {
             assured_carried > 0 && non_assured_scaled > 0 && best_effort_capped > 0 &&
             scale_off > 0 && scale_zero > 0 && scale_between > 0 && scale_acks_at_start_ > 0 &&
             scale_refused_ > 0 && scale_span_one > 0 && scale_span_two > 0 &&
-            scale_span_large > 0,
+            scale_span_large > 0 && polls_missed > 0 && pending_offered > 0 &&
+            pending_dropped > 0 && probes_scaled_zero > 0 && probes_scaled_between > 0,
         "cases covered", 1, 0);
   return finish("unit-mapdem map");
 }

@@ -36,6 +36,7 @@ module tb_mapdem
     input logic [ALLOC_W-1:0] budget_alloc,
     input logic [BUDGET_W-1:0] budget_remaining,
     input logic [BUDGET_W-1:0] budget_assured_remaining,
+    input logic budget_poll_missed,
     input logic [NUM_PORTS*TERMS_PER_PORT-1:0] suppressed,
     output logic map_read_valid,
     input logic [NUM_GROUPS*BYTES_W-1:0] group_yellow,
@@ -108,6 +109,7 @@ module tb_mapdem
   assign budget.alloc = budget_alloc;
   assign budget.remaining = budget_remaining;
   assign budget.assured_remaining = budget_assured_remaining;
+  assign budget.poll_missed = budget_poll_missed;
   assign suppressed_rows = suppressed;
   assign read.port = read_port;
   assign read.alloc = read_alloc;
