@@ -176,7 +176,8 @@ The rules for the assured, non-assured and best-effort classes, congestion
 scaling, the fill step and traffic-monitoring estimates were reviewed in the
 same way before their RTL was written, by a reviewer who saw only the
 requirements and the interface note. Cases C3, C4, C9 and C11 changed the
-rules. The others are listed as known issues with the reason they stay.
+rules, and C2 and C6 were fixed later. The others are listed as known issues
+with the reason they stay.
 
 .. list-table::
    :header-rows: 1
@@ -200,8 +201,16 @@ rules. The others are listed as known issues with the reason they stay.
      - A poll clipped in the first frame of its interval is not carried over,
        so an ID with no report behind a large fixed ID is never polled.
      - high
-     - None yet. A pending poll per ID is needed. Listed as a known issue.
-     - Not covered.
+     - A poll stays pending after a pass that offered it and granted
+       ``g = 0``, and is asked for again in every later frame, across the
+       end of the interval if need be, until a guaranteed grant serves it.
+       The engine returns ``poll_missed`` with the budgets, and the mapper
+       keeps it beside them.
+     - ``unit-mapdem-map`` (polls missed, asked for again and dropped when
+       the ID drops out), ``unit-dba-clip`` and ``unit-dba-random``
+       (``poll_missed`` in every write-back). ``top-grant-poll-carry``, for
+       an unreported ID behind a large fixed ID at the top level, is not
+       written yet.
    * - C3
      - At the cut level, one ID's late assured request of 100,000 words took
        another ID's 10,000 fixed words in index order.
@@ -228,9 +237,15 @@ rules. The others are listed as known issues with the reason they stay.
      - The monitoring probe is guaranteed and never scaled, so probing IDs of
        a congested group still take fiber time.
      - high
-     - None. The probe is what keeps an idle ID from starving (S4). Listed
-       as a known issue.
-     - Not covered.
+     - The probe is added to the ID's demand in the first frame of its
+       interval, so it is served from the fixed and then the assured budget,
+       and only the words beyond both become non-assured and best-effort
+       words, which are scaled. A probe into a group at or above its upper
+       threshold gives nothing beyond the budgets, and an idle ID of an
+       uncongested group is still probed (S4).
+     - ``unit-mapdem-map`` (probes beyond the budgets at scales of 0 and
+       between). The probe case of ``top-grant-congestion`` is not written
+       yet.
    * - C7
      - With an empty fallback map handed over, it was unclear whether budgets
        fall.

@@ -163,8 +163,8 @@ RAM         rows   width wrapper        macro at both sizes
 queue       256    148   ``ask_ram_1p`` one ``fakeram7_256x256``
 =========== ====== ===== ============== ===========================================
 
-The active copy adds 614 flops of registers and 32 of drift limits, and the
-push register 157.
+The active copy adds 614 flops of registers and 32 of drift limits, the push
+register 157, the replay control 43 and the divider 81.
 
 Verification
 ------------

@@ -188,11 +188,15 @@ budgets     ``NUM_PORTS * ALLOCS``  45    ``ask_ram_2p`` 16 and 2 ``fakeregfile_
 The scaling unit holds 32 rows of 42 bits, 32 reciprocals of 33 bits, 32
 scales of 17 bits, the frame-start depths of 21 bits and the pass-start
 sample of 23 bits per group, about 4,400 flops at both sizes, and 16
-multipliers of 21 by 33 bits.
+multipliers of 21 by 33 bits. The divider that fed the reciprocals now sits
+in the register block.
 
 Synthesized on its own at the slow corner, with 100 ps at its ports for the
-neighbouring flops, the mapper meets the clock with 74 ps to spare. The
-latest paths are the best-effort stage in ``c + 3`` and the scale products.
+neighbouring flops, the mapper met the clock with 74 ps to spare, with the
+latest paths in the best-effort stage in ``c + 3`` and the scale products.
+That run predates the demand offsets in ``c + 1`` and the removal of the
+divider, and synthesis has not been rerun since. The offsets take the three
+budget sums out of the demand path in ``c + 2``.
 
 Reset
 -----

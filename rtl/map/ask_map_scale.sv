@@ -83,7 +83,10 @@ module ask_map_scale
       ack_q <= cfg_take;
       ack_gap_q <= ack_q;
       error_q <= cfg_take && (!cfg_in_range || (map_scale_cfg_write && cfg_refused));
-      rdata_q <= (cfg_take && cfg_in_range && !map_scale_cfg_write) ? row_q[cfg_group] : '0;
+      rdata_q <= '0;
+      if (cfg_take) begin
+        rdata_q <= (cfg_in_range && !map_scale_cfg_write) ? row_q[cfg_group] : '0;
+      end
       if (cfg_store) begin
         command_group_q <= cfg_group;
         command_row_q <= cfg_row;
