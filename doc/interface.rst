@@ -219,8 +219,9 @@ while ``STATUS.table_busy`` is set. The apply runs as follows:
   tables. ``P = F`` when none was staged. The policer rows are replayed
   while the pass runs, because the pass does not read them.
 
-A commit is pending from cycle ``W + 1`` to cycle ``W_n``, the end of the
-last slot, which is ``P - 1`` when no policer row was staged. While it is
+A commit is pending from cycle ``W + 1`` to cycle ``W_n``, the cycle after
+the last slot (``F - 1`` when nothing was staged), which is ``P - 1`` when no
+policer row was staged. While it is
 pending every write gets SLVERR and changes nothing, except writes of
 ``IRQ_STATUS``, ``IRQ_ENABLE``, ``STAT_INDEX`` and ``STAT_CMD``, which act as
 usual. Reads are always served. ``COMMIT_STATUS`` shows ``pending`` and the
