@@ -487,8 +487,8 @@ Budgets and polls:
   and its guaranteed grant ``g`` is at least one word.
 - An ID in traffic-monitoring mode has no poll (``q = 0``). Its probe of
   ``monitor_step`` words is added to its demand in the first frame of its
-  interval: ``d = E + monitor_step`` when ``pos = 0``, else ``d = E`` (see
-  Demand). The probe is therefore served from the fixed budget, then from
+  interval: ``d = E + monitor_step`` when ``pos = 0``, a sum that does not
+  wrap, else ``d = E`` (see Demand). The probe is therefore served from the fixed budget, then from
   the assured budget, and only the words beyond both become non-assured and
   best-effort words, which are scaled.
 - ``frames_left = I - pos``.
