@@ -184,7 +184,8 @@ now, are formed from one subtraction each (``left - x`` and
 assured parts. The write-back keeps
 ``bf - rest`` fixed words and ``ba`` assured words, or, when ``rest`` passes
 ``bf``, none and ``bf + ba - rest``, which is the split in the order poll,
-fixed, assured.
+fixed, assured. It also sets ``poll_missed`` when the grant is smaller than
+the poll, which the mapper keeps as the ID's pending poll.
 
 ============ ======================================================================
 cycle        class or fill sweep
