@@ -655,13 +655,27 @@ Demand
 ~~~~~~
 
 In status-reporting mode the demand that the pass for frame ``N`` uses for an
-ID is ``max(0, R - S)``. ``R`` is the last report for the ID presented at the
-port before frame ``N`` started, ``t`` the frame in which it was sent, and
-``S`` the data words of the ID in the selected maps of frames ``t + 1`` to
-``N + 1``, that is its granted words less one report word for every grant
-that carries ``report_req``. A report presented during frame ``N``, including in the cycle in
-which the pass reads the ID, is used from the pass of ``N + 1``. A report for a
-disabled ID is ignored and counted.
+ID is ``max(0, R - S)`` while the ID's report is fresh, and zero once it has
+aged out. ``R`` is the last report for the ID presented at the port before
+frame ``N`` started, ``t`` the frame in which it was sent, and ``S`` the data
+words of the ID in the selected maps of frames ``t + 1`` to ``N + 1``, that
+is its granted words less one report word for every grant that carries
+``report_req``. A report presented during frame ``N``, including in the cycle
+in which the pass reads the ID, is used from the pass of ``N + 1``. A report
+for a disabled ID is ignored and counted. Before the first report ``R`` is
+zero, so the demand is zero.
+
+Reports age in epochs of 1,024 frames, epoch ``e`` holding frames
+``1,024 e`` to ``1,024 e + 1,023``. A report presented in frame ``a`` is fresh
+for the passes of the frames ``N`` with
+``floor(N / 1,024) <= floor(a / 1,024) + 1``, and has aged out from the pass
+of frame ``1,024 (floor(a / 1,024) + 2)`` on. A report is therefore used by at
+least the 1,024 passes after it arrives and by at most 2,047. The age depends
+on the arrival frame alone, so every new report starts fresh, and an ID whose
+report has aged out asks for nothing until its next report is used. The
+selected map of one frame holds at most 38,880 words, so ``S`` stays far below
+2^32 while a report is fresh, and no wrap of a total can bring an aged report
+back.
 
 In traffic-monitoring mode the demand is the ID's estimate ``E``, which is
 zero after reset. The pass of frame ``N`` first updates ``E`` from frame
@@ -674,16 +688,38 @@ zero after reset. The pass of frame ``N`` first updates ``E`` from frame
   saturating at 2^32 - 1;
 - otherwise ``E = u``.
 
-The used words of an ID in frame ``f`` are the sum, over the Ethernet frames
-that the port receives for its allocation index with a frame tag naming
-``f`` on their first word, of each frame's words plus ``ENCAP_WORDS``, saturating at 65,535. A
-frame counts, whether or not it is later dropped, when its end word is
-presented no later than cycle ``38,880 (f + 2) - 4``. A one-word frame whose
-start word also closes a malformed frame must end a cycle earlier. A frame
-that ends later is not counted in any frame. The update is made by every
-pass for every enabled ID in traffic-monitoring mode, suppressed or not, so
-an estimate falls to what an ID used, and grows only while its grants are
-filled.
+The update is made by every pass for every enabled ID in traffic-monitoring
+mode, suppressed or not, so an estimate falls to what an ID used, and grows
+only while its grants are filled. Reports play no part in this mode.
+
+Used words
+~~~~~~~~~~
+
+Used words are counted per grant, word by word. Every frame word (kind 0)
+that the port takes counts one word for the allocation index and frame tag
+carried by that word itself, and a word with ``sof`` set counts
+``ENCAP_WORDS`` more. The used words ``u`` of an ID in frame ``f`` are the sum
+over the words with its index and a tag naming ``f``, saturating at 65,535.
+
+- A word presented in frame ``P`` names the latest frame ``f <= P`` with
+  ``f mod 4 = frame_tag``. It counts for ``f`` when ``f`` is ``P`` or
+  ``P - 1``, that is when it is presented no later than the last cycle of
+  frame ``f + 1``, and it counts for no frame otherwise.
+- An Ethernet frame that spans the grants of several frames counts each word
+  in the frame of the grant that carried it. Its ``ENCAP_WORDS`` count once,
+  in the frame named by its first word, with the ``ENCAP_WORDS`` value in
+  force in the cycle that word is presented.
+- Every word counts, whatever becomes of its frame: words of frames that are
+  later dropped, words past ``MAX_LENGTH``, words of a frame closed as
+  malformed and stray words with no frame open. Words presented while
+  ``PORT_CTRL.enable`` is low and words with an index at or above
+  ``ALLOCS_PER_PORT`` count for no ID.
+
+Report words and delimiter words are not used words, and neither is the
+report word of a grant, which ``g`` leaves out. A grant that carries only a
+later part of an Ethernet frame is credited with no encapsulation words for
+the header of its own fragment, so ``IDLE_WORDS`` should be at least the
+encapsulation words of one fragment for IDs whose frames span grants.
 
 Delimiter checks
 ~~~~~~~~~~~~~~~~
@@ -923,7 +959,7 @@ offset   name                access reset    fields
 ``0x08`` ``OVERHEAD``        RW     0x010304 7:0 guard, 15:8 preamble, 23:16 delimiter words
 ``0x0C`` ``WINDOW``          RW     0x0104   7:0 tolerance, 15:8 strobe offset in words
 ``0x10`` ``QUIET``           RW     0        2:0 period_log, 14:8 phase, 31:16 length in words
-``0x14`` ``ENCAP_WORDS``     RW     0        7:0 encapsulation words per frame
+``0x14`` ``ENCAP_WORDS``     RW     0        7:0 encapsulation words per Ethernet frame
 ``0x18`` ``DEADLINE``        RW     34000    15:0 cycle of the pass frame, below 38,880
 ``0x1C`` ``FAULT_LIMIT``     RW     3        7:0 consecutive faults, 0 never suppresses
 ``0x20`` ``REPORT_LAG``      RW     64       15:0 words, at most 1,024
@@ -1022,9 +1058,11 @@ group scaling
     20:0 lower, 41:21 upper yellow threshold (bytes).
 
 demand
-    31:0 last usable report ``R``, 63:32 words charged since its frame ``S``,
-    65:64 the report's frame tag, 97:66 the estimate ``E`` as the latest pass
-    left it (a table read does not update it).
+    31:0 last usable report ``R``, 63:32 words charged since its frame ``S``
+    (modulo 2^32), 65:64 the report's frame tag, 97:66 the estimate ``E`` as
+    the latest pass left it (a table read does not update it), 98 ``fresh``,
+    set when the report in bits 65:0 has not aged out in the frame of the
+    read (clear before the first report).
 
 queue depth and group depth
     20:0 green bytes, 41:21 yellow bytes, 55:42 cells (queue depth only).

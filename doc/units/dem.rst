@@ -6,7 +6,9 @@ status-reporting mode it keeps the last queue report and the data words
 granted since it was sent, and a read during frame ``N`` returns
 ``max(0, R - S)``, where ``R`` is the last report presented before frame
 ``N``, ``t`` the frame it was sent in, and ``S`` the data words of the ID in
-the selected maps of frames ``t + 1`` to ``N + 1``. In traffic-monitoring mode
+the selected maps of frames ``t + 1`` to ``N + 1``. The report counts only
+while it is fresh, until the end of the epoch of 1,024 frames after the one
+it arrived in, and the read returns zero after that. In traffic-monitoring mode
 it keeps an estimate ``E``, which the pass read of frame ``N`` first moves on
 from the grant and the used words of frame ``N - 2``, and the read returns
 the new ``E``. Each port has its own bank, so the port's report, used-word
@@ -19,6 +21,12 @@ We never add up charges per report. Every charge is added to a running total
 needs one subtraction, ``S = C - B``, with ``C`` taken without any charge for
 frame ``N + 2``. Charges are counted in data words, the grant's words less one
 when it carries ``report_req``.
+
+``C`` wraps, and ``C - B`` would wrap back to a small ``S`` after about 2^32
+charged words, some 110,000 frames of full grants. The age limit keeps every
+report that reads use well inside that. A fresh report was sent at most one
+frame before it arrived and is read at most 2,047 frames after it, so ``S``
+covers at most 2,049 map frames of at most 38,880 words each, below 2^27.
 
 Bank contents
 -------------
@@ -33,14 +41,18 @@ Per ID, each bank keeps:
 - the estimate ``E`` and the profile's ``monitor_step``;
 - used words for four frames, one slot per frame tag, each with bits 7:2 of
   its frame as a stamp;
-- five flag bits in flops: profile enable and mode, which slot is the latest,
-  whether the latest report arrived in the current frame, and whether the
-  newest charge is for frame ``N + 2``.
+- eight flag bits in flops: profile enable and mode, which slot is the
+  latest, whether the latest report arrived in the current frame, whether the
+  newest charge is for frame ``N + 2``, and three age flags. ``fresh`` is set
+  while the latest report counts, ``aged`` once an epoch boundary has passed
+  since it arrived, and ``prior_fresh`` holds ``fresh`` of the report before
+  it as it stood when the latest one arrived.
 
-A read in frame ``N`` uses the latest slot, or the other slot when the latest
-report arrived in frame ``N``. It uses ``C``, or ``C`` less the newest charge
-when that charge is for ``N + 2``. The last two flags are cleared together at
-frame start, so both choices need no frame compare.
+A read in frame ``N`` uses the latest slot and ``fresh``, or the other slot
+and ``prior_fresh`` when the latest report arrived in frame ``N``. It uses
+``C``, or ``C`` less the newest charge when that charge is for ``N + 2``. The
+arrival and ``N + 2`` flags are cleared together at frame start, so these
+choices need no frame compare.
 
 Events
 ------
@@ -55,7 +67,8 @@ an index at or above ``ALLOCS_PER_PORT``, is dropped and
 An accepted report goes into the older slot and makes it the latest, unless
 the latest report arrived in the same frame, in which case it overwrites that
 slot. Either way the slot that reads use during the arrival frame is never
-written. The base is ``B = C - (charges for frames after t)``, taken from the
+written. The report sets ``fresh``, and copies the old ``fresh`` to
+``prior_fresh`` unless it overwrites a report of the same frame. The base is ``B = C - (charges for frames after t)``, taken from the
 history. Reports trail by at most one frame, so the charges after ``t`` are
 for frames ``t + 1`` to ``t + 3`` and always lie in the history. A charge that
 is still on its way to the history is for a frame after ``t`` and leaves
@@ -65,13 +78,26 @@ A charge for map frame ``f`` arrives in frame ``f - 2``, which fixes ``f`` from
 its tag. The history shifts by ``f - L``, the charge goes into the newest
 entry, and ``C`` grows by its data words.
 
-A used-word event in frame ``P`` with tag ``k`` names the latest frame
-``f <= P`` with ``f mod 4 = k``. It is added to slot ``k``, saturating at
-65,535, when ``f`` is ``P`` or ``P - 1``, and is dropped otherwise. Slot ``k``
-restarts from zero when its stamp is not that of ``f``. The ingress parser
-sends the event three cycles after the Ethernet frame's end word, which gives
-the rule of the interface note: an end word presented by cycle
-``38,880 (f + 2) - 4`` counts for ``f``.
+A used-word event belongs, like a report pulse, to the frame of the framer
+word one cycle earlier. The ingress parser sends one event per frame word in
+the next cycle, with the word's own index and tag and one word, or one plus
+``ENCAP_WORDS`` for a start word. An event of frame ``P`` with tag ``k``
+names the latest frame ``f <= P`` with ``f mod 4 = k``. It is added to slot
+``k``, saturating at 65,535, when ``f`` is ``P`` or ``P - 1``, and is dropped
+otherwise. Slot ``k`` restarts from zero when its stamp is not that of ``f``.
+This is the rule of the interface note: a word presented up to the last
+cycle of frame ``f + 1`` counts for ``f``. An event pulsed in the first cycle
+of frame ``N`` may still name ``N - 2``, and its slot is written in cycle 1,
+before any read of the frame.
+
+Reports age by epochs of 1,024 frames, which start at the frames whose number
+is a multiple of 1,024. In the first cycle of such a frame every ID with
+``aged`` set clears ``fresh``, and every ID sets ``aged``. An accepted report
+sets ``fresh`` and sets ``aged`` only when it is pulsed in that same cycle,
+because it then arrived in the epoch before. A report thus stays fresh until
+the second boundary after its arrival frame, as the interface note requires.
+The flags change only at frame start and on reports, so a read takes its age
+from flops at the cycle of the request, and nothing is added after the RAMs.
 
 Tracker enable, mode and ``monitor_step`` are copied from every profile write
 seen on the configuration bus, from the first cycle the request is valid. The
@@ -125,7 +151,7 @@ c + 3        history and read copy written, ``N + 2`` flag set
 ============ ==================================================================
 cycle        used-word event on port ``p``, pulse in cycle ``c``
 ============ ==================================================================
-c            frame resolved, used slot read
+c            frame resolved from the frame of cycle ``c - 1``, used slot read
 c + 1        words added (from the last write when it was the same row and
              slot), slot written
 ============ ==================================================================
@@ -133,11 +159,12 @@ c + 1        words added (from the last write when it was the same row and
 ============ ==================================================================
 cycle        read in cycle ``r``
 ============ ==================================================================
-r            slot and flags looked up; slot, read copy, estimate, step and
-             used slot read on the port; a pass read clears the used slot
+r            slot, flags and age looked up; slot, read copy, estimate, step
+             and used slot read on the port; a pass read clears the used slot
 r + 1        report entry taken from the stage registers when a report for the
              same row and slot is written in ``r`` or ``r + 1``; ``S`` and
-             ``R - S`` formed side by side; new ``E`` formed and written back
+             ``R - S`` formed side by side and gated by the registered age;
+             new ``E`` formed and written back
 r + 2        ``dem_map_demand_valid`` and ``dem_map_demand``, from flops
 ============ ==================================================================
 
@@ -151,7 +178,8 @@ cycles. It reads each ID once per frame.
 Reads must not be issued in the first two cycles of a frame. A report pulsed
 in the first cycle of frame ``N`` belongs to frame ``N - 1`` and is usable from
 a read in cycle 2, while its slot is written only in cycle 3. The read takes
-it from the report stage registers instead. The engine starts its sweep after
+it from the report stage registers instead. A used-word event pulsed in the
+first cycle is written in cycle 1, in time for the read in cycle 2. The engine starts its sweep after
 this window, and the checker asserts it for the mapper's reads.
 
 Table
@@ -159,8 +187,10 @@ Table
 
 The demand table (number 8) is read-only and indexed ``512 * port + alloc``.
 A read returns the report that reads in the current frame use: ``R`` in bits
-31:0, ``S`` in bits 63:32, its frame tag in bits 65:64 and the estimate ``E``
-as the latest pass left it in bits 97:66. A table read never updates ``E`` or
+31:0, ``S`` in bits 63:32, its frame tag in bits 65:64, the estimate ``E``
+as the latest pass left it in bits 97:66 and whether the report is fresh in
+bit 98. ``R`` and ``S`` of an aged report are shown as they stand, ``S``
+modulo 2^32. A table read never updates ``E`` or
 clears a used slot. Before the first report ``R`` and the tag are zero and
 ``S`` is every data word charged since reset, up to frame ``N + 1``. Table
 reads take the read path in cycles with no demand read and outside the
@@ -187,7 +217,7 @@ estimate            1       32    4 and 2
 monitor step        1       16    4, and flops in the layout build
 =================== ======= ===== ================================================
 
-A full-size build has 288 register-file macros and 10,240 flag flops in the
+A full-size build has 288 register-file macros and 16,384 flag flops in the
 tracker, and the layout build 34 macros. We judged the copies cheaper than any
 scheme that stalls the framer, which cannot be held off. The used-word RAMs
 use 22 of the macro's 64 bits. They are four RAMs because each slot needs a
@@ -201,8 +231,8 @@ latest path runs from the read copy's output through the estimate update to
 Reset
 -----
 
-Every flag and pipeline valid is reset, so after reset every ID is disabled
-and its reports are ignored. A walk then writes zero to every row of every
+Every flag and pipeline valid is reset, so after reset every ID is disabled,
+its reports are ignored and it has no fresh report. A walk then writes zero to every row of every
 bank in ``ALLOCS_PER_PORT`` cycles, and ``init_done`` rises when it ends.
 Charges, used-word events and reads are not taken during the walk. Reads
 return zero.

@@ -11,9 +11,9 @@ cannot be held off, so nothing in the unit ever waits on the word stream.
 
 The unit is split in three files:
 
-- ``ask_ing`` decodes words, tracks the open frame, takes cells and runs the
-  close pipeline that issues descriptors, drop events, used-word events and
-  reclaims;
+- ``ask_ing`` decodes words, tracks the open frame, takes cells, sends a
+  used-word event for every frame word and runs the close pipeline that
+  issues descriptors, drop events and reclaims;
 - ``ask_ing_stage`` holds up to three rows until their cell is known and the
   buffer takes them;
 - ``ask_ing_member`` owns the port's membership RAM, its clear after reset
@@ -34,7 +34,7 @@ port                                              dir   use
 ``ing_buf_reclaim_valid``, ``ing_buf_reclaim``    out   one-cycle pulse, a chain to free
 ``ing_dem_report_valid``, ``ing_dem_report``      out   queue report, one cycle after its word
 ``ing_tl_delim_valid``, ``ing_tl_delim``          out   delimiter report, one cycle after its word
-``ing_dem_used_valid``, ``ing_dem_used``          out   frame words plus ``encap_words``, once per frame
+``ing_dem_used_valid``, ``ing_dem_used``          out   used words of one frame word, one cycle after it
 ``ing_csr_event``                                 out   one-cycle drop pulses, one bit per dropped frame
 ``csr_ing_cfg_req``, ``ing_csr_cfg_rsp``          both  table 0 (membership) rows of this port
 ``timer_ing_now``                                 in    not used
@@ -52,15 +52,15 @@ cycle      work
 ``E``      length, oversize, FCS and truncation known, last cell taken, last
            row pushed to staging, close record registered
 ``E + 1``  tag format, VID, PCP and DEI chosen, membership ranges compared,
-           first status found, used words summed
+           first status found
 ``E + 2``  status, descriptor fields and events registered, reclaim armed
-``E + 3``  ``ing_cls_desc_valid``, ``ing_csr_event`` and ``ing_dem_used_valid``
+``E + 3``  ``ing_cls_desc_valid`` and ``ing_csr_event``
 ========== ==================================================================
 
 A start word that arrives while a frame is open closes that frame as
 malformed in the same way, with the start word's cycle in place of ``E``. A
 frame word with no frame open is dropped and gives a malformed pulse three
-cycles later, and no used-word event.
+cycles later.
 
 The outer tag is taken from bytes 12 to 15 (word 3) and the second TPID from
 bytes 16 and 17 (word 4). A frame of at least 64 bytes always has both words.
@@ -126,8 +126,18 @@ staging and no cell request is outstanding, because a request may still link
 from the frame's last cell. This takes a few cycles, far less than the 16
 cycles between two frames that hold cells.
 
-Used-word events normally leave in ``E + 3``. The one-word frame above ends
-two frames in one cycle, so its event waits one cycle in a holding register.
+Used words
+----------
+
+Used words are counted per grant, so they follow the words and not the
+Ethernet frames. Every frame word taken in cycle ``c``, stray words
+included, gives a used-word event in ``c + 1`` with the allocation index and
+frame tag of that word and a count of one, or one plus ``ENCAP_WORDS`` when
+the word has ``sof`` set. A frame that spans the grants of several frames
+is thus counted under each grant's own tag, and its encapsulation words go
+with its first word. The event does not depend on the frame's status, so a
+dropped or cut frame is counted like a good one. The framer presents at most
+one word per cycle, so the events need no queue.
 
 Membership RAM
 --------------
@@ -167,8 +177,9 @@ The unit testbench in ``dv/unit/ing`` drives the parser alone against a
 buffer model that answers cell requests after one to six cycles and takes
 rows at random. Its reference model classifies every frame from the
 interface rules and checks the descriptor cycle and fields, the stored bytes
-through the cell chain, the drop counts, the used-word and report events,
-table reads and writes, and that every cell is free after the drain.
+through the cell chain, the drop counts, the used-word event of every frame
+word, the report events, table reads and writes, and that every cell is free
+after the drain.
 
 ============================== ============================================================
 test                           stimulus
