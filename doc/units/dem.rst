@@ -243,9 +243,12 @@ Verification
 The bound checker asserts the two-cycle read answer, the read window at frame
 start, the charge spacing per ID, one frame tag per charge burst, that every
 ignored pulse follows a report, that only a pass read of a monitoring ID
-writes its estimate back, and the table handshake. Cover points count a
+writes its estimate back, that a read of an aged report answers zero, that
+only a report makes one fresh, and the table handshake. Cover points count a
 report read in its own cycle, a report taken from the stage registers, an
-estimate that grows, one that falls to the used words, and used-word events.
+estimate that grows, one that falls to the used words, used-word events, an
+event at frame start for two frames back, a report that ages out and a
+report at an epoch start.
 
 =========================== ===================================================================
 test                        what it covers
@@ -256,13 +259,25 @@ test                        what it covers
                             arriving after that frame's charges, reads of the ID being
                             reported in the same cycle, reads in frame cycles 2 to 5 of IDs
                             reported at the boundary, used-word events naming this frame, the
-                            one before and older frames, estimates that grow, grow from zero
+                            one before and older frames, and in frame-start cycles two frames
+                            back, estimates that grow, grow from zero
                             after an idle probe, fall to the used words and stay with no
                             grant, ``IDLE_WORDS`` changes, disabled IDs, table reads and
                             errors, and a reset under traffic with a report in the first cycle
                             after it
 ``unit-mapdem-dem-random``  the same from a random initial state
+``unit-mapdem-report-age``  frames of 12 cycles up to frame 111,600: reports that age out after
+                            arriving at an epoch start, in the last cycle of an epoch, pulsed
+                            in the first cycle of an epoch start, and in its second cycle; an
+                            aged and a fresh report read in the frame of the next report; a
+                            report refreshed every 700 frames; full grants of 38,880 words
+                            until the charged total passes 2^32; a monitoring ID across
+                            epochs; table rows around the limits
 =========================== ===================================================================
 
 The testbench shortens the frame, which the tracker never sees, since it
 counts frames only by ``timer_dem_frame_start`` and ``timer_dem_frame_number``.
+Its reference model follows the interface note. ``unit-mapdem-dem`` sends
+used-word events in frame-start cycles that name two frames back, and
+``unit-mapdem-report-age`` reaches the age limit and the wrap of the
+charged total.

@@ -191,6 +191,8 @@ test                           stimulus
 ``unit-ing-low-rate``          one word in four cycles
 ``unit-ing-exhaust``           twelve cells and slow egress, so frames are truncated
 ``unit-ing-reset``             resets in mid-frame, a frame and a table write in the first cycle after
+``unit-ing-spanning``          300 frames up to 9,600 bytes whose tag moves on every 1 to 400
+                               words, words with other indices, ``ENCAP_WORDS`` changing
 ============================== ============================================================
 
 Not built yet

@@ -2,35 +2,48 @@
 module ask_dem_check
   import ask_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 4
+    parameter int unsigned NUM_PORTS = 4,
+    parameter int unsigned ALLOCS_PER_PORT = 512
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic          [    NUM_PORTS-1:0] ing_dem_report_valid,
-    input report_event_t [    NUM_PORTS-1:0] ing_dem_report,
-    input logic          [    NUM_PORTS-1:0] tl_dem_charge_valid,
-    input charge_event_t [    NUM_PORTS-1:0] tl_dem_charge,
-    input logic                              map_dem_read_valid,
-    input sweep_req_t                        map_dem_read,
-    input logic                              dem_map_demand_valid,
-    input logic          [    NUM_PORTS-1:0] dem_csr_report_ignored,
-    input logic                              csr_dem_cfg_valid,
-    input logic                              csr_dem_cfg_write,
-    input cfg_table_e                        csr_dem_cfg_table,
-    input logic                              dem_csr_cfg_ack,
-    input logic                              dem_csr_cfg_error,
-    input logic                              dem_csr_cfg_init_done,
-    input logic                              read_open,
-    input logic                              cfg_read_issue_s0,
-    input logic          [    NUM_PORTS-1:0] ing_dem_used_valid,
-    input logic                              estimate_write,
-    input logic                              estimate_walk,
-    input logic                              estimate_update_s1,
-    input logic                              estimate_read_s1,
-    input logic          [GRANT_WORDS_W-1:0] estimate_granted_s1,
-    input logic          [GRANT_WORDS_W-1:0] estimate_used_s1,
-    input logic          [  GRANT_WORDS_W:0] estimate_used_idle_s1,
-    input logic                              report_forwarded_s1
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic          [      NUM_PORTS-1:0] ing_dem_report_valid,
+    input report_event_t [      NUM_PORTS-1:0] ing_dem_report,
+    input logic          [      NUM_PORTS-1:0] tl_dem_charge_valid,
+    input charge_event_t [      NUM_PORTS-1:0] tl_dem_charge,
+    input logic                                map_dem_read_valid,
+    input sweep_req_t                          map_dem_read,
+    input logic                                dem_map_demand_valid,
+    input logic          [      NUM_PORTS-1:0] dem_csr_report_ignored,
+    input logic                                csr_dem_cfg_valid,
+    input logic                                csr_dem_cfg_write,
+    input cfg_table_e                          csr_dem_cfg_table,
+    input logic                                dem_csr_cfg_ack,
+    input logic                                dem_csr_cfg_error,
+    input logic                                dem_csr_cfg_init_done,
+    input logic                                read_open,
+    input logic                                cfg_read_issue_s0,
+    input logic          [      NUM_PORTS-1:0] ing_dem_used_valid,
+    input logic                                estimate_write,
+    input logic                                estimate_walk,
+    input logic                                estimate_update_s1,
+    input logic                                estimate_read_s1,
+    input logic          [  GRANT_WORDS_W-1:0] estimate_granted_s1,
+    input logic          [  GRANT_WORDS_W-1:0] estimate_used_s1,
+    input logic          [    GRANT_WORDS_W:0] estimate_used_idle_s1,
+    input logic                                report_forwarded_s1,
+    input logic                                read_valid_s1,
+    input logic                                read_live_s1,
+    input logic                                monitor_s1,
+    input logic                                fresh_s1,
+    input logic          [       DEMAND_W-1:0] dem_map_demand,
+    input logic                                frame_start,
+    input logic                                epoch_start,
+    input logic                                report_accept_s0,
+    input logic                                stale_at_epoch,
+    input logic          [ALLOCS_PER_PORT-1:0] fresh_bits,
+    input logic                                used_accept_s0,
+    input logic          [    FRAME_TAG_W-1:0] used_lag_s0
 );
 
   // Assertions are disabled through a copy of the reset, so that lint does not
@@ -75,6 +88,16 @@ module ask_dem_check
         ing_dem_report_valid[p]
     ));
   end
+
+  // REPORT AGE
+  // An aged report asks for nothing, and only a report makes one fresh.
+  assert property (@(posedge clk) disable iff (in_reset)
+      read_valid_s1 && read_live_s1 && !monitor_s1 && !fresh_s1 |=> dem_map_demand == '0);
+  assert property (@(posedge clk) disable iff (in_reset) |(fresh_bits & ~$past(
+      fresh_bits
+  )) |-> $past(
+      report_accept_s0
+  ));
 
   // ESTIMATE WRITE-BACK
   // Only a pass read of a monitoring ID writes its estimate, in the cycle after the read.
@@ -126,11 +149,19 @@ module ask_dem_check
       estimate_write && estimate_granted && !estimate_filled);
   cover_used_event :
   cover property (@(posedge clk) disable iff (in_reset) |ing_dem_used_valid);
+  cover_used_two_frames_back :
+  cover property (@(posedge clk) disable iff (in_reset)
+      frame_start && used_accept_s0 && (used_lag_s0 == FRAME_TAG_W'(1)));
+  cover_report_aged :
+  cover property (@(posedge clk) disable iff (in_reset) epoch_start && stale_at_epoch);
+  cover_report_at_epoch_start :
+  cover property (@(posedge clk) disable iff (in_reset) epoch_start && report_accept_s0);
 
 endmodule
 
 bind ask_dem ask_dem_check #(
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS),
+    .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
 ) u_ask_dem_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -158,5 +189,17 @@ bind ask_dem ask_dem_check #(
     .estimate_granted_s1(g_bank[0].u_bank.u_estimate.granted_s1),
     .estimate_used_s1(g_bank[0].u_bank.u_estimate.used_s1),
     .estimate_used_idle_s1(g_bank[0].u_bank.u_estimate.used_idle_s1),
-    .report_forwarded_s1(g_bank[0].u_bank.read_entry_s1 != g_bank[0].u_bank.slot_rdata_s1[g_bank[0].u_bank.read_slot_s1])
+    .report_forwarded_s1(g_bank[0].u_bank.read_entry_s1 != g_bank[0].u_bank.slot_rdata_s1[g_bank[0].u_bank.read_slot_s1]),
+    .read_valid_s1(read_valid_s1),
+    .read_live_s1(read_live_s1),
+    .monitor_s1(monitor_s1),
+    .fresh_s1(fresh_s1),
+    .dem_map_demand(dem_map_demand),
+    .frame_start(timer_dem_frame_start),
+    .epoch_start(g_bank[0].u_bank.epoch_start),
+    .report_accept_s0(g_bank[0].u_bank.report_accept_s0),
+    .stale_at_epoch(|(g_bank[0].u_bank.fresh_q & g_bank[0].u_bank.aged_q)),
+    .fresh_bits(g_bank[0].u_bank.fresh_q),
+    .used_accept_s0(g_bank[0].u_bank.u_estimate.used_accept_s0),
+    .used_lag_s0(g_bank[0].u_bank.u_estimate.used_lag_s0)
 );

@@ -22,6 +22,8 @@ module ask_ing_check
     input reclaim_req_t  ing_buf_reclaim,
     input logic          ing_dem_report_valid,
     input report_event_t ing_dem_report,
+    input logic          ing_dem_used_valid,
+    input used_event_t   ing_dem_used,
     input logic          ing_tl_delim_valid,
     input delim_event_t  ing_tl_delim,
     input ing_event_t    ing_csr_event,
@@ -33,9 +35,6 @@ module ask_ing_check
     input logic          spare_held_q,
     input logic          reclaim_s2,
     input logic          reclaim_wait_q,
-    input logic          used_spill_s2,
-    input logic          used_main_s2,
-    input logic          extra_used_s2,
     input logic          end_checked_s1,
     input logic          member_ing_ready
 );
@@ -55,6 +54,7 @@ module ask_ing_check
       ing_cls_desc,
       ing_buf_reclaim,
       ing_dem_report,
+      ing_dem_used,
       ing_tl_delim,
       ing_csr_event,
       csr_ing_cfg_req,
@@ -146,11 +146,27 @@ module ask_ing_check
   assert property (@(posedge clk) disable iff (in_reset) reclaim_s2 |-> !reclaim_wait_q);
 
   // EVENTS
-  used_extra_with_main :
-  assert property (@(posedge clk) disable iff (in_reset) extra_used_s2 |-> used_main_s2);
+  used_per_word :
+  assert property (@(posedge clk) disable iff (in_reset)
+      word_valid_s0 && (framer_ing_word.kind == FK_FRAME) |=>
+      ing_dem_used_valid && (ing_dem_used.alloc == $past(
+      framer_ing_word.alloc
+  )) && (ing_dem_used.frame_tag == $past(
+      framer_ing_word.frame_tag
+  )));
 
-  used_no_spill :
-  assert property (@(posedge clk) disable iff (in_reset) !used_spill_s2);
+  used_from_word :
+  assert property (@(posedge clk) disable iff (in_reset) ing_dem_used_valid |-> $past(
+      word_valid_s0 && (framer_ing_word.kind == FK_FRAME)
+  ));
+
+  used_encap_on_start :
+  assert property (@(posedge clk) disable iff (in_reset) ing_dem_used_valid |-> (ing_dem_used.words
+      == ($past(
+      framer_ing_word.sof
+  ) ? GRANT_WORDS_W'($past(
+      csr_ing_regs.encap_words
+  )) + 1'b1 : GRANT_WORDS_W'(1))));
 
   report_ignored_not_ours :
   assert property (@(posedge clk) disable iff (in_reset) !ing_csr_event.report_ignored);

@@ -134,6 +134,7 @@ module ask_dem
   logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_charged_older_s1;
   logic [NUM_PORTS-1:0] bank_charged_ahead_s1;
   logic [NUM_PORTS-1:0] bank_monitor_s1;
+  logic [NUM_PORTS-1:0] bank_fresh_s1;
   logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_estimate_s1;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bank
@@ -176,6 +177,7 @@ module ask_dem
         .bank_dem_charged_older_s1    (bank_charged_older_s1[p]),
         .bank_dem_charged_ahead_s1    (bank_charged_ahead_s1[p]),
         .bank_dem_monitor_s1          (bank_monitor_s1[p]),
+        .bank_dem_fresh_s1            (bank_fresh_s1[p]),
         .bank_dem_estimate_s1         (bank_estimate_s1[p])
     );
   end
@@ -210,6 +212,7 @@ module ask_dem
   logic [FRAME_TAG_W-1:0] report_tag_s1;
   logic [DEMAND_W-1:0] charged_s1;
   logic monitor_s1;
+  logic fresh_s1;
   logic [DEMAND_W-1:0] estimate_s1;
   logic [DEMAND_W-1:0] since_report_s1;
   logic [DEMAND_W-1:0] left_s1;
@@ -221,6 +224,7 @@ module ask_dem
     report_tag_s1 = bank_report_tag_s1[0];
     charged_s1 = bank_charged_ahead_s1[0] ? bank_charged_older_s1[0] : bank_charged_s1[0];
     monitor_s1 = bank_monitor_s1[0];
+    fresh_s1 = bank_fresh_s1[0];
     estimate_s1 = bank_estimate_s1[0];
     for (int p = 1; p < NUM_PORTS; p++) begin
       if (32'(read_port_s1) == p) begin
@@ -229,6 +233,7 @@ module ask_dem
         report_tag_s1 = bank_report_tag_s1[p];
         charged_s1 = bank_charged_ahead_s1[p] ? bank_charged_older_s1[p] : bank_charged_s1[p];
         monitor_s1 = bank_monitor_s1[p];
+        fresh_s1 = bank_fresh_s1[p];
         estimate_s1 = bank_estimate_s1[p];
       end
     end
@@ -237,14 +242,19 @@ module ask_dem
   assign since_report_s1 = charged_s1 - report_base_s1;
   assign left_s1 = report_words_s1 + report_base_s1 - charged_s1;
 
+  // The qualifiers come from flops, so the compare of S with R stays the only late select.
+  logic estimate_pick_s1;
+  logic report_pick_s1;
+
+  assign estimate_pick_s1 = read_live_s1 && monitor_s1;
+  assign report_pick_s1   = read_live_s1 && !monitor_s1 && fresh_s1;
+
   always_comb begin
     demand_s1 = '0;
-    if (read_live_s1) begin
-      if (monitor_s1) begin
-        demand_s1 = estimate_s1;
-      end else if (since_report_s1 <= report_words_s1) begin
-        demand_s1 = left_s1;
-      end
+    if (estimate_pick_s1) begin
+      demand_s1 = estimate_s1;
+    end else if (report_pick_s1 && (since_report_s1 <= report_words_s1)) begin
+      demand_s1 = left_s1;
     end
   end
 
@@ -271,7 +281,9 @@ module ask_dem
 
   always_ff @(posedge clk) begin
     if (read_table_s1) begin
-      cfg_rdata_s2 <= CFG_DATA_W'({estimate_s1, report_tag_s1, since_report_s1, report_words_s1});
+      cfg_rdata_s2 <= CFG_DATA_W'({
+        fresh_s1, estimate_s1, report_tag_s1, since_report_s1, report_words_s1
+      });
     end
   end
 

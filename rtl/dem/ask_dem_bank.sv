@@ -46,12 +46,16 @@ module ask_dem_bank
     output logic [DEMAND_W-1:0] bank_dem_charged_older_s1,
     output logic bank_dem_charged_ahead_s1,
     output logic bank_dem_monitor_s1,
+    output logic bank_dem_fresh_s1,  // the report read has not aged out
     output logic [DEMAND_W-1:0] bank_dem_estimate_s1
 );
 
   // Reports need the charges of the last four map frames and the estimate needs a fifth.
   localparam int unsigned HISTORY = 5;
   localparam int unsigned SUM_W = GRANT_WORDS_W + 2;
+
+  // Reports age by epochs of 2^10 frames and count until the second epoch start after arrival.
+  localparam int unsigned EPOCH_LOG = 10;
 
   // Charge history, newest charge in words[0] for map frame last_frame.
   typedef struct packed {
@@ -83,6 +87,9 @@ module ask_dem_bank
   logic [ALLOCS_PER_PORT-1:0] current_slot_q;  // slot of the latest report
   logic [ALLOCS_PER_PORT-1:0] arrived_q;  // latest report arrived in this frame
   logic [ALLOCS_PER_PORT-1:0] ahead_q;  // newest charge is for two frames ahead
+  logic [ALLOCS_PER_PORT-1:0] fresh_q;  // latest report still counts
+  logic [ALLOCS_PER_PORT-1:0] aged_q;  // an epoch started since the latest report
+  logic [ALLOCS_PER_PORT-1:0] prior_fresh_q;  // fresh_q of the one before, at the latest's arrival
 
   // REPORT STAGE 0, ACCEPT AND PICK A SLOT
   logic report_in_range_s0;
@@ -493,9 +500,14 @@ module ask_dem_bank
   end
 
   // DEMAND READ STAGE 1
+  // The age of the report read comes from flops here, so nothing is added behind the RAMs.
+  logic read_fresh_s0;
   logic read_slot_s1;
   logic [ROW_W-1:0] read_row_s1;
   slot_row_t read_entry_s1;
+
+  assign read_fresh_s0 = arrived_q[dem_bank_read_row] ? prior_fresh_q[dem_bank_read_row] :
+      fresh_q[dem_bank_read_row];
 
   always_ff @(posedge clk) begin
     if (dem_bank_read_valid) begin
@@ -503,6 +515,7 @@ module ask_dem_bank
       read_row_s1 <= dem_bank_read_row;
       bank_dem_charged_ahead_s1 <= ahead_q[dem_bank_read_row];
       bank_dem_monitor_s1 <= monitor_q[dem_bank_read_row];
+      bank_dem_fresh_s1 <= read_fresh_s0;
     end
   end
 
@@ -585,6 +598,37 @@ module ask_dem_bank
       arrived_q <= '0;
     end else if (report_accept_s0) begin
       arrived_q[report_row_s0] <= 1'b1;
+    end
+  end
+
+  // REPORT AGE
+  // At each epoch start a report that already saw one boundary goes stale. A report pulsed in
+  // that cycle arrived in the epoch before, so it is marked as having seen the boundary.
+  logic epoch_start;
+
+  assign epoch_start = timer_bank_frame_start && (timer_bank_frame_number[EPOCH_LOG-1:0] == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+      aged_q  <= '0;
+    end else begin
+      if (epoch_start) begin
+        fresh_q <= fresh_q & ~aged_q;
+        aged_q  <= '1;
+      end
+      if (report_accept_s0) begin
+        fresh_q[report_row_s0] <= 1'b1;
+        aged_q[report_row_s0]  <= epoch_start;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_fresh_q <= '0;
+    end else if (report_accept_s0 && !report_arrived_s0) begin
+      prior_fresh_q[report_row_s0] <= fresh_q[report_row_s0];
     end
   end
 

@@ -59,17 +59,24 @@ module ask_dem_estimate
   end
 
   // USED STAGE 0, FRAME OF THE EVENT
-  // Words count for frame f when the event arrives in frame f or f + 1. Later events for f
-  // are dropped, so slot f mod 4 is never written while the pass of f + 2 reads it.
+  // Words count for frame f when their framer word arrives in frame f or f + 1. Later events
+  // for f are dropped, so slot f mod 4 is never written while the pass of f + 2 reads it. An
+  // event pulsed at frame start belongs to the frame before and is written in cycle 1, ahead
+  // of the first read.
+  localparam int unsigned EVENT_FRAME_W = FRAME_TAG_W + STAMP_W;
+
   logic used_accept_s0;
   logic [ROW_W-1:0] used_row_s0;
+  logic [EVENT_FRAME_W-1:0] used_event_frame_s0;
   logic [FRAME_TAG_W-1:0] used_lag_s0;
   logic [STAMP_W-1:0] used_stamp_s0;
 
-  assign used_lag_s0 = FRAME_TAG_W'(timer_estimate_frame_number[FRAME_TAG_W-1:0] -
+  assign used_event_frame_s0 = timer_estimate_frame_number[EVENT_FRAME_W-1:0] -
+      EVENT_FRAME_W'(timer_estimate_frame_start);
+  assign used_lag_s0 = FRAME_TAG_W'(used_event_frame_s0[FRAME_TAG_W-1:0] -
                                     ing_estimate_used.frame_tag);
-  assign used_stamp_s0 = timer_estimate_frame_number[FRAME_TAG_W+:STAMP_W] -
-      STAMP_W'(timer_estimate_frame_number[FRAME_TAG_W-1:0] < used_lag_s0);
+  assign used_stamp_s0 = used_event_frame_s0[FRAME_TAG_W+:STAMP_W] -
+      STAMP_W'(used_event_frame_s0[FRAME_TAG_W-1:0] < used_lag_s0);
   assign used_accept_s0 = ing_estimate_used_valid && bank_estimate_init_done &&
       (32'(ing_estimate_used.alloc) < ALLOCS_PER_PORT) && (used_lag_s0 <= FRAME_TAG_W'(1));
   assign used_row_s0 = ROW_W'(ing_estimate_used.alloc);

@@ -56,15 +56,14 @@ module ask_ing
   } chain_t;
 
   typedef struct packed {
-    logic                    seq;
-    frame_id_t               id;
-    logic [WORD_COUNT_W-1:0] words;
-    logic [LEN_W-1:0]        length;
-    logic                    runt;
-    logic                    oversize;
-    logic                    fcs;
-    logic                    truncated;
-    chain_t                  chain;
+    logic             seq;
+    frame_id_t        id;
+    logic [LEN_W-1:0] length;
+    logic             runt;
+    logic             oversize;
+    logic             fcs;
+    logic             truncated;
+    chain_t           chain;
   } close_t;
 
   // FRAME STATE
@@ -365,16 +364,14 @@ module ask_ing
   end
 
   // CLOSE RECORD
-  logic                     close_valid_s0;
-  logic                     close_valid_s1;
-  logic                     close_end_s1;
-  logic                     close_malformed_s1;
-  logic                     close_stray_s1;
-  close_t                   close_s0;
-  close_t                   close_s1;
-  logic                     extra_runt_s1;  // one-word frame that closed a malformed one
-  logic   [    ALLOC_W-1:0] extra_alloc_s1;
-  logic   [FRAME_TAG_W-1:0] extra_tag_s1;
+  logic   close_valid_s0;
+  logic   close_valid_s1;
+  logic   close_end_s1;
+  logic   close_malformed_s1;
+  logic   close_stray_s1;
+  close_t close_s0;
+  close_t close_s1;
+  logic   extra_runt_s1;  // one-word frame that closed a malformed one
 
   assign close_valid_s0 = close_open_s0 || end_s0 || stray_s0;
 
@@ -383,12 +380,10 @@ module ask_ing
     if (close_open_s0) begin
       close_s0.seq   = frame_seq_q;
       close_s0.id    = frame_id_q;
-      close_s0.words = word_count_q;
       close_s0.chain = chain_q;
     end else begin
       close_s0.seq       = seq_s0;
       close_s0.id        = id_s0;
-      close_s0.words     = words_after_s0;
       close_s0.length    = bytes_after_s0[LEN_W-1:0];
       close_s0.runt      = !big_after_s0;
       close_s0.oversize  = oversize_before_s0 || oversize_now_s0;
@@ -416,9 +411,7 @@ module ask_ing
 
   always_ff @(posedge clk) begin
     if (close_valid_s0) begin
-      close_s1    <= close_s0;
-      extra_alloc_s1 <= framer_ing_word.alloc;
-      extra_tag_s1   <= framer_ing_word.frame_tag;
+      close_s1 <= close_s0;
     end
   end
 
@@ -469,22 +462,16 @@ module ask_ing
 
   // STATUS
   // Each dropped frame counts under the first status that applies.
-  ing_event_t                     event_s1;
-  logic                           good_s1;
-  logic                           reclaim_s1;
-  logic                           used_main_s1;
-  logic                           end_checked_s1;
-  logic       [  GRANT_WORDS_W:0] used_sum_s1;
-  logic       [GRANT_WORDS_W-1:0] extra_sum_s1;
+  ing_event_t event_s1;
+  logic       good_s1;
+  logic       reclaim_s1;
+  logic       end_checked_s1;
 
   assign end_checked_s1 = close_end_s1 && !close_s1.runt && !close_s1.oversize && !close_s1.fcs &&
       !close_s1.truncated;
   assign good_s1 = end_checked_s1 && member_s1;
   assign reclaim_s1 = (close_malformed_s1 || (close_end_s1 && !good_s1)) &&
       (close_s1.chain.cell_count != '0);
-  assign used_main_s1 = close_end_s1 || close_malformed_s1;
-  assign used_sum_s1 = close_s1.words + (GRANT_WORDS_W + 1)'(csr_ing_regs.encap_words);
-  assign extra_sum_s1 = GRANT_WORDS_W'(csr_ing_regs.encap_words) + 1'b1;
 
   always_comb begin
     event_s1 = '0;
@@ -503,24 +490,16 @@ module ask_ing
   logic        reclaim_s2;
   logic        reclaim_seq_s2;
   frame_desc_t desc_s2;
-  logic        used_main_s2;
-  logic        extra_used_s2;
-  used_event_t used_main_event_s2;
-  used_event_t extra_used_event_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      good_s2       <= 1'b0;
-      event_s2      <= '0;
-      reclaim_s2    <= 1'b0;
-      used_main_s2  <= 1'b0;
-      extra_used_s2 <= 1'b0;
+      good_s2    <= 1'b0;
+      event_s2   <= '0;
+      reclaim_s2 <= 1'b0;
     end else begin
-      good_s2       <= good_s1;
-      event_s2      <= event_s1;
-      reclaim_s2    <= reclaim_s1;
-      used_main_s2  <= used_main_s1;
-      extra_used_s2 <= extra_runt_s1;
+      good_s2    <= good_s1;
+      event_s2   <= event_s1;
+      reclaim_s2 <= reclaim_s1;
     end
   end
 
@@ -539,16 +518,6 @@ module ask_ing
           first_cell: close_s1.chain.first_cell,
           last_cell: close_s1.chain.last_cell,
           cell_count: close_s1.chain.cell_count
-      };
-      used_main_event_s2 <= '{
-          alloc: close_s1.id.alloc,
-          frame_tag: close_s1.id.frame_tag,
-          words: used_sum_s1[GRANT_WORDS_W] ? '1 : used_sum_s1[GRANT_WORDS_W-1:0]
-      };
-      extra_used_event_s2 <= '{
-          alloc: extra_alloc_s1,
-          frame_tag: extra_tag_s1,
-          words: extra_sum_s1
       };
     end
   end
@@ -571,33 +540,28 @@ module ask_ing
   end
 
   // USED WORDS
-  // A one-word frame that closes a malformed frame ends two frames in one cycle, so its event
-  // waits here for a cycle. The extra event never comes without the main one.
-  logic        used_hold_q;
-  used_event_t used_hold_event_q;
-  logic        used_spill_s2;
+  // Every frame word counts for the grant that carried it, under its own index and tag, so a
+  // frame spread over several grants is credited to each. Encapsulation words go with sof.
+  logic [GRANT_WORDS_W-1:0] used_words_s0;
 
-  assign used_spill_s2 = used_hold_q && extra_used_s2;
+  assign used_words_s0 = framer_ing_word.sof ? GRANT_WORDS_W'(csr_ing_regs.encap_words) + 1'b1 :
+      GRANT_WORDS_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_dem_used_valid <= 1'b0;
-      ing_dem_used       <= '0;
-      used_hold_q        <= 1'b0;
-      used_hold_event_q  <= '0;
     end else begin
-      ing_dem_used_valid <= used_hold_q || used_main_s2;
-      if (used_hold_q) begin
-        ing_dem_used <= used_hold_event_q;
-      end else if (used_main_s2) begin
-        ing_dem_used <= used_main_event_s2;
-      end
-      used_hold_q <= used_main_s2 && (used_hold_q || extra_used_s2);
-      if (used_hold_q) begin
-        used_hold_event_q <= used_main_event_s2;
-      end else if (extra_used_s2) begin
-        used_hold_event_q <= extra_used_event_s2;
-      end
+      ing_dem_used_valid <= frame_word_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_word_s0) begin
+      ing_dem_used <= '{
+          alloc: framer_ing_word.alloc,
+          frame_tag: framer_ing_word.frame_tag,
+          words: used_words_s0
+      };
     end
   end
 
@@ -659,11 +623,10 @@ module ask_ing
   end
 
   // UNUSED HERE
-  // The ready flag, the spill and the full flag are read only by the bound checker.
+  // The ready flag and the full flag are read only by the bound checker.
   logic unused_signals;
   assign unused_signals = ^{
       member_ing_ready,
-      used_spill_s2,
       timer_ing_now,
       csr_ing_regs.rate_low,
       csr_ing_regs.guard_words,

@@ -88,6 +88,8 @@ struct Frame {
   int tag = 0;
   bool fcs_error = false;
   size_t cut_words = 0;  // nonzero: the frame is cut after this many words by a new start word
+  size_t span_words = 0;  // nonzero: the frame tag moves on after this many words, as at a grant end
+  int other_alloc_percent = 0;  // words after the first that carry another index
 };
 
 struct Expected {
@@ -214,6 +216,7 @@ class Bench {
   int max_rsp_latency = 6;
   int egress_delay = 17;  // descriptor to the egress read, at least 20 cycles after the end word
   bool wide_rows = false;
+  bool vary_encap = false;
 
   // membership as the model sees it, with the cycle of each write
   struct RowWrite {
@@ -235,7 +238,14 @@ class Bench {
     int choices;
   };
   std::deque<PendingDesc> expected_desc;
-  std::deque<std::vector<int>> expected_used;  // alloc, tag, words
+  struct UsedEvent {
+    uint64_t cycle;
+    int alloc;
+    int tag;
+    int words;
+  };
+  std::deque<UsedEvent> expected_used;
+  long used_tag_changes = 0;  // frame words whose tag differs from their first word's
   long expected_events[7] = {0, 0, 0, 0, 0, 0, 0};
   long seen_events[7] = {0, 0, 0, 0, 0, 0, 0};
   long flexible_events = 0;  // frames whose status may go either way
@@ -424,21 +434,30 @@ void Bench::sample(const Word* word) {
   }
   check(((events >> 0) & 1) == 0, "report_ignored", "low", "high");
 
-  // used words
+  // used words, one event per frame word in the next cycle
+  while (!expected_used.empty() && expected_used.front().cycle < cycle) {
+    fail("used event", "pulse", "none");
+    expected_used.pop_front();
+  }
   if (dut->ing_dem_used_valid) {
     uint32_t value = dut->ing_dem_used;
-    if (expected_used.empty()) {
+    if (expected_used.empty() || expected_used.front().cycle != cycle) {
       fail("used event", "none", "pulse");
     } else {
-      std::vector<int> want = expected_used.front();
+      UsedEvent want = expected_used.front();
       expected_used.pop_front();
-      bool ok = int(field(value, 18, 9)) == want[0] && int(field(value, 16, 2)) == want[1] &&
-                int(field(value, 0, 16)) == want[2];
+      bool ok = int(field(value, 18, 9)) == want.alloc && int(field(value, 16, 2)) == want.tag &&
+                int(field(value, 0, 16)) == want.words;
       check(ok, "used event",
-            "alloc " + std::to_string(want[0]) + " words " + std::to_string(want[2]),
-            "alloc " + std::to_string(field(value, 18, 9)) + " words " +
+            "alloc " + std::to_string(want.alloc) + " tag " + std::to_string(want.tag) +
+                " words " + std::to_string(want.words),
+            "alloc " + std::to_string(field(value, 18, 9)) + " tag " +
+                std::to_string(field(value, 16, 2)) + " words " +
                 std::to_string(field(value, 0, 16)));
     }
+  }
+  if (word && enable && word->kind == 0) {
+    expected_used.push_back({cycle + 1, word->alloc, word->tag, 1 + (word->sof ? encap_words : 0)});
   }
 
   // descriptors
@@ -657,6 +676,9 @@ void Bench::queue_frame(const Frame& frame) {
     word.terminal = frame.terminal;
     word.alloc = frame.alloc;
     word.tag = frame.tag;
+    if (frame.span_words) word.tag = int((frame.tag + w / frame.span_words) % 4);
+    if (w > 0 && chance(frame.other_alloc_percent)) word.alloc = (frame.alloc + random(1, 511)) % 512;
+    used_tag_changes += word.tag != frame.tag;
     word.frame = number;
     for (int b = 0; b < 4; b++) {
       size_t j = 4 * w + b;
@@ -700,8 +722,6 @@ void Bench::finish_frame_expectations(int number, uint64_t end) {
   Expected first = classify(frame, early, max_length);
   Expected second = classify(frame, late, max_length);
   if (!enable) return;
-  size_t words = frame.cut_words ? frame.cut_words : (frame.bytes.size() + 3) / 4;
-  expected_used.push_back({frame.alloc, frame.tag, int(words) + encap_words});
   if (first.status == second.status) {
     expected_events[first.status]++;
   } else {
@@ -725,6 +745,7 @@ void Bench::run_stream(bool mid_writes, long limit) {
       step(nullptr);
       continue;
     }
+    if (vary_encap && chance(2)) encap_words = random(0, 255);
     Word word = stream.front();
     stream.pop_front();
     if (enable && word.kind == 0) {
@@ -878,6 +899,25 @@ int Bench::run() {
     queue_frame(last);
     idle_percent = 0;
     run_stream(false);
+  } else if (test == "spanning") {
+    // Jumbo frames whose words move to the next frame tag every few words, as when a frame
+    // is split over grants, with other indices now and then and ENCAP_WORDS changing
+    max_length = 9600;
+    vary_encap = true;
+    count = 0;
+    for (int i = 0; i < 300; i++) {
+      Frame frame = random_frame(0);
+      if (chance(60)) frame.bytes.resize(random(1500, 9600), uint8_t(i));
+      frame.span_words = size_t(random(1, 400));
+      frame.other_alloc_percent = chance(20) ? 3 : 0;
+      if (chance(3)) frame.cut_words = size_t(random(1, int((frame.bytes.size() + 3) / 4)));
+      queue_frame(frame);
+      if (!frame.cut_words && chance(3)) queue_stray();
+    }
+    queue_frame(random_frame(0));
+    run_stream(true);
+    check(used_tag_changes > 1000, "words under a later tag than their first word's", "over 1000",
+          std::to_string(used_tag_changes));
   } else if (test == "back_to_back") {
     idle_percent = 0;
     ready_percent = 100;

@@ -1,5 +1,5 @@
 UNIT_TESTS += unit-ing-directed unit-ing-random unit-ing-random-init unit-ing-back-to-back \
-	unit-ing-low-rate unit-ing-exhaust unit-ing-reset
+	unit-ing-low-rate unit-ing-exhaust unit-ing-reset unit-ing-spanning
 
 ING_BUILD := $(BUILD)/ing/unit
 ING_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ing/ask_ing_stage.sv \
@@ -29,3 +29,6 @@ unit-ing-exhaust: $(ING_BUILD)/Vtb
 
 unit-ing-reset: $(ING_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=reset +seed=7
+
+unit-ing-spanning: $(ING_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=spanning +seed=8

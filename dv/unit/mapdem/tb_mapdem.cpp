@@ -6,6 +6,7 @@
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <random>
@@ -363,6 +364,7 @@ class Bench {
   // TESTS
   int run_map();
   int run_dem();
+  int run_report_age();
   void table_errors();
 
   std::unique_ptr<VerilatedContext> context_;
@@ -914,6 +916,9 @@ struct Report {
   int tag = 0;
 };
 
+// Reports age in epochs of 1,024 frames and count up to the end of the epoch after arrival.
+constexpr uint64_t kEpochFrames = 1024;
+
 struct DemandModel {
   bool enable = false;
   bool monitor = false;
@@ -921,9 +926,27 @@ struct DemandModel {
   uint32_t monitor_step = 0;
   std::vector<Report> reports;
   std::map<uint64_t, uint64_t> charges;  // map frame to words
+  std::map<uint64_t, uint64_t> charged_through;  // map frame to all words up to it
   std::map<uint64_t, uint64_t> used;  // frame to used words
   uint64_t estimate = 0;
   uint64_t last_pass_frame = ~uint64_t{0};
+
+  void charge(uint64_t map_frame, uint64_t words) {
+    charges[map_frame] += words;
+    if (!charged_through.empty() && charged_through.rbegin()->first > map_frame) {
+      uint64_t total = 0;
+      charged_through.clear();
+      for (auto [frame, charged] : charges) charged_through[frame] = total += charged;
+      return;
+    }
+    uint64_t before = charged_through.empty() ? 0 : charged_through.rbegin()->second;
+    charged_through[map_frame] = before + words;
+  }
+
+  uint64_t charged_up_to(uint64_t map_frame) const {
+    auto after = charged_through.upper_bound(map_frame);
+    return after == charged_through.begin() ? 0 : std::prev(after)->second;
+  }
 
   // The pass of frame N moves the estimate on from frame N - 2.
   enum class Update { kUnchanged, kGrown, kCollapsed };
@@ -942,20 +965,31 @@ struct DemandModel {
     return Update::kCollapsed;
   }
 
-  // Last report presented before frame N, and the words charged for t + 1 to N + 1.
-  void usable(uint64_t frame, uint64_t& words, uint64_t& since, int& tag) const {
+  // Last report presented before frame N, the words charged for t + 1 to N + 1, and whether
+  // the report has not aged out.
+  void usable(uint64_t frame, uint64_t& words, uint64_t& since, int& tag, bool& fresh) const {
     const Report* last = nullptr;
-    for (const Report& report : reports) {
-      if (report.arrival_frame < frame) last = &report;
+    for (auto report = reports.rbegin(); report != reports.rend(); ++report) {
+      if (report->arrival_frame < frame) {
+        last = &*report;
+        break;
+      }
     }
     words = last ? last->words : 0;
     tag = last ? last->tag : 0;
-    since = 0;
-    for (auto [map_frame, charged] : charges) {
-      bool after = last == nullptr || map_frame > last->send_frame;
-      if (after && map_frame <= frame + 1) since += charged;
-    }
-    since &= 0xffffffffu;
+    fresh = last && frame / kEpochFrames <= last->arrival_frame / kEpochFrames + 1;
+    uint64_t from = last ? charged_up_to(last->send_frame) : 0;
+    since = charged_up_to(frame + 1) - from;
+  }
+
+  // Demand of a status-reporting ID for the pass of frame N.
+  uint64_t demand(uint64_t frame) const {
+    uint64_t words;
+    uint64_t since;
+    int tag;
+    bool fresh;
+    usable(frame, words, since, tag, fresh);
+    return fresh && since <= words ? words - since : 0;
   }
 };
 
@@ -1032,6 +1066,7 @@ int Bench::run_dem() {
   long table_reads = 0;
   long used_events = 0;
   long used_dropped = 0;
+  long used_at_frame_start = 0;  // pulsed at frame start, naming two frames back
   long estimate_unchanged = 0;
   long estimate_grown = 0;
   long estimate_collapsed = 0;
@@ -1081,13 +1116,15 @@ int Bench::run_dem() {
         uint64_t words;
         uint64_t since;
         int tag;
-        model[port][alloc].usable(frame_of(cycle), words, since, tag);
+        bool fresh;
+        model[port][alloc].usable(frame_of(cycle), words, since, tag, fresh);
         check_eq("demand table error", 0, error);
         check_eq("demand table R", words, rdata.get(0, 32));
-        check_eq("demand table S", since, rdata.get(32, 32));
+        check_eq("demand table S", since & 0xffffffffu, rdata.get(32, 32));
         check_eq("demand table tag", static_cast<uint64_t>(tag), rdata.get(64, 2));
         check_eq("demand table estimate", model[port][alloc].estimate, rdata.get(66, 32));
-        check_eq("demand table unused bits", 0, rdata.hi >> 34);
+        check_eq("demand table fresh", fresh, rdata.get(98, 1));
+        check_eq("demand table unused bits", 0, rdata.hi >> 35);
         table_reads++;
       };
       cfg_queue_.push_back(command);
@@ -1099,17 +1136,21 @@ int Bench::run_dem() {
     }
 
     // USED WORDS
-    // Most events name this frame or the one before; a few name an older frame and are dropped.
+    // Most events name the frame of their framer word or the one before; a few name an older
+    // frame and are dropped. An event pulsed at frame start belongs to the frame before, and
+    // at frame start most of them name two frames back, which the pass of this frame reads.
     std::vector<int> used_alloc(kPorts, -1);
     std::vector<int> used_tag(kPorts, 0);
     std::vector<uint32_t> used_words(kPorts, 0);
+    uint64_t word_frame = in_frame == 0 ? frame - 1 : frame;
     for (int port = 0; port < kPorts && events; port++) {
-      if (!chance(6)) continue;
+      if (!chance(in_frame == 0 ? 70 : 6)) continue;
       bool to_disabled = chance(5) && !disabled[port].empty();
       const std::vector<int>& pool = to_disabled ? disabled[port] : enabled[port];
       used_alloc[port] = pool[random(static_cast<uint32_t>(pool.size()))];
-      uint32_t pick = random(10);
-      uint64_t named = pick < 6 ? frame : (pick < 9 ? frame - 1 : frame - 2 - random(2));
+      uint32_t pick = in_frame == 0 && chance(60) ? 7 : random(10);
+      uint64_t named =
+          pick < 6 ? word_frame : (pick < 9 ? word_frame - 1 : word_frame - 2 - random(2));
       used_tag[port] = static_cast<int>(named % 4);
       used_words[port] = chance(3)    ? 0xffff - random(10)
                          : chance(10) ? 30000 + random(10000)
@@ -1193,7 +1234,7 @@ int Bench::run_dem() {
               top_->charge_report_req = static_cast<CData>(
                   (top_->charge_report_req & ~(1u << port)) | ((report_word ? 1u : 0u) << port));
               // S and the estimate count data words, so the report word is left out.
-              model[port][alloc].charges[charge_frame] += words - (report_word ? 1 : 0);
+              model[port][alloc].charge(charge_frame, words - (report_word ? 1 : 0));
               charge_queue[port].pop_front();
             }
           }
@@ -1217,12 +1258,13 @@ int Bench::run_dem() {
           if (in_frame == 0) idle_sampled = idle_words;
           for (int port = 0; port < kPorts; port++) {
             if (used_alloc[port] < 0) continue;
-            uint64_t lag = (frame - static_cast<uint64_t>(used_tag[port])) % 4;
+            uint64_t lag = (word_frame - static_cast<uint64_t>(used_tag[port])) % 4;
             DemandModel& id = model[port][used_alloc[port]];
             if (lag <= 1) {
-              uint64_t& total = id.used[frame - lag];
+              uint64_t& total = id.used[word_frame - lag];
               total = std::min<uint64_t>(total + used_words[port], 0xffff);
               used_events++;
+              used_at_frame_start += in_frame == 0 && lag == 1;
             } else {
               used_dropped++;
             }
@@ -1231,9 +1273,10 @@ int Bench::run_dem() {
             uint64_t words;
             uint64_t since;
             int tag;
+            bool fresh;
             DemandModel& id = model[read_port][read_alloc];
-            id.usable(frame, words, since, tag);
-            uint64_t value = since > words ? 0 : words - since;
+            id.usable(frame, words, since, tag, fresh);
+            uint64_t value = id.demand(frame);
             if (id.monitor) {
               uint64_t before = id.estimate;
               DemandModel::Update update = id.update_estimate(frame, idle_sampled[read_port]);
@@ -1245,7 +1288,7 @@ int Bench::run_dem() {
               id.last_pass_frame = frame;
               value = id.estimate;
             } else {
-              clamped_reads += since > words;
+              clamped_reads += fresh && since > words;
             }
             nonzero_reads += value > 0;
             reads.push_back({cycle_ + 2, value, read_port, read_alloc});
@@ -1343,16 +1386,263 @@ int Bench::run_dem() {
               "report, %ld nonzero reads, %ld clamped, %ld table reads\n",
               report_count, ignored_count, boundary_reports, late_reports, same_cycle_reads,
               forwarded_reads, nonzero_reads, clamped_reads, table_reads);
-  std::printf("dem: %ld used events, %ld too late; estimates %ld grown (%ld from zero), "
-              "%ld fell to the used words, %ld probed idle, %ld kept with no grant\n",
-              used_events, used_dropped, estimate_grown, estimate_resumed, estimate_collapsed,
-              estimate_probed_idle, estimate_unchanged);
+  std::printf("dem: %ld used events (%ld at frame start for two frames back), %ld too late; "
+              "estimates %ld grown (%ld from zero), %ld fell to the used words, %ld probed idle, "
+              "%ld kept with no grant\n",
+              used_events, used_at_frame_start, used_dropped, estimate_grown, estimate_resumed,
+              estimate_collapsed, estimate_probed_idle, estimate_unchanged);
   check(ignored_count > 0 && boundary_reports > 0 && late_reports > 0 && same_cycle_reads > 0 &&
             forwarded_reads > 0 && nonzero_reads > 0 && clamped_reads > 0 && table_reads > 0 &&
-            used_dropped > 0 && estimate_grown > 0 && estimate_resumed > 0 &&
+            used_dropped > 0 && used_at_frame_start > 0 && estimate_grown > 0 &&
+            estimate_resumed > 0 &&
             estimate_collapsed > 0 && estimate_probed_idle > 0 && estimate_unchanged > 0,
         "cases covered", 1, 0);
   return finish("unit-mapdem dem");
+}
+
+// REPORT AGE
+// Short frames let reports reach the age limit and the charged total pass 2^32. Each ID is
+// read once per frame in its own cycle, and the last two cycles are left to table reads.
+int Bench::run_report_age() {
+  frame_len_ = 12;
+  reset();
+  top_->demand_from_tb = 0;
+  wait_init();
+
+  struct AgeId {
+    int port;
+    int alloc;
+    bool monitor;
+    uint32_t charge;  // data words in every map frame
+    // arrival frame, cycle of the pulse in its frame (0 is the next frame's first cycle), words
+    std::vector<std::tuple<uint64_t, uint64_t, uint64_t>> reports;
+  };
+  const uint64_t last_frame = 111600;
+  std::vector<AgeId> ids = {
+      // fresh up to the pass of 3071, from an arrival at the start of epoch 1
+      {0, 5, false, 1000, {{1024, 3, 0xfffffff0u}}},
+      // pulsed in the first cycle of frame 2048, so it arrived in 2047 and ages at 3072
+      {1, 17, false, 500, {{2047, 0, 0x80000000u}}},
+      // arrived in the last cycle of epoch 1, ages at 3072
+      {2, 300, false, 500, {{2047, 11, 0x80000000u}}},
+      // arrived in the second cycle of epoch 2, ages at 4096
+      {3, 40, false, 500, {{2048, 1, 0x80000000u}}},
+      // an aged report read in the frame of the next report, then a fresh one in the same way
+      {3, 511, false, 10, {{1000, 5, 1000000}, {2100, 4, 1000000}, {2500, 4, 1000000}}},
+      // the charged total passes 2^32 near frame 111,478 with no report after frame 1,010
+      {0, 200, false, 38880, {{1010, 6, 100000}}},
+      // a report every 700 frames keeps the ID fresh
+      {1, 3, false, 100, {}},
+      // monitoring estimates are not aged
+      {2, 0, true, 50, {}},
+  };
+  for (uint64_t frame = 1030; frame < last_frame; frame += 700) {
+    ids[6].reports.push_back({frame, 7, 500000000});
+  }
+
+  std::vector<std::vector<DemandModel>> model(kPorts, std::vector<DemandModel>(kAllocs));
+  for (const AgeId& id : ids) {
+    Profile profile;
+    profile.enable = true;
+    profile.mode = id.monitor ? 1 : 0;
+    profile.monitor_step = 7;
+    CfgCommand command;
+    command.write = true;
+    command.table = kTableProfile;
+    command.index = static_cast<uint32_t>(512 * id.port + id.alloc);
+    command.data = profile.pack();
+    DemandModel& entry = model[id.port][id.alloc];
+    command.done = [&entry, id](bool, const Row&, uint64_t) {
+      entry.enable = true;
+      entry.monitor = id.monitor;
+      entry.monitor_step = 7;
+    };
+    cfg_queue_.push_back(command);
+  }
+  wait_cfg_idle();
+  while (frame_cycle(cycle_) != 0) step(nullptr, nullptr);
+  uint64_t start_frame = frame_of(cycle_);
+  check(start_frame < 1000, "age test starts before its first report", 1000, start_frame);
+
+  // Table rows around the age limits and past the wrap
+  auto read_table = [this, &model](int port, int alloc, long& count) {
+    CfgCommand command;
+    command.table = kTableDemand;
+    command.index = static_cast<uint32_t>(512 * port + alloc);
+    command.done = [this, &model, port, alloc, &count](bool error, const Row& rdata,
+                                                       uint64_t cycle) {
+      uint64_t words;
+      uint64_t since;
+      int tag;
+      bool fresh;
+      model[port][alloc].usable(frame_of(cycle - 2), words, since, tag, fresh);
+      check_eq("age table error", 0, error);
+      check_eq("age table R", words, rdata.get(0, 32));
+      check_eq("age table S", since & 0xffffffffu, rdata.get(32, 32));
+      check_eq("age table fresh", fresh, rdata.get(98, 1));
+      count++;
+    };
+    cfg_queue_.push_back(command);
+  };
+
+  long reads = 0;
+  long fresh_reads = 0;
+  long aged_reads = 0;
+  long aged_in_arrival_frame = 0;  // read the aged report in the frame of the next one
+  long wrapped_reads = 0;  // aged reports whose charged words are past 2^32
+  long estimate_reads = 0;
+  long table_reads = 0;
+  std::deque<std::tuple<uint64_t, uint64_t, int>> due;  // cycle, demand, ID
+  std::vector<long> mismatches(ids.size(), 0);
+  auto check_answer = [&]() {
+    bool answer = !due.empty() && std::get<0>(due.front()) == cycle_;
+    check_eq("age demand valid", answer, top_->demand_valid);
+    if (!answer) return;
+    check_eq("age demand", std::get<1>(due.front()), top_->demand);
+    mismatches[std::get<2>(due.front())] += std::get<1>(due.front()) != top_->demand;
+    due.pop_front();
+  };
+
+  for (uint64_t frame = start_frame; frame < last_frame;) {
+    uint64_t in_frame = frame_cycle(cycle_);
+    std::vector<int> report_of(kPorts, -1);
+    std::vector<uint64_t> report_words(kPorts, 0);
+    std::vector<int> report_tag(kPorts, 0);
+    std::vector<int> charge_of(kPorts, -1);
+    int read_id = in_frame >= 2 && in_frame < 2 + ids.size() ? static_cast<int>(in_frame - 2) : -1;
+    bool used_now = in_frame == 3;
+
+    if (in_frame == 2 && (frame == 3070 || frame == 3071 || frame == 3072 || frame == 4096 ||
+                          frame == 111500)) {
+      read_table(0, 5, table_reads);
+      read_table(1, 17, table_reads);
+      read_table(0, 200, table_reads);
+    }
+
+    // Reports, pulsed one cycle after their framer word
+    for (std::size_t k = 0; k < ids.size(); k++) {
+      for (auto [arrival, pulse_cycle, words] : ids[k].reports) {
+        uint64_t pulse_frame = pulse_cycle == 0 ? arrival + 1 : arrival;
+        uint64_t at = pulse_cycle == 0 ? 0 : pulse_cycle;
+        if (pulse_frame == frame && at == in_frame) {
+          report_of[ids[k].port] = static_cast<int>(k);
+          report_words[ids[k].port] = words;
+          report_tag[ids[k].port] = static_cast<int>(arrival % 4);
+        }
+      }
+    }
+
+    // Charges for map frame N + 2, one per port and cycle from cycle 1
+    if (frame + 2 <= last_frame && in_frame >= 1) {
+      std::vector<uint64_t> order(kPorts, 0);
+      for (std::size_t k = 0; k < ids.size(); k++) {
+        int port = ids[k].port;
+        if (++order[port] == in_frame) charge_of[port] = static_cast<int>(k);
+      }
+    }
+
+    step(
+        [&]() {
+          for (int port = 0; port < kPorts; port++) {
+            if (report_of[port] >= 0) {
+              const AgeId& id = ids[report_of[port]];
+              top_->report_valid |= 1u << port;
+              set_bits(top_->report_alloc, port * 9, 9, static_cast<uint64_t>(id.alloc));
+              top_->report_tag = static_cast<CData>((top_->report_tag & ~(3u << (2 * port))) |
+                                                    (static_cast<unsigned>(report_tag[port]) << (2 * port)));
+              set_wide(top_->report_words, port * 32, 32, report_words[port]);
+            }
+            if (charge_of[port] >= 0) {
+              const AgeId& id = ids[charge_of[port]];
+              top_->charge_valid |= 1u << port;
+              set_bits(top_->charge_alloc, port * 9, 9, static_cast<uint64_t>(id.alloc));
+              top_->charge_tag = static_cast<CData>((top_->charge_tag & ~(3u << (2 * port))) |
+                                                    (((frame + 2) % 4) << (2 * port)));
+              set_bits(top_->charge_words, port * 16, 16, id.charge);
+              top_->charge_report_req =
+                  static_cast<CData>(top_->charge_report_req & ~(1u << port));
+            }
+          }
+          if (used_now) {
+            const AgeId& id = ids[7];
+            top_->used_valid |= 1u << id.port;
+            set_bits(top_->used_alloc, id.port * 9, 9, static_cast<uint64_t>(id.alloc));
+            top_->used_tag = static_cast<CData>((top_->used_tag & ~(3u << (2 * id.port))) |
+                                                ((frame % 4) << (2 * id.port)));
+            set_bits(top_->used_words, id.port * 16, 16, id.charge);
+          }
+          if (read_id >= 0) {
+            top_->read_valid = 1;
+            top_->read_port = static_cast<uint32_t>(ids[read_id].port);
+            top_->read_alloc = static_cast<uint32_t>(ids[read_id].alloc);
+          }
+        },
+        [&]() {
+          if (used_now) {
+            DemandModel& entry = model[ids[7].port][ids[7].alloc];
+            entry.used[frame] = std::min<uint64_t>(entry.used[frame] + ids[7].charge, 0xffff);
+          }
+          if (read_id >= 0) {
+            const AgeId& id = ids[read_id];
+            DemandModel& entry = model[id.port][id.alloc];
+            uint64_t value;
+            if (id.monitor) {
+              entry.update_estimate(frame, 0);
+              value = entry.estimate;
+              estimate_reads++;
+            } else {
+              uint64_t words;
+              uint64_t since;
+              int tag;
+              bool fresh;
+              entry.usable(frame, words, since, tag, fresh);
+              value = entry.demand(frame);
+              fresh_reads += fresh && value > 0;
+              aged_reads += !fresh && words > 0;
+              wrapped_reads += !fresh && since >= (uint64_t{1} << 32);
+              bool arrival_frame = false;
+              for (const Report& report : entry.reports) arrival_frame |= report.arrival_frame == frame;
+              aged_in_arrival_frame += !fresh && words > 0 && arrival_frame;
+            }
+            due.push_back({cycle_ + 2, value, read_id});
+            reads++;
+          }
+          for (int port = 0; port < kPorts; port++) {
+            if (report_of[port] < 0) continue;
+            const AgeId& id = ids[report_of[port]];
+            Report report;
+            report.words = report_words[port];
+            report.arrival_frame = in_frame == 0 ? frame - 1 : frame;
+            report.send_frame = report.arrival_frame;
+            report.tag = report_tag[port];
+            model[port][id.alloc].reports.push_back(report);
+          }
+          for (int port = 0; port < kPorts; port++) {
+            if (charge_of[port] < 0) continue;
+            const AgeId& id = ids[charge_of[port]];
+            model[port][id.alloc].charge(frame + 2, id.charge);
+          }
+          check_answer();
+          check_eq("age report ignored", 0, top_->report_ignored);
+        });
+    frame = frame_of(cycle_);
+  }
+  while (!due.empty() || !cfg_idle()) {
+    step(nullptr, check_answer);
+  }
+
+  std::printf("report age: %ld reads, %ld fresh with demand, %ld of aged reports (%ld in the "
+              "frame of the next report, %ld past 2^32 charged words), %ld estimates, "
+              "%ld table reads\n",
+              reads, fresh_reads, aged_reads, aged_in_arrival_frame, wrapped_reads,
+              estimate_reads, table_reads);
+  for (std::size_t k = 0; k < ids.size(); k++) {
+    if (mismatches[k] > 0) std::printf("ID %zu: %ld demands differ\n", k, mismatches[k]);
+  }
+  check(fresh_reads > 0 && aged_reads > 0 && aged_in_arrival_frame > 0 && wrapped_reads > 0 &&
+            estimate_reads > 0 && table_reads == 15,
+        "report age cases covered", 1, 0);
+  return finish("unit-mapdem report-age");
 }
 
 }  // namespace
@@ -1365,6 +1655,7 @@ int main(int argc, char** argv) {
   if (delay && std::strlen(delay) > 12) bench.pass_delay_ = std::strtoull(delay + 12, nullptr, 10);
   if (test == "map") return bench.run_map();
   if (test == "dem") return bench.run_dem();
+  if (test == "report_age") return bench.run_report_age();
   std::printf("FAIL unknown test '%s'\n", test.c_str());
   return 1;
 }

@@ -1,5 +1,5 @@
 UNIT_TESTS += unit-mapdem-map unit-mapdem-map-random unit-mapdem-dem unit-mapdem-dem-random
-UNIT_TESTS += unit-mapdem-map-pass-delay
+UNIT_TESTS += unit-mapdem-map-pass-delay unit-mapdem-report-age
 
 MAPDEM_BUILD := $(BUILD)/unit-mapdem
 MAPDEM_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
@@ -26,3 +26,7 @@ unit-mapdem-dem: $(MAPDEM_BUILD)/Vtb
 
 unit-mapdem-dem-random: $(MAPDEM_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=dem $(call SIM_RANDOM_INIT,23)
+
+# Frames of 12 cycles, so reports pass the age limit and charges pass 2^32 words
+unit-mapdem-report-age: $(MAPDEM_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=report_age
