@@ -175,8 +175,9 @@ Review of the allocation classes
 The rules for the assured, non-assured and best-effort classes, congestion
 scaling, the fill step and traffic-monitoring estimates were reviewed in the
 same way before their RTL was written, by a reviewer who saw only the
-requirements and the interface note. Cases C3, C4, C9 and C11 changed the
-rules. The others are listed as known issues with the reason they stay.
+requirements and the interface note. Cases C3, C4, C5, C9, C11 and C14
+changed the rules. The others are listed as known issues with the reason
+they stay.
 
 .. list-table::
    :header-rows: 1
@@ -221,9 +222,15 @@ rules. The others are listed as known issues with the reason they stay.
        word, so a fully used grant that holds no frame start shows no use and
        the estimate falls to zero.
      - high
-     - None yet. Counting each word under its own frame tag needs per-frame
-       events from the parser. Listed as a known issue.
-     - Not covered.
+     - Used words are counted per grant. The parser sends an event for every
+       frame word, under that word's own index and frame tag, and adds
+       ``ENCAP_WORDS`` once per Ethernet frame, in the frame named by its
+       first word. A word counts when it is presented by the end of the
+       frame after the one it names.
+     - ``unit-ing-spanning`` (tags that move on within jumbo frames),
+       ``unit-mapdem-dem`` (events at frame start for two frames back), both
+       failing on the previous RTL. ``top-grant-monitor-jumbo`` does not
+       exist yet.
    * - C6
      - The monitoring probe is guaranteed and never scaled, so probing IDs of
        a congested group still take fiber time.
@@ -283,8 +290,12 @@ rules. The others are listed as known issues with the reason they stay.
      - The 32-bit charged total wraps after about 14 s without a report, and
        an old demand returns.
      - low
-     - None yet. Listed as a known issue.
-     - Not covered.
+     - Reports age out. A report presented in frame ``a`` counts for the
+       passes up to the end of epoch ``floor(a / 1,024) + 1`` of 1,024 frames,
+       at most 2,047 frames, during which ``S`` stays below 2^27. The demand
+       table shows the age in bit 98.
+     - ``unit-mapdem-report-age`` (the age limit at each epoch position, and
+       charges past 2^32 words with no report), failing on the previous RTL.
    * - C15
      - The rotating index ``M mod ALLOCS_PER_PORT`` barely moves when only a
        few low indices are used, so one of them is clipped in most frames.
