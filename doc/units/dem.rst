@@ -68,11 +68,12 @@ An accepted report goes into the older slot and makes it the latest, unless
 the latest report arrived in the same frame, in which case it overwrites that
 slot. Either way the slot that reads use during the arrival frame is never
 written. The report sets ``fresh``, and copies the old ``fresh`` to
-``prior_fresh`` unless it overwrites a report of the same frame. The base is ``B = C - (charges for frames after t)``, taken from the
-history. Reports trail by at most one frame, so the charges after ``t`` are
-for frames ``t + 1`` to ``t + 3`` and always lie in the history. A charge that
-is still on its way to the history is for a frame after ``t`` and leaves
-``B`` unchanged whether it is seen or not.
+``prior_fresh`` unless it overwrites a report of the same frame. The base is
+``B = C - (charges for frames after t)``, taken from the history. Reports
+trail by at most one frame, so the charges after ``t`` are for frames
+``t + 1`` to ``t + 3`` and always lie in the history. A charge that is still
+on its way to the history is for a frame after ``t`` and leaves ``B``
+unchanged whether it is seen or not.
 
 A charge for map frame ``f`` arrives in frame ``f - 2``, which fixes ``f`` from
 its tag. The history shifts by ``f - L``, the charge goes into the newest
