@@ -1422,7 +1422,7 @@ int Bench::run_report_age() {
       // fresh up to the pass of 3071, from an arrival at the start of epoch 1
       {0, 5, false, 1000, {{1024, 3, 0xfffffff0u}}},
       // pulsed in the first cycle of frame 2048, so it arrived in 2047 and ages at 3072
-      {1, 17, false, 500, {{2047, 0, 0x80000000u}}},
+      {0, 17, false, 500, {{2047, 0, 0x80000000u}}},
       // arrived in the last cycle of epoch 1, ages at 3072
       {2, 300, false, 500, {{2047, 11, 0x80000000u}}},
       // arrived in the second cycle of epoch 2, ages at 4096
@@ -1515,7 +1515,7 @@ int Bench::run_report_age() {
     if (in_frame == 2 && (frame == 3070 || frame == 3071 || frame == 3072 || frame == 4096 ||
                           frame == 111500)) {
       read_table(0, 5, table_reads);
-      read_table(1, 17, table_reads);
+      read_table(0, 17, table_reads);
       read_table(0, 200, table_reads);
     }
 
