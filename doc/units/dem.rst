@@ -273,7 +273,8 @@ test                        what it covers
                             aged and a fresh report read in the frame of the next report; a
                             report refreshed every 700 frames; full grants of 38,880 words
                             until the charged total passes 2^32; a monitoring ID across
-                            epochs; table rows around the limits
+                            epochs with its used words in events on consecutive cycles;
+                            table rows around the limits
 =========================== ===================================================================
 
 The testbench shortens the frame, which the tracker never sees, since it

@@ -1510,7 +1510,10 @@ int Bench::run_report_age() {
     std::vector<int> report_tag(kPorts, 0);
     std::vector<int> charge_of(kPorts, -1);
     int read_id = in_frame >= 2 && in_frame < 2 + ids.size() ? static_cast<int>(in_frame - 2) : -1;
-    bool used_now = in_frame == 3;
+    // The used words of a frame come as four events on consecutive cycles, as words of one
+    // grant do, so the used slot is read and written back to back.
+    bool used_now = in_frame >= 3 && in_frame <= 6;
+    uint32_t used_words = in_frame == 3 ? ids[7].charge - 30 : 10;
 
     if (in_frame == 2 && (frame == 3070 || frame == 3071 || frame == 3072 || frame == 4096 ||
                           frame == 111500)) {
@@ -1569,7 +1572,7 @@ int Bench::run_report_age() {
             set_bits(top_->used_alloc, id.port * 9, 9, static_cast<uint64_t>(id.alloc));
             top_->used_tag = static_cast<CData>((top_->used_tag & ~(3u << (2 * id.port))) |
                                                 ((frame % 4) << (2 * id.port)));
-            set_bits(top_->used_words, id.port * 16, 16, id.charge);
+            set_bits(top_->used_words, id.port * 16, 16, used_words);
           }
           if (read_id >= 0) {
             top_->read_valid = 1;
@@ -1580,7 +1583,7 @@ int Bench::run_report_age() {
         [&]() {
           if (used_now) {
             DemandModel& entry = model[ids[7].port][ids[7].alloc];
-            entry.used[frame] = std::min<uint64_t>(entry.used[frame] + ids[7].charge, 0xffff);
+            entry.used[frame] = std::min<uint64_t>(entry.used[frame] + used_words, 0xffff);
           }
           if (read_id >= 0) {
             const AgeId& id = ids[read_id];
