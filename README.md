@@ -105,8 +105,9 @@ Grant path:
   per port.
 - Congestion scaling of non-assured and best-effort requests by each group's
   yellow depth at frame start, with the slope from a serial divider.
-- Demand per ID from queue reports tagged with their send frame, or from
-  traffic-monitoring estimates built from grants and used words.
+- Demand per ID from queue reports tagged with their send frame, which age
+  out after 1,024 to 2,047 frames, or from traffic-monitoring estimates built
+  from grants and the used words of each grant, word by word.
 - Burst placement in terminal order after the quiet window, four map banks per
   port, the handover stream with last and fallback marks and a defined cut,
   burst-receiver strobes and expected-burst windows on the computed words at
@@ -152,7 +153,7 @@ Control:
 | item | reason |
 |---|---|
 | Setup timing of the full build | `make synth` misses the clock by 46 ps on the demand read path (slot select and forwarding into `dem_map_demand`) after two repair runs; the layout build meets it by 13 ps. The path did not change in the last run and had 290 ps of slack in the run before, so the tool's result moves between runs. Hold timing and the fast corner are not run |
-| Review cases C5, C13 and C14 (see the design review note) | not fixed: used words are counted by each Ethernet frame's first word, the extension stops at the ID's maximum, and the charged total wraps after about 14 s without a report |
+| Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
 | Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
