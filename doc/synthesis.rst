@@ -53,30 +53,35 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           688,421        330,504
-registers                       139,591        72,049
-area                            869,285        212,982
-``fakeram7_256x256``            196            46
+cells                           706,715        343,523
+registers                       143,341        75,325
+area                            874,775        218,103
+``fakeram7_256x256``            197            47
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
 ``fakeregfile_128x64``          538            68
-worst setup slack               -46 ps         +13 ps
-total negative slack            -53 ps         0
-slack by the layout estimate    +49 ps         +20 ps
+worst setup slack               -142 ps        -13 ps
+total negative slack            -337 ps        -13 ps
+slack by the layout estimate    +4 ps          +15 ps
 =============================== ============== ==============
 
-The layout build passes and the full build misses by 46 ps on three
-endpoints. The remaining paths are:
+These figures are from the run after the fixes of review cases C1, C8 and
+C15 in the allocation engine. Both builds miss the clock, the full build by
+142 ps on three endpoints and the layout build by 13 ps on one, in paths
+whose RTL those fixes did not touch. The allocation engine's latest endpoint
+has 204 ps to spare in the full build and 300 ps in the layout build. The
+remaining paths are:
 
-- full build, the demand read (-46 ps on ``dem_map_demand[31]``, -4 ps and
-  -2 ps on bits 30 and 28). The path starts at a bank's ``read_slot_s1``,
-  selects the report slot and its forwarded copy and runs through the demand
-  sum into ``dem_map_demand``. The RTL of this path did not change since the
-  run before, where it had at least 290 ps to spare, so the loss is the
-  synthesis tool's own variation. A fix would register the slot select
-  earlier or split the demand sum.
-- layout build, the mapper's best-effort choice in ``c + 3`` (+13 ps, from
-  ``best_effort_cap_s3`` through the room compare into ``map_dba_request``).
+- full build, the demand read (-142 ps on ``dem_map_demand[31]``, -134 ps
+  and -61 ps on bits 30 and 29; -46 ps in the run before). The path starts
+  at a bank's ``read_slot_s1``, selects the report slot and its forwarded copy
+  and runs through the demand sum into ``dem_map_demand``. The demand unit's
+  RTL did not change since the run in which this path had at least 290 ps to
+  spare, so the loss is the synthesis tool's own variation. A fix would
+  register the slot select earlier or split the demand sum.
+- layout build, the mapper's best-effort choice in ``c + 3`` (-13 ps, +13 ps
+  in the run before, from ``best_effort_cap_s3`` through the room compare
+  into ``map_dba_request``).
 
 The margins stay small because the synthesis tool spends spare time on area
 and builds ripple adders where they still fit, and they move between runs.
@@ -113,6 +118,14 @@ latency at any unit port:
 - the reclaim list count (-20 ps layout). The count plus one and minus one
   are formed from the register, and the late append and chain load only
   select.
+
+The fixes of review cases C1, C8 and C15 broke one more, closed the same way:
+
+- the allocation engine's guaranteed sweep (-80 ps layout). The terminal
+  selected its open flag, which chose between two room subtractions and then
+  an addition of the first part. The cut part and the open flag are now
+  taken a cycle ahead, with a bypass for the item just before, and the grant
+  with its first part added is formed beside the subtractions.
 
 What was not run
 ----------------

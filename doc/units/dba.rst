@@ -164,8 +164,8 @@ the open flags are registered before the guaranteed sweep reads them.
 cycle        guaranteed sweep
 ============ ======================================================================
 G            request, class and budget RAMs read at ``rev((r + k) mod ALLOCS_PER_PORT)``
-G + 1        RAM data
-G + 2        row registered, open flag read, grant computed, words left at the cut reduced
+G + 1        RAM data, cut part ``x`` formed, terminal's open flag read
+G + 2        row registered, grant computed, words left at the cut reduced
 G + 3        grant stored for placement and the later steps, terminal marked open,
              class reservations updated
 G + 4        budget split, first stage: ``rest = max(0, g - q)`` and ``bf + ba``
@@ -176,12 +176,12 @@ The serving order comes from a counter ``k``, the reversed index ``r`` of the
 map frame, one adder and a reversal of wires. The grant of an ID is ``G`` when
 the port fits or its ``frames_left`` is below the cut level, and zero above
 it. At the level, ``x`` is ``h = min(q + bf, G)`` for a cut in the first parts
-and ``ga = G - h`` for a cut in the assured parts. The open flag of the
-terminal is read from flops in the cycle of the grant and set there, so the
-next item sees it without a bypass. Both outcomes, terminal open and opened
-now, are formed from one subtraction each (``left - x`` and
-``left - OH - x``), and the grant is the share plus ``h`` for a cut in the
-assured parts. The write-back keeps
+and ``ga = G - h`` for a cut in the assured parts. ``x`` and the open flag of
+the terminal are taken a cycle ahead, and an opening by the item just before
+comes from a one-entry bypass. Both outcomes, terminal open and opened now,
+are formed from one subtraction each (``left - x`` and ``left - OH - x``),
+and so are the grants with ``h`` added for a cut in the assured parts, so
+only selects follow the sign. The write-back keeps
 ``bf - rest`` fixed words and ``ba`` assured words, or, when ``rest`` passes
 ``bf``, none and ``bf + ba - rest``, which is the split in the order poll,
 fixed, assured.
@@ -202,8 +202,9 @@ The first fill sweep adds its words to the non-assured class words, so the
 second reads them back with the rest of the row. ``F`` is formed once, at the
 start of the first fill sweep that runs, and carries into the second, which
 alone captures the last open grant and sends the full grants to placement. The
-fill reads the open flag of the item's terminal from flops at ``P + 3``, where
-the flag set by the previous item is already visible. Both outcomes of the
+fill reads the open flag of the item's terminal a cycle ahead, at ``P + 2``,
+and takes an opening by the item just before from a one-entry bypass. Both
+outcomes of the
 fill (terminal open, terminal opened now) are formed from one subtraction
 each.
 
@@ -422,9 +423,15 @@ Synthesis
 ---------
 
 Synthesis of the unit alone at the slow corner, with the block's constraints,
-gives 38,488 cells of which 9,780 are registers, and meets the 3,215 ps clock
-with 502 ps of slack, or 122 ps by the estimate of the layout. The latest path
-runs from the class select through the class share and fit test to the
-divider's dividend. The write-back split and the weighted-share multiply take
-two stages, and the cut scan and the fill read their 128-way select a cycle
+gave 38,488 cells of which 9,780 are registers, and met the 3,215 ps clock
+with 502 ps of slack, or 122 ps by the estimate of the layout. Those figures
+predate the fixes of review cases C1, C8 and C15 and were not taken again.
+
+In the layout build after the fixes (``make synth-layout``), the engine's
+latest endpoint has 300 ps of slack, in the class words of the share stage,
+from the port plan through the fill. The guaranteed sweep first came out
+80 ps late, from the terminal through the open-flag select and the room
+arithmetic into the grant, so the cut part and the open flag are taken a
+cycle ahead. The write-back split and the weighted-share multiply take two
+stages, and the cut scan and the fill read their 128-way select a cycle
 ahead, because in one stage they came within about 40 ps of the clock.
