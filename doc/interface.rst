@@ -525,8 +525,9 @@ ID served is ``M mod ALLOCS_PER_PORT``. For 512 IDs and ``M = 3`` the order
 starts 3, 259, 131, 387, 67.
 
 The order places ID ``i`` at position ``rev(i)`` on a ring and starts at
-position ``r``, which moves by half the ring from one frame to the next, so
-the place of a few low-index IDs in the order changes in every frame. Take
+position ``r``, which moves by half the ring from each even ``M`` to the next
+and covers the ring evenly within a few frames, so the place of a few
+low-index IDs in the order changes in every frame. Take
 the IDs that compete in one sweep to be those with indices below ``a``, with
 ``2^(j-1) < a <= 2^j``. In every run of ``2^j`` map frames that starts at a
 multiple of ``2^j``, each of them is served first in one or two frames of the
