@@ -151,6 +151,7 @@ Control:
 |---|---|
 | Setup timing | `make synth` misses the clock by 142 ps in the full build on the demand read path (slot select and forwarding into `dem_map_demand`), -46 ps in the run before, and by 13 ps in the layout build on the mapper's best-effort choice, +13 ps in the run before. The demand unit did not change since a run in which its path had 290 ps of slack, so the tool's result moves between runs. Hold timing and the fast corner are not run |
 | Pass time after a large apply | the pass of a frame with a commit starts after the replay, 16 cycles per staged row and 48 per group scaling row, and the pass time target counts from frame start. A 4,288-cycle apply ends the pass 4,288 cycles later (`top-commit-pass-start`). A full queue of 256 group scaling rows (12,288 cycles) before the longest pass of `unit-dba-worst` (20,521 cycles) would end near cycle 32,810, past the 30,000-cycle target and close to the default `DEADLINE`; this case is not run. Firmware that keeps each apply under 4,000 cycles, as the grant tests do, stays within the target |
+| Transaction model behind the allocation rules | the model in `dv/model` still follows the guaranteed overhead, serving order and fill of the rules before the fixes of review cases C1, C8 and C15, so top-level tests that compare maps with it fail until it follows the interface note. `top-grant-classes` and `top-grant-intervals-assured` were run and fail on map records; the other top-level tests were not run. The unit tests check the engine against the bench's own reference of the new rules |
 | Review cases C2, C5, C6, C13 and C14 (see the design review note) | not fixed: a clipped poll is not carried over, used words are counted by each Ethernet frame's first word, the monitoring probe is never scaled, the extension stops at the ID's maximum, and the charged total wraps after about 14 s without a report |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
