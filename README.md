@@ -142,8 +142,8 @@ Control:
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | -46 ps full build, +13 ps layout build | `make synth` |
-| line and branch coverage | 90% each, every cover point | 99.9% of lines, 99.3% of branches; 57 of 58 cover points hit (`cover_drift_two_events` is a known issue) | `make coverage` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | -142 ps full build (demand read), -13 ps layout build (mapper's best-effort choice); the allocation engine has 204 ps and 300 ps to spare | `make synth` |
+| line and branch coverage | 90% each, every cover point | 99.9% of lines, 99.3% of branches; 57 of 58 cover points hit (`cover_drift_two_events` is a known issue), measured before the fixes of review cases C1, C8 and C15, which change the allocation engine and add four cover points to its checker; not run since | `make coverage` |
 | mutation table | every row killed, at most two waived | 38 rows: 36 killed, M19 and M39 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | bounded to depth 20 at 8 cells | `make formal` (`formal-cells`) |
 | map invariant proof | proved at small size | undecided within 480 s | `make formal` (`formal-grant-map`) |
@@ -152,8 +152,9 @@ Control:
 
 | item | reason |
 |---|---|
-| Setup timing of the full build | `make synth` misses the clock by 46 ps on the demand read path (slot select and forwarding into `dem_map_demand`) after two repair runs; the layout build meets it by 13 ps. The path did not change in the last run and had 290 ps of slack in the run before, so the tool's result moves between runs. Hold timing and the fast corner are not run |
+| Setup timing | `make synth` misses the clock by 142 ps in the full build on the demand read path (slot select and forwarding into `dem_map_demand`), -46 ps in the run before, and by 13 ps in the layout build on the mapper's best-effort choice, +13 ps in the run before. The demand unit did not change since a run in which its path had 290 ps of slack, so the tool's result moves between runs. Hold timing and the fast corner are not run |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
+| Transaction model behind the allocation rules | the model in `dv/model` still follows the guaranteed overhead, serving order and fill of the rules before the fixes of review cases C1, C8 and C15, so top-level tests that compare maps with it fail until it follows the interface note. `top-grant-classes` and `top-grant-intervals-assured` were run and fail on map records; the other top-level tests were not run. The unit tests check the engine against the bench's own reference of the new rules |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
 | Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
