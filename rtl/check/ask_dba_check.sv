@@ -3,7 +3,8 @@ module ask_dba_check
   import ask_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 4,
-    parameter int unsigned ALLOCS_PER_PORT = 512
+    parameter int unsigned ALLOCS_PER_PORT = 512,
+    parameter int unsigned MAX_FRAMES_LEFT = 64
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -72,8 +73,6 @@ module ask_dba_check
     input logic       [                     16:0] tally_reserve_gnb
 );
 
-  localparam int unsigned FRAMES_LEFT_MAX = 64;
-
   // SWEEP AND ANSWERS
   // The mapper answers every sweep exactly four cycles later.
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,7 +98,7 @@ module ask_dba_check
   assert property (@(posedge clk) disable iff (!rst_n)
       map_dba_request_valid && map_dba_request_active |->
       (map_dba_request_frames_left != '0) &&
-      (map_dba_request_frames_left <= 7'(FRAMES_LEFT_MAX)));
+      (map_dba_request_frames_left <= 7'(MAX_FRAMES_LEFT)));
 
   // PASS
   // A pass ends well inside its frame, and its map frame holds throughout.
@@ -205,7 +204,8 @@ endmodule
 
 bind ask_dba ask_dba_check #(
     .NUM_PORTS      (NUM_PORTS),
-    .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+    .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+    .MAX_FRAMES_LEFT(MAX_FRAMES_LEFT)
 ) u_ask_dba_check (
     .clk                        (clk),
     .rst_n                      (rst_n),

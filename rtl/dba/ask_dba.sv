@@ -3,7 +3,11 @@ module ask_dba
   import ask_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 4,
-    parameter int unsigned ALLOCS_PER_PORT = 512
+    parameter int unsigned ALLOCS_PER_PORT = 512,
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,  // terminals per port
+    parameter int unsigned MAX_FRAMES_LEFT = 64,
+    parameter int unsigned FRAME_WORDS_FULL = 38880,  // at 9.95328 Gb/s
+    parameter int unsigned FRAME_WORDS_LOW = 9720  // at 2.48832 Gb/s
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -34,8 +38,8 @@ module ask_dba
   localparam int unsigned ROOM_W = 19;
   localparam int unsigned OH_W = OVERHEAD_W + 2;
   localparam int unsigned RECORDS_W = MAP_SLOT_W + 1;
-  localparam logic [WORD_POS_W-1:0] FRAME_WORDS_FULL = WORD_POS_W'(38880);
-  localparam logic [WORD_POS_W-1:0] FRAME_WORDS_LOW = WORD_POS_W'(9720);
+  localparam logic [WORD_POS_W-1:0] FULL_WORDS = WORD_POS_W'(FRAME_WORDS_FULL);
+  localparam logic [WORD_POS_W-1:0] LOW_WORDS = WORD_POS_W'(FRAME_WORDS_LOW);
   localparam logic [PORT_W-1:0] LAST_PORT = PORT_W'(NUM_PORTS - 1);
 
   typedef enum logic [3:0] {
@@ -208,7 +212,7 @@ module ask_dba
             overhead: overhead,
             delimiter_words: csr_dba_regs.port[p].delimiter_words,
             quiet_words: quiet_due ? csr_dba_regs.port[p].quiet_length : '0,
-            frame_words: csr_dba_regs.port[p].rate_low ? FRAME_WORDS_LOW : FRAME_WORDS_FULL
+            frame_words: csr_dba_regs.port[p].rate_low ? LOW_WORDS : FULL_WORDS
         };
   end
 
@@ -420,7 +424,10 @@ module ask_dba
   logic [SUM_W-1:0] cut_left;
   logic signed [ROOM_W-1:0] cut_room;
 
-  ask_dba_cut u_cut (
+  ask_dba_cut #(
+      .NUM_TERMS      (NUM_TERMS),
+      .MAX_FRAMES_LEFT(MAX_FRAMES_LEFT)
+  ) u_cut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .dba_cut_clear          (enter_request),
@@ -463,7 +470,8 @@ module ask_dba
   logic [TALLY_W-1:0] tally_weight_be;
 
   ask_dba_tally #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_TERMS(NUM_TERMS)
   ) u_tally (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -540,7 +548,8 @@ module ask_dba
 
   ask_dba_share #(
       .NUM_PORTS      (NUM_PORTS),
-      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS)
   ) u_share (
       .clk                             (clk),
       .rst_n                           (rst_n),
@@ -592,7 +601,8 @@ module ask_dba
 
   ask_dba_place #(
       .NUM_PORTS      (NUM_PORTS),
-      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS)
   ) u_place (
       .clk(clk),
       .rst_n(rst_n),

@@ -2,6 +2,8 @@
 module ask_dba_cut
   import ask_pkg::*;
 #(
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,
+    parameter int unsigned MAX_FRAMES_LEFT = 64,
     localparam int unsigned FL_IDX_W = 6,
     localparam int unsigned SUM_W = 17,
     localparam int unsigned CAP_W = 19,
@@ -27,7 +29,7 @@ module ask_dba_cut
     output logic signed [CAP_W-1:0] cut_dba_room
 );
 
-  localparam int unsigned NUM_BINS = 2 ** FL_IDX_W;
+  localparam int unsigned NUM_BINS = MAX_FRAMES_LEFT;
   localparam int unsigned PART_W = FL_IDX_W + 1;
   localparam int unsigned NUM_PARTS = 2 * NUM_BINS;
   localparam logic [SUM_W-1:0] SUM_MAX = '1;
@@ -70,7 +72,7 @@ module ask_dba_cut
   // TERMINAL RESERVATIONS
   // One burst overhead is reserved for every terminal holding a guaranteed
   // request, so the count of such terminals is never multiplied out.
-  logic [TERMS_PER_PORT-1:0] terminal_seen_q;
+  logic [NUM_TERMS-1:0] terminal_seen_q;
   logic [SUM_W-1:0] reserve_q;
   logic reserve_new;
 

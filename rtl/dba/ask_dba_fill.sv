@@ -4,6 +4,7 @@ module ask_dba_fill
 #(
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned ALLOCS_PER_PORT = 512,
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,
     localparam int unsigned ALLOC_IDX_W = $clog2(ALLOCS_PER_PORT),
     localparam int unsigned TALLY_W = 17,
     localparam int unsigned OH_W = OVERHEAD_W + 2
@@ -43,10 +44,10 @@ module ask_dba_fill
   // OPEN TERMINALS AND GRANTED WORDS PER PORT
   // A terminal is open once any of its IDs holds granted words. Each newly
   // open terminal adds one overhead to the port's reservation.
-  logic [TERMS_PER_PORT-1:0] open_q[NUM_PORTS];
+  logic [NUM_TERMS-1:0] open_q[NUM_PORTS];
   logic [TALLY_W-1:0] granted_q[NUM_PORTS];
   logic [TALLY_W-1:0] reserve_q[NUM_PORTS];
-  logic [TERMS_PER_PORT-1:0] port_open;
+  logic [NUM_TERMS-1:0] port_open;
   logic [TALLY_W-1:0] port_granted;
   logic [TALLY_W-1:0] port_reserve;
   logic grant_opens;

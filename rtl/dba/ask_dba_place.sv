@@ -4,7 +4,9 @@ module ask_dba_place
 #(
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned ALLOCS_PER_PORT = 512,
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,
     localparam int unsigned ALLOC_IDX_W = $clog2(ALLOCS_PER_PORT),
+    localparam int unsigned TERM_IDX_W = $clog2(NUM_TERMS),
     localparam int unsigned OH_W = OVERHEAD_W + 2,
     localparam int unsigned RECORDS_W = MAP_SLOT_W + 1
 ) (
@@ -32,10 +34,10 @@ module ask_dba_place
 
   localparam int unsigned GRANT_ROWS = NUM_PORTS * ALLOCS_PER_PORT;
   localparam int unsigned GRANT_ADDR_W = $clog2(GRANT_ROWS);
-  localparam int unsigned TOTAL_ROWS = NUM_PORTS * TERMS_PER_PORT;
+  localparam int unsigned TOTAL_ROWS = NUM_PORTS * NUM_TERMS;
   localparam int unsigned TOTAL_ADDR_W = $clog2(TOTAL_ROWS);
   localparam int unsigned ALLOC_COUNT_W = ALLOC_IDX_W + 1;
-  localparam int unsigned TERM_COUNT_W = TERM_W + 1;
+  localparam int unsigned TERM_COUNT_W = TERM_IDX_W + 1;
   localparam int unsigned START_W = WORD_POS_W + 1;
 
   typedef struct packed {
@@ -108,7 +110,7 @@ module ask_dba_place
 
   // Clear walk over the port's totals
   logic clear_active_q;
-  logic [TERM_W-1:0] clear_terminal_q;
+  logic [TERM_IDX_W-1:0] clear_terminal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +121,7 @@ module ask_dba_place
       clear_terminal_q <= '0;
     end else if (clear_active_q) begin
       clear_terminal_q <= clear_terminal_q + 1'b1;
-      if (clear_terminal_q == TERM_W'(TERMS_PER_PORT - 1)) begin
+      if (clear_terminal_q == TERM_IDX_W'(NUM_TERMS - 1)) begin
         clear_active_q <= 1'b0;
       end
     end
@@ -136,8 +138,10 @@ module ask_dba_place
   logic total_written_q;
   logic [TOTAL_ADDR_W-1:0] total_written_addr_q;
   total_row_t total_written_row_q;
+  logic [TERM_IDX_W-1:0] grant_terminal_g3;
 
   assign accumulate_valid_a0 = dba_place_grant_valid_g3 && (dba_place_grant_size_g3 != '0);
+  assign grant_terminal_g3   = dba_place_grant_terminal_g3[TERM_IDX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,7 +153,7 @@ module ask_dba_place
 
   always_ff @(posedge clk) begin
     if (accumulate_valid_a0) begin
-      accumulate_addr_a1 <= TOTAL_ADDR_W'({dba_place_port, dba_place_grant_terminal_g3});
+      accumulate_addr_a1 <= TOTAL_ADDR_W'({dba_place_port, grant_terminal_g3});
       accumulate_size_a1 <= dba_place_grant_extend_g3 ? dba_place_grant_extra_g3 :
           dba_place_grant_size_g3;
       accumulate_record_a1 <= !dba_place_grant_extend_g3;
@@ -168,11 +172,11 @@ module ask_dba_place
 
   // Scan reads share the read port
   logic scan_read_valid_c0;
-  logic [TERM_W-1:0] scan_terminal_c0;
+  logic [TERM_IDX_W-1:0] scan_terminal_c0;
 
   assign total_ram_ren = accumulate_valid_a0 || scan_read_valid_c0;
   assign total_ram_raddr = accumulate_valid_a0 ?
-      TOTAL_ADDR_W'({dba_place_port, dba_place_grant_terminal_g3}) :
+      TOTAL_ADDR_W'({dba_place_port, grant_terminal_g3}) :
       TOTAL_ADDR_W'({dba_place_port, scan_terminal_c0});
   assign total_ram_wen = clear_active_q || accumulate_valid_a1;
   assign total_ram_waddr = clear_active_q ?
@@ -200,14 +204,14 @@ module ask_dba_place
   logic scan_valid_c1;
   logic scan_valid_c2;
   total_row_t scan_total_c2;
-  logic [TERM_W-1:0] scan_terminal_c1;
-  logic [TERM_W-1:0] scan_terminal_c2;
+  logic [TERM_IDX_W-1:0] scan_terminal_c1;
+  logic [TERM_IDX_W-1:0] scan_terminal_c2;
   logic [START_W-1:0] burst_start_q;
   logic [RECORDS_W-1:0] slot_base_q;
   logic scan_place_c2;
 
-  assign scan_read_valid_c0 = scan_active_q && !scan_count_q[TERM_W];
-  assign scan_terminal_c0   = scan_count_q[TERM_W-1:0];
+  assign scan_read_valid_c0 = scan_active_q && !scan_count_q[TERM_IDX_W];
+  assign scan_terminal_c0   = scan_count_q[TERM_IDX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,10 +263,10 @@ module ask_dba_place
 
   // CURSORS PER TERMINAL
   logic cursor_ren;
-  logic [TERM_W-1:0] cursor_raddr;
+  logic [TERM_IDX_W-1:0] cursor_raddr;
   cursor_row_t cursor_rdata;
   logic cursor_wen;
-  logic [TERM_W-1:0] cursor_waddr;
+  logic [TERM_IDX_W-1:0] cursor_waddr;
   cursor_row_t cursor_wdata;
   logic record_place_r2;
   logic record_place_r3;
@@ -274,12 +278,12 @@ module ask_dba_place
   cursor_row_t cursor_now_r3;
   cursor_row_t cursor_next_r3;
   logic cursor_written_q;
-  logic [TERM_W-1:0] cursor_written_addr_q;
+  logic [TERM_IDX_W-1:0] cursor_written_addr_q;
   cursor_row_t cursor_written_row_q;
 
   ask_ram_2p #(
       .WIDTH($bits(cursor_row_t)),
-      .DEPTH(TERMS_PER_PORT)
+      .DEPTH(NUM_TERMS)
   ) u_cursor_ram (
       .clk  (clk),
       .ren  (cursor_ren),
@@ -291,9 +295,9 @@ module ask_dba_place
   );
 
   assign cursor_ren = record_place_r2;
-  assign cursor_raddr = record_terminal_r2;
+  assign cursor_raddr = record_terminal_r2[TERM_IDX_W-1:0];
   assign cursor_wen = scan_place_c2 || record_place_r3;
-  assign cursor_waddr = scan_place_c2 ? scan_terminal_c2 : record_terminal_r3;
+  assign cursor_waddr = scan_place_c2 ? scan_terminal_c2 : record_terminal_r3[TERM_IDX_W-1:0];
   assign cursor_wdata = scan_place_c2 ?
       '{
           first: 1'b1,
@@ -371,7 +375,8 @@ module ask_dba_place
   assign record_terminal_r2 = record_row_r2.terminal;
 
   // Grants of a terminal come in index order, each placed after the last
-  assign cursor_now_r3 = (cursor_written_q && (cursor_written_addr_q == record_terminal_r3)) ?
+  assign cursor_now_r3 = (cursor_written_q &&
+      (cursor_written_addr_q == record_terminal_r3[TERM_IDX_W-1:0])) ?
       cursor_written_row_q : cursor_rdata;
   assign cursor_next_r3 = '{
           first: 1'b0,

@@ -4,6 +4,7 @@ module ask_dba_share
 #(
     parameter int unsigned NUM_PORTS = 4,
     parameter int unsigned ALLOCS_PER_PORT = 512,
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,
     localparam int unsigned ALLOC_IDX_W = $clog2(ALLOCS_PER_PORT),
     localparam int unsigned TALLY_W = 17,
     localparam int unsigned ROOM_W = 19,
@@ -566,7 +567,8 @@ module ask_dba_share
 
   ask_dba_fill #(
       .NUM_PORTS      (NUM_PORTS),
-      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS)
   ) u_fill (
       .clk(clk),
       .rst_n(rst_n),

@@ -3,6 +3,7 @@ module ask_dba_tally
   import ask_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 4,
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,
     localparam int unsigned TALLY_W = 17,
     localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
@@ -42,9 +43,9 @@ module ask_dba_tally
   // Each terminal is counted once in each of three nested sets (G, G or N,
   // any class), and a class reservation is the difference of two of them.
   // This stays right when a terminal shows its G after its N.
-  logic [TERMS_PER_PORT-1:0] seen_g_q;
-  logic [TERMS_PER_PORT-1:0] seen_gn_q;
-  logic [TERMS_PER_PORT-1:0] seen_gnb_q;
+  logic [NUM_TERMS-1:0] seen_g_q;
+  logic [NUM_TERMS-1:0] seen_gn_q;
+  logic [NUM_TERMS-1:0] seen_gnb_q;
   logic [TALLY_W-1:0] reserve_g_q;
   logic [TALLY_W-1:0] reserve_gn_q;
   logic [TALLY_W-1:0] reserve_gnb_q;
