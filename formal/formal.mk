@@ -2,13 +2,19 @@
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_RESULTS := $(FORMAL_BUILD)/results
-FORMAL_PKG := build/formal/pkg/ask_pkg.sv
-FORMAL_PROOFS := formal-grant-map formal-cells
-FORMAL_TWINS := formal-grant-map-twin formal-cells-twin
+FORMAL_PROOFS := formal-grant-map formal-grant-map-place formal-grant-map-place-cover formal-cells
+FORMAL_TWINS := formal-grant-map-twin formal-grant-map-twin-verilator formal-grant-map-place-twin \
+	formal-grant-map-place-twin-verilator formal-cells-twin
+TWIN_VERILATE := verilator
 
-FORMAL_MAP_RTL := rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_cut.sv \
+FORMAL_MAP_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_cut.sv \
 	rtl/dba/ask_dba_place.sv rtl/dba/ask_dba_tally.sv rtl/dba/ask_dba_grant.sv \
 	rtl/dba/ask_dba_divide.sv rtl/dba/ask_dba_share.sv rtl/dba/ask_dba_fill.sv rtl/dba/ask_dba.sv
+FORMAL_MAP_TWIN_SRC := $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv formal/grant_map/ask_grant_map_proof.sv \
+	formal/twins/ask_grant_map_proof_check.sv formal/twins/tb_grant_map.cpp
+FORMAL_PLACE_TWIN_SRC := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_place.sv \
+	formal/grant_map/ask_grant_place_proof.sv formal/twins/ask_grant_place_proof_check.sv \
+	formal/twins/tb_grant_place.cpp
 FORMAL_CELLS_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
 	rtl/buf/ask_buf_arb.sv rtl/buf/ask_buf_fifo.sv rtl/buf/ask_buf_free.sv rtl/buf/ask_buf_alloc.sv \
 	rtl/buf/ask_buf_reclaim.sv rtl/buf/ask_buf_reader.sv rtl/buf/ask_buf.sv
@@ -24,26 +30,33 @@ formal:
 
 formal-run: $(FORMAL_PROOFS) $(FORMAL_TWINS)
 
-# The terminal count is a package constant, so the map proof reads a copy with four terminals.
-$(FORMAL_PKG): rtl/pkg/ask_pkg.sv
-	mkdir -p $(dir $@)
-	sed -e 's/TERMS_PER_PORT = 128;/TERMS_PER_PORT = 4;/' -e 's/TERM_W = 7;/TERM_W = 2;/' $< >$@.tmp
-	grep -q 'TERMS_PER_PORT = 4;' $@.tmp && grep -q 'TERM_W = 2;' $@.tmp
-	mv $@.tmp $@
-
 # PROOFS
-formal-grant-map: $(FORMAL_PKG)
+formal-grant-map:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_map.sby bmc $(FORMAL_BUILD)/grant_map
+
+formal-grant-map-place:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby bmc $(FORMAL_BUILD)/grant_place
+
+# The bounded placement proof checks something only if a map can end within its depth.
+formal-grant-map-place-cover:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby cover $(FORMAL_BUILD)/grant_place_cover
 
 formal-cells:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby bmc $(FORMAL_BUILD)/cells
 
 # TWINS IN SIMULATION
-$(FORMAL_BUILD)/grant_map_twin/Vtb: formal/twins/tb_grant_map.cpp formal/twins/ask_grant_map_proof_check.sv \
-		formal/grant_map/ask_grant_map_proof.sv $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv
-	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_map_proof \
-		rtl/pkg/ask_pkg.sv $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv formal/grant_map/ask_grant_map_proof.sv \
-		formal/twins/ask_grant_map_proof_check.sv formal/twins/tb_grant_map.cpp
+# Each map twin is built by the simulator and again by plain Verilator.
+$(FORMAL_BUILD)/grant_map_twin/Vtb: $(FORMAL_MAP_TWIN_SRC)
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_map_proof $(FORMAL_MAP_TWIN_SRC)
+
+$(FORMAL_BUILD)/grant_map_twin_verilator/Vtb: $(FORMAL_MAP_TWIN_SRC)
+	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_map_proof $(FORMAL_MAP_TWIN_SRC)
+
+$(FORMAL_BUILD)/grant_place_twin/Vtb: $(FORMAL_PLACE_TWIN_SRC)
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_place_proof $(FORMAL_PLACE_TWIN_SRC)
+
+$(FORMAL_BUILD)/grant_place_twin_verilator/Vtb: $(FORMAL_PLACE_TWIN_SRC)
+	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_place_proof $(FORMAL_PLACE_TWIN_SRC)
 
 $(FORMAL_BUILD)/cells_twin/Vtb: formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
 		formal/cells/ask_cells_proof.sv $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv
@@ -53,6 +66,15 @@ $(FORMAL_BUILD)/cells_twin/Vtb: formal/twins/tb_cells.cpp formal/twins/ask_cells
 
 formal-grant-map-twin: $(FORMAL_BUILD)/grant_map_twin/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=4000000
+
+formal-grant-map-twin-verilator: $(FORMAL_BUILD)/grant_map_twin_verilator/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=2 +cycles=4000000
+
+formal-grant-map-place-twin: $(FORMAL_BUILD)/grant_place_twin/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=4000000
+
+formal-grant-map-place-twin-verilator: $(FORMAL_BUILD)/grant_place_twin_verilator/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=2 +cycles=4000000
 
 formal-cells-twin: $(FORMAL_BUILD)/cells_twin/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=1000000

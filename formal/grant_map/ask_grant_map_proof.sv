@@ -1,13 +1,20 @@
-// Proof harness for the map invariants of the allocation engine at one port.
+// Proof harness for the room of the allocation engine's maps at one port.
 module ask_grant_map_proof
   import ask_pkg::*;
 #(
     parameter int unsigned ALLOCS_PER_PORT = 4,
-    parameter int unsigned WORDS_BITS = BUDGET_W + 1,  // width of the guaranteed words offered
-    parameter int unsigned BIN_BITS = 6,  // frames-left values offered, 2^n of 64
-    parameter int unsigned OVERHEAD_BITS = OVERHEAD_W,  // width of guard, preamble and delimiter offered
+    parameter int unsigned NUM_TERMS = 4,
+    parameter int unsigned MAX_FRAMES_LEFT = 2,
+    parameter int unsigned FRAME_WORDS_FULL = 400,
+    parameter int unsigned FRAME_WORDS_LOW = 100,
+    parameter int unsigned WORDS_BITS = 9,  // width of every word field offered
+    parameter int unsigned WEIGHT_BITS = WEIGHT_W,
+    parameter int unsigned OVERHEAD_BITS = 5,  // width of guard, preamble and delimiter offered
     localparam int unsigned ALLOC_IDX_W = $clog2(ALLOCS_PER_PORT),
-    localparam int unsigned END_W = WORD_POS_W + 1
+    localparam int unsigned TERM_IDX_W = $clog2(NUM_TERMS),
+    localparam int unsigned BIN_W = (MAX_FRAMES_LEFT > 1) ? $clog2(MAX_FRAMES_LEFT) : 1,
+    localparam int unsigned END_W = WORD_POS_W + 2,
+    localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -21,19 +28,22 @@ module ask_grant_map_proof
     input  logic [            6:0] env_quiet_phase,
     input  logic [ WORD_POS_W-1:0] env_quiet_length,
     input  logic                   env_request_active,
-    input  logic [     TERM_W-1:0] env_request_terminal,
+    input  logic [ TERM_IDX_W-1:0] env_request_terminal,
     input  logic                   env_request_report_req,
-    input  logic [            5:0] env_request_bin,
+    input  logic [      BIN_W-1:0] env_request_bin,
+    input  logic [   BUDGET_W-1:0] env_request_poll,
     input  logic [   BUDGET_W-1:0] env_request_budget,
+    input  logic [   BUDGET_W-1:0] env_request_assured_budget,
     input  logic [     BUDGET_W:0] env_request_guaranteed,
-    input  logic [ALLOC_IDX_W-1:0] pick_a,
-    input  logic [ALLOC_IDX_W-1:0] pick_b,
+    input  logic [   BUDGET_W-1:0] env_request_non_assured,
+    input  logic [   BUDGET_W-1:0] env_request_best_effort,
+    input  logic [   WEIGHT_W-1:0] env_request_weight,
+    input  logic [   BUDGET_W-1:0] env_request_maximum,
+    output logic                   proof_pass_start,
     output logic                   proof_map_done,
-    output logic                   proof_pair_seen
+    output logic                   proof_grant_seen,
+    output logic                   proof_extension_seen
 );
-
-  localparam logic [END_W-1:0] FRAME_WORDS_FULL = END_W'(38880);
-  localparam logic [END_W-1:0] FRAME_WORDS_LOW = END_W'(9720);
 
   // ENGINE UNDER PROOF
   cfg_regs_t regs;
@@ -51,6 +61,7 @@ module ask_grant_map_proof
   logic [0:0] dba_csr_clipped;
   logic [FRAME_CYCLE_W-1:0] dba_csr_pass_cycles;
   logic frame_start;
+  logic engine_idle;
 
   always_comb begin
     regs = '0;
@@ -65,11 +76,16 @@ module ask_grant_map_proof
   end
 
   // A frame starts only while the engine is idle, as the frame timer guarantees.
-  assign frame_start = env_frame_start && u_dba.pass_idle;
+  assign engine_idle = u_dba.pass_idle;
+  assign frame_start = env_frame_start && engine_idle;
 
   ask_dba #(
-      .NUM_PORTS      (1),
-      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+      .NUM_PORTS       (1),
+      .ALLOCS_PER_PORT (ALLOCS_PER_PORT),
+      .NUM_TERMS       (NUM_TERMS),
+      .MAX_FRAMES_LEFT (MAX_FRAMES_LEFT),
+      .FRAME_WORDS_FULL(FRAME_WORDS_FULL),
+      .FRAME_WORDS_LOW (FRAME_WORDS_LOW)
   ) u_dba (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -109,88 +125,175 @@ module ask_grant_map_proof
   always_comb begin
     map_dba_request = '0;
     map_dba_request.active = env_request_active;
-    map_dba_request.terminal = env_request_terminal;
+    map_dba_request.terminal = TERM_W'(env_request_terminal);
     map_dba_request.report_req = env_request_report_req;
-    map_dba_request.frames_left = 7'(env_request_bin[BIN_BITS-1:0]) + 7'd1;
-    map_dba_request.budget = env_request_budget;
-    map_dba_request.guaranteed = (BUDGET_W + 1)'(env_request_guaranteed[WORDS_BITS-1:0]);
+    map_dba_request.frames_left = 7'(env_request_bin) + 7'd1;
+    map_dba_request.poll = GRANT_WORDS_W'(env_request_poll[WORDS_BITS-1:0]);
+    map_dba_request.budget = BUDGET_W'(env_request_budget[WORDS_BITS-1:0]);
+    map_dba_request.assured_budget = BUDGET_W'(env_request_assured_budget[WORDS_BITS-1:0]);
+    map_dba_request.guaranteed = (BUDGET_W + 2)'(env_request_guaranteed[WORDS_BITS-1:0]);
+    map_dba_request.non_assured = GRANT_WORDS_W'(env_request_non_assured[WORDS_BITS-1:0]);
+    map_dba_request.best_effort = GRANT_WORDS_W'(env_request_best_effort[WORDS_BITS-1:0]);
+    map_dba_request.weight = WEIGHT_W'(env_request_weight[WEIGHT_BITS-1:0]);
+    map_dba_request.maximum = GRANT_WORDS_W'(env_request_maximum[WORDS_BITS-1:0]);
   end
 
-  // TWO RECORDS OF THE MAP IN HAND
-  map_rec_t record_a_q;
-  map_rec_t record_b_q;
-  logic record_a_seen_q;
-  logic record_b_seen_q;
-  logic take_a;
-  logic take_b;
-
-  assign take_a = dba_tl_write_valid && (dba_tl_write.rec.alloc == ALLOC_W'(pick_a));
-  assign take_b = dba_tl_write_valid && (dba_tl_write.rec.alloc == ALLOC_W'(pick_b));
+  // FRAME OF THE PASS
+  logic rate_low_q;
+  logic [END_W-1:0] frame_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_a_seen_q <= 1'b0;
-      record_b_seen_q <= 1'b0;
-    end else if (dba_tl_done_valid) begin
-      record_a_seen_q <= 1'b0;
-      record_b_seen_q <= 1'b0;
+      rate_low_q <= 1'b0;
+    end else if (frame_start) begin
+      rate_low_q <= env_rate_low;
+    end
+  end
+
+  assign frame_words = rate_low_q ? END_W'(FRAME_WORDS_LOW) : END_W'(FRAME_WORDS_FULL);
+
+  // GRANTS HANDED TO PLACEMENT
+  // The placement unit's inputs, as the engine drives them.
+  logic place_clear;
+  logic place_busy;
+  logic place_scan;
+  logic place_record;
+  logic grant_valid;
+  logic [ALLOC_IDX_W-1:0] grant_alloc;
+  logic [TERM_IDX_W-1:0] grant_terminal;
+  logic [GRANT_WORDS_W-1:0] grant_size;
+  logic grant_extend;
+  logic [GRANT_WORDS_W-1:0] grant_extra;
+  logic [OH_W-1:0] overhead;
+  logic [WORD_POS_W-1:0] quiet_words;
+
+  assign place_clear = u_dba.u_place.dba_place_clear_start;
+  assign place_busy = u_dba.u_place.place_dba_busy;
+  assign place_scan = u_dba.u_place.dba_place_scan_start;
+  assign place_record = u_dba.u_place.dba_place_record_start;
+  assign grant_valid = u_dba.u_place.dba_place_grant_valid_g3;
+  assign grant_alloc = u_dba.u_place.dba_place_grant_alloc_g3;
+  assign grant_terminal = u_dba.u_place.dba_place_grant_terminal_g3[TERM_IDX_W-1:0];
+  assign grant_size = u_dba.u_place.dba_place_grant_size_g3;
+  assign grant_extend = u_dba.u_place.dba_place_grant_extend_g3;
+  assign grant_extra = u_dba.u_place.dba_place_grant_extra_g3;
+  assign overhead = u_dba.u_place.dba_place_overhead;
+  assign quiet_words = u_dba.u_place.dba_place_quiet_words;
+
+  // MAP STEPS AS PLACEMENT SEES THEM
+  typedef enum logic [2:0] {
+    MS_IDLE,
+    MS_CLEAR,
+    MS_GRANTS,
+    MS_SCAN,
+    MS_RECORD
+  } map_step_e;
+
+  map_step_e step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= MS_IDLE;
+    end else if (place_clear) begin
+      step_q <= MS_CLEAR;
     end else begin
-      if (take_a) begin
-        record_a_seen_q <= 1'b1;
-      end
-      if (take_b) begin
-        record_b_seen_q <= 1'b1;
+      unique case (step_q)
+        MS_CLEAR: begin
+          if (!place_busy) begin
+            step_q <= MS_GRANTS;
+          end
+        end
+        MS_GRANTS: begin
+          if (place_scan) begin
+            step_q <= MS_SCAN;
+          end
+        end
+        MS_SCAN: begin
+          if (place_record) begin
+            step_q <= MS_RECORD;
+          end
+        end
+        MS_RECORD: begin
+          if (!place_busy) begin
+            step_q <= MS_IDLE;
+          end
+        end
+        default: begin
+          step_q <= step_q;
+        end
+      endcase
+    end
+  end
+
+  // TALLY OF THE MAP
+  // Words handed to placement plus one overhead for every terminal with
+  // words. The quiet window is added at the compare, because the port's plan
+  // is still the last pass's in the cycle that starts the clear walk. A
+  // window longer than the frame leaves the map empty.
+  logic [ALLOCS_PER_PORT-1:0] written_q;
+  logic [NUM_TERMS-1:0] opened_q;
+  logic [GRANT_WORDS_W-1:0] row_size_q[ALLOCS_PER_PORT];
+  logic [TERM_IDX_W-1:0] row_terminal_q[ALLOCS_PER_PORT];
+  logic [END_W-1:0] tally_q;
+  logic [END_W-1:0] tally_add;
+  logic grant_opens;
+
+  assign grant_opens = grant_valid && (grant_size != '0) && !opened_q[grant_terminal];
+  assign tally_add = (grant_extend ? END_W'(grant_extra) : END_W'(grant_size)) +
+      (grant_opens ? END_W'(overhead) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      opened_q <= '0;
+      tally_q <= '0;
+    end else if (place_clear) begin
+      written_q <= '0;
+      opened_q <= '0;
+      tally_q <= '0;
+    end else if (grant_valid) begin
+      written_q[grant_alloc] <= 1'b1;
+      tally_q <= tally_q + tally_add;
+      if (grant_opens) begin
+        opened_q[grant_terminal] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_a) begin
-      record_a_q <= dba_tl_write.rec;
-    end
-    if (take_b) begin
-      record_b_q <= dba_tl_write.rec;
+    if (grant_valid) begin
+      row_size_q[grant_alloc] <= grant_size;
+      row_terminal_q[grant_alloc] <= grant_terminal;
     end
   end
 
-  // MAP SHAPE FROM THE DONE
-  logic [END_W-1:0] frame_words;
-  logic [END_W-1:0] first_word;
-  logic [END_W-1:0] a_start;
-  logic [END_W-1:0] b_start;
-  logic [END_W-1:0] a_end;
-  logic [END_W-1:0] b_end;
-  logic [END_W-1:0] overhead;
+  // PROPERTIES
+  logic over_room;
+  logic grant_out_of_step;
+  logic grant_twice;
+  logic extension_wrong;
+  logic scan_early;
+  logic scan_busy;
+  logic record_out_of_step;
+  logic clear_out_of_step;
 
-  assign frame_words = dba_tl_done.rate_low ? FRAME_WORDS_LOW : FRAME_WORDS_FULL;
-  assign overhead = END_W'(dba_tl_done.overhead);
-  assign first_word = END_W'(dba_tl_done.quiet_length) + overhead;
-  assign a_start = END_W'(record_a_q.start);
-  assign b_start = END_W'(record_b_q.start);
-  assign a_end = a_start + END_W'(record_a_q.size);
-  assign b_end = b_start + END_W'(record_b_q.size);
+  assign over_room = (step_q != MS_IDLE) && (step_q != MS_CLEAR) && (tally_q != '0) &&
+      (END_W'(quiet_words) + tally_q > frame_words);
+  assign grant_out_of_step = grant_valid && (step_q != MS_GRANTS);
+  assign grant_twice = grant_valid && !grant_extend && written_q[grant_alloc];
+  assign extension_wrong = grant_valid && grant_extend && !(written_q[grant_alloc] &&
+      (row_size_q[grant_alloc] != '0) && (row_terminal_q[grant_alloc] == grant_terminal) &&
+      ((GRANT_WORDS_W + 1)'(grant_size) ==
+       (GRANT_WORDS_W + 1)'(row_size_q[grant_alloc]) + (GRANT_WORDS_W + 1)'(grant_extra)));
+  assign scan_early = place_scan && (step_q == MS_GRANTS) && !(&written_q);
+  assign scan_busy = place_scan && place_busy;
+  assign record_out_of_step = place_record && ((step_q != MS_SCAN) || place_busy);
+  assign clear_out_of_step = place_clear && (step_q != MS_IDLE);
 
-  // PROPERTIES AT THE DONE
-  logic check_a;
-  logic check_pair;
-  logic pair_overlap;
-  logic gap_short_ab;
-  logic gap_short_ba;
-  logic before_quiet_end;
-  logic past_frame_end;
-
-  assign check_a = rst_n && dba_tl_done_valid && record_a_seen_q;
-  assign check_pair = check_a && record_b_seen_q && (pick_a != pick_b);
-  assign pair_overlap = (a_start < b_end) && (b_start < a_end);
-  assign gap_short_ab = record_b_q.burst_first && (record_a_q.terminal != record_b_q.terminal) &&
-      (a_start < b_start) && (b_start < a_end + overhead);
-  assign gap_short_ba = record_a_q.burst_first && (record_a_q.terminal != record_b_q.terminal) &&
-      (b_start < a_start) && (a_start < b_end + overhead);
-  assign before_quiet_end = a_start < first_word;
-  assign past_frame_end = a_end > frame_words;
-
+  assign proof_pass_start = frame_start;
   assign proof_map_done = dba_tl_done_valid;
-  assign proof_pair_seen = check_pair;
+  assign proof_grant_seen = grant_valid && (grant_size != '0);
+  assign proof_extension_seen = grant_valid && grant_extend;
 
 `ifdef FORMAL
   // PROOF SETUP
@@ -204,28 +307,25 @@ module ask_grant_map_proof
     if (!formal_started) begin
       assume (!rst_n);
     end
+    assume (int'(env_request_bin) < MAX_FRAMES_LEFT);
   end
 
-  always_ff @(posedge clk) begin
-    if (formal_started) begin
-      assume (pick_a == $past(pick_a));
-      assume (pick_b == $past(pick_b));
-    end
-  end
-
-  // MAP INVARIANTS
+  // ROOM AND STEPS OF EVERY MAP
   always_comb begin
-    assert (!(check_pair && pair_overlap));
-    assert (!(check_pair && gap_short_ab));
-    assert (!(check_pair && gap_short_ba));
-    assert (!(check_a && before_quiet_end));
-    assert (!(check_a && past_frame_end));
+    assert (!(rst_n && over_room));
+    assert (!(rst_n && grant_out_of_step));
+    assert (!(rst_n && grant_twice));
+    assert (!(rst_n && extension_wrong));
+    assert (!(rst_n && scan_early));
+    assert (!(rst_n && scan_busy));
+    assert (!(rst_n && record_out_of_step));
+    assert (!(rst_n && clear_out_of_step));
   end
 
   // REACHABILITY
   always_comb begin
-    cover (check_pair && (dba_tl_done.kind == MAP_FULL) && (record_a_q.terminal != record_b_q.terminal));
-    cover (check_a && (dba_tl_done.quiet_length != '0) && dba_tl_done.rate_low);
+    cover (rst_n && dba_tl_done_valid && (dba_tl_done.kind == MAP_FULL));
+    cover (rst_n && grant_valid && grant_extend);
   end
 `endif
 

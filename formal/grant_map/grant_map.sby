@@ -4,7 +4,7 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 215
+bmc: depth 190
 prove: mode prove
 multiclock off
 
@@ -13,11 +13,11 @@ bmc: abc bmc3
 prove: abc pdr
 
 [script]
-read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_dba_cut.sv ask_dba_place.sv ask_dba_tally.sv ask_dba_grant.sv ask_dba_divide.sv ask_dba_share.sv ask_dba_fill.sv ask_dba.sv ask_grant_map_proof.sv --top ask_grant_map_proof -G ALLOCS_PER_PORT=4
+read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_dba_cut.sv ask_dba_place.sv ask_dba_tally.sv ask_dba_grant.sv ask_dba_divide.sv ask_dba_share.sv ask_dba_fill.sv ask_dba.sv ask_grant_map_proof.sv --top ask_grant_map_proof
 prep -top ask_grant_map_proof
 
 [files]
-build/formal/pkg/ask_pkg.sv
+rtl/pkg/ask_pkg.sv
 rtl/ram/ask_ram_1p.sv
 rtl/ram/ask_ram_2p.sv
 rtl/ram/macros/fakeram7_256x32.sv

@@ -1,37 +1,40 @@
-// Concurrent twins of the map invariants, bound to the map proof harness.
+// Concurrent twins of the room and step properties, bound to the map proof harness.
 module ask_grant_map_proof_check (
     input logic clk,
     input logic rst_n,
-    input logic check_a,
-    input logic check_pair,
-    input logic pair_overlap,
-    input logic gap_short_ab,
-    input logic gap_short_ba,
-    input logic before_quiet_end,
-    input logic past_frame_end
+    input logic over_room,
+    input logic grant_out_of_step,
+    input logic grant_twice,
+    input logic extension_wrong,
+    input logic scan_early,
+    input logic scan_busy,
+    input logic record_out_of_step,
+    input logic clear_out_of_step
 );
 
-  // NO OVERLAP
-  assert property (@(posedge clk) disable iff (!rst_n) check_pair |-> !pair_overlap);
+  // ROOM
+  assert property (@(posedge clk) disable iff (!rst_n) !over_room);
 
-  // OVERHEAD AHEAD OF EVERY BURST
-  assert property (@(posedge clk) disable iff (!rst_n) check_pair |-> !gap_short_ab);
-  assert property (@(posedge clk) disable iff (!rst_n) check_pair |-> !gap_short_ba);
-  assert property (@(posedge clk) disable iff (!rst_n) check_a |-> !before_quiet_end);
-
-  // INSIDE THE FRAME
-  assert property (@(posedge clk) disable iff (!rst_n) check_a |-> !past_frame_end);
+  // STEPS SEEN BY PLACEMENT
+  assert property (@(posedge clk) disable iff (!rst_n) !grant_out_of_step);
+  assert property (@(posedge clk) disable iff (!rst_n) !grant_twice);
+  assert property (@(posedge clk) disable iff (!rst_n) !extension_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !scan_early);
+  assert property (@(posedge clk) disable iff (!rst_n) !scan_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) !record_out_of_step);
+  assert property (@(posedge clk) disable iff (!rst_n) !clear_out_of_step);
 
 endmodule
 
 bind ask_grant_map_proof ask_grant_map_proof_check u_ask_grant_map_proof_check (
     .clk(clk),
     .rst_n(rst_n),
-    .check_a(check_a),
-    .check_pair(check_pair),
-    .pair_overlap(pair_overlap),
-    .gap_short_ab(gap_short_ab),
-    .gap_short_ba(gap_short_ba),
-    .before_quiet_end(before_quiet_end),
-    .past_frame_end(past_frame_end)
+    .over_room(over_room),
+    .grant_out_of_step(grant_out_of_step),
+    .grant_twice(grant_twice),
+    .extension_wrong(extension_wrong),
+    .scan_early(scan_early),
+    .scan_busy(scan_busy),
+    .record_out_of_step(record_out_of_step),
+    .clear_out_of_step(clear_out_of_step)
 );
