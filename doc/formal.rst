@@ -8,36 +8,106 @@ window) and cell conservation in the buffer (a cell is never handed out twice,
 never returned twice or early, and always returned once its frame is given
 up). Each proof has a harness of its own in ``formal/``. It instantiates the
 unit at small parameters, drives it from a constructive stand-in of its
-neighbours, tracks one or two symbolic items and holds the properties as
+neighbours, tracks one or two symbolic items or a tally, and holds the properties as
 one-expression immediate assertions, because the synthesis front end takes
 nothing else. The same properties are written again as concurrent SVA in a
-checker bound to each harness (``formal/twins``) and run in the simulator.
+checker bound to each harness (``formal/twins``) and run in the simulator,
+and the map twins run in Verilator as well.
 
-``make formal`` runs both proofs and both twin simulations in parallel and
+``make formal`` runs every proof and twin simulation in parallel and
 prints ``formal: N passed, N failed``. It fails on any failed, undecided or
 timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``). Results, logs and run times go
-to ``build/formal/results``. Both ``.sby`` files also hold a ``prove`` task
+to ``build/formal/results``. Every ``.sby`` file also holds a ``prove`` task
 (PDR) for an unbounded attempt, which ``make formal`` does not run.
 
 Map invariants
 --------------
 
-The harness ``ask_grant_map_proof`` runs ``ask_dba`` with one port and four
-allocation IDs. A stand-in mapper answers every sweep exactly four cycles
-later with free guaranteed requests, except that ``frames_left`` is kept in 1
-to 64. Its poll, assured budget, non-assured and best-effort requests, weight
-and maximum are zero, so the proof covers the guaranteed step, the fallback
-map and a full map that the fill can only extend, not the weighted classes. The
-port registers, the frame number and the frame start are free inputs, and a
-frame start is offered only while the engine is idle. Reset is free after the
-first cycle. The harness can narrow the offered words, frames-left values and
-overhead fields by parameter, but the proof uses the full ranges.
+The map invariant is proved in two parts that meet at the inputs of the
+placement unit ``ask_dba_place``. The room part runs the whole engine and
+asserts that the grants it hands to placement arrive in the right order and
+that their tally fits the frame less its quiet window. The placement part
+runs ``ask_dba_place`` alone, offers it any grants in that order whose tally
+fits, and asserts the map invariants on the records it writes. The placement
+part assumes only what the room part asserts. Both sets of assertions also
+run as concurrent twins in the simulator and in Verilator, which is where the
+room part's assertions are checked while its proof is undecided.
+
+Both parts are built at small sizes through the engine's parameters
+(``NUM_TERMS``, ``MAX_FRAMES_LEFT``, ``FRAME_WORDS_FULL`` and
+``FRAME_WORDS_LOW``, whose defaults are the full build's values), so no copy
+of the package is needed.
+
+Room of the maps
+~~~~~~~~~~~~~~~~
+
+The harness ``ask_grant_map_proof`` runs ``ask_dba`` with one port, four
+allocation IDs, four terminals, ``frames_left`` from 1 to 2 and frames of 400
+and 100 words. A stand-in mapper answers every sweep exactly four cycles
+later with free requests in every class.
+
+=============================== ================================================
+input                           range offered
+=============================== ================================================
+active, terminal, report flag   terminal below 4
+``frames_left``                 1 or 2
+poll, fixed and assured budgets up to 511 words each
+``G``, ``N``, ``B``, maximum    up to 511 words each
+weight                          0 to 255
+guard, preamble, delimiter      up to 31 words each
+quiet window and its period     free
+rate, frame number              free, frame start only while the engine is idle
+reset                           free after the first cycle
+=============================== ================================================
+
+No class is held at zero, so the cut, the non-assured and best-effort steps
+with their weighted rounds and last sweeps, the release of unused
+reservations, the fill, the extension of the last open grant and both maps are
+all open to the solver. The twin run counts the grants and extensions it
+reaches and fails without them. The harness follows the grants on the
+placement unit's ports as ``ask_dba`` drives them. It sums, per map, the words
+handed over and one overhead for every terminal that gets words, and asserts:
+
+=============================== ================================================
+property                        violated when
+=============================== ================================================
+room                            the map has words and the quiet window plus
+                                the tally passes the frame's words
+grant in its step               a grant comes outside the grant step of a map
+every ID once                   an ID gets a second grant that is not an
+                                extension
+extension                       an extension names an ID without words, another
+                                terminal, or a size other than the old plus
+                                the extra words
+scan after every ID             the terminal scan starts before every ID has
+                                its grant
+no start while busy             the scan or the record sweep starts while
+                                placement is busy, or a clear walk starts
+                                inside a map
+=============================== ================================================
+
+The twin runs of this harness drew a longest pass of 187 and 188 cycles from
+the frame start to the last map done, with two divides in one class, so a
+bounded check from reset must reach depth 190 to cover a full pass.
+``formal-grant-map`` runs BMC (abc bmc3) to that depth. It is undecided (see
+Known issues).
+
+Placement
+~~~~~~~~~
+
+The harness ``ask_grant_place_proof`` runs ``ask_dba_place`` with one port.
+Its stand-in keeps the engine's order: a clear walk, one grant for every ID in
+any order with gaps, extensions of IDs that hold words, the terminal scan and
+the record sweep. It drops any offer that breaks this order or whose tally
+would not fit the frame less its quiet window, which are exactly the room
+part's assertions. The map kind, overhead, quiet window and frame words are
+free and held for the map, as are the grant sizes, terminals, report flags and
+extra words. The grant store, totals and cursors start with any contents.
 
 Two IDs are picked by free inputs that hold their value (``pick_a``,
 ``pick_b``). Their records are captured from ``dba_tl_write`` and checked when
-the map's ``dba_tl_done`` arrives, using the done's rate, quiet length and
-overhead:
+the record sweep has ended:
 
 ============================== =======================================================
 property                       violated when
@@ -47,20 +117,20 @@ overhead ahead of a burst      a record starts a burst less than ``overhead`` wo
                                after the end of a record of another terminal (both
                                orders)
 after the quiet window         a record starts before ``quiet_length + overhead``
-inside the frame               a record ends after word 38,880 (9,720 at the low rate)
+inside the frame               a record ends after the frame's words
+record of the grant            the record's size or terminal is not the ID's grant
+every grant its record         an ID with words has no record
 ============================== =======================================================
 
-The terminal count is a package constant (128) rather than a parameter, and
-the terminal scan and clear walk take one cycle per terminal. The proof
-therefore reads a copy of the package made in the build folder with
-``TERMS_PER_PORT = 4`` and ``TERM_W = 2``. The RTL files themselves are read
-unchanged. With four terminals the fallback map of the first pass is done
-about 170 cycles after reset and the full map about 35 cycles later, so the
-BMC depth is 215. We measured those cycles by simulating the harness with
-random inputs. With the engine's earlier, fixed-class pass the maps were done
-by cycle 125 and the depth was 130. At depth 130 the current engine completes
-no map, and that bound passes in 84 s without checking anything, which is why
-the depth was raised.
+``formal-grant-map-place`` runs BMC (smtbmc with yices) at two IDs, two
+terminals, grants and extra words up to 3, overhead up to 1 and frames up to
+15 words. The first record sweep can end at step 22, and the ``cover`` task
+(``formal-grant-map-place-cover``) reaches the checks there with both records
+in hand, so depth 23 covers one full map. Each further step costs several
+times the one before it, and a run to depth 26 was still in step 23 after
+about three minutes. The twin runs use four IDs, four terminals and the full
+widths. With the overhead between bursts left out of a copy of
+``ask_dba_place``, the proof fails at step 22 in 29 s.
 
 Cell conservation
 -----------------
@@ -102,45 +172,61 @@ shipped sizes are not affected. We use 8 cells, the smallest size that works.
 Results
 -------
 
-=========================== ======================================= ======================= ========
-check                       method and size                         result                  run time
-=========================== ======================================= ======================= ========
-``formal-grant-map``        BMC (abc bmc3) to depth 215, 4 IDs,     undecided, time-out     480 s
-                            4 terminals                             after step 170
-``formal-cells``            BMC (abc bmc3) to depth 20, 8 cells     pass                    120 s
-``formal-grant-map-twin``   simulation, 4 IDs, 128 terminals,       pass, 10,439 maps,      2 s
-                            4,000,000 cycles                        3,778 pairs checked
-``formal-cells-twin``       simulation, 8 cells, 1,000,000 cycles   pass, 22,015 handouts   11 s
-                                                                    of the picked cell
-=========================== ======================================= ======================= ========
+========================================== ======================================== ============================== ========
+check                                      method and size                          result                         run time
+========================================== ======================================== ============================== ========
+``formal-grant-map``                       BMC (abc bmc3) to depth 190, whole       undecided, time-out after step 480 s
+                                           engine, 4 IDs, 4 terminals, every class  24
+``formal-grant-map-place``                 BMC (smtbmc, yices) to depth 23,         pass                           67 s
+                                           placement, 2 IDs, 2 terminals
+``formal-grant-map-place-cover``           cover to depth 23, same size             pass, every check reached at   19 s
+                                                                                    step 22
+``formal-cells``                           BMC (abc bmc3) to depth 20, 8 cells      pass                           120 s
+``formal-grant-map-twin``                  simulator, whole engine, 4 IDs, 4        pass, 61,717 maps, 129,983     10 s
+                                           terminals, 4,000,000 cycles              grants, 529 extensions
+``formal-grant-map-twin-verilator``        Verilator, same, another seed            pass, 61,652 maps, 130,517     13 s
+                                                                                    grants, 507 extensions
+``formal-grant-map-place-twin``            simulator, placement, 4 IDs, 4           pass, 67,701 maps, 25,092      4 s
+                                           terminals, 4,000,000 cycles              pairs checked
+``formal-grant-map-place-twin-verilator``  Verilator, same, another seed            pass, 67,814 maps, 25,220      5 s
+                                                                                    pairs checked
+``formal-cells-twin``                      simulation, 8 cells, 1,000,000 cycles    pass, 22,015 handouts of the   11 s
+                                                                                    picked cell
+========================================== ======================================== ============================== ========
 
-``make formal`` takes 8 minutes on 8 cores, set by the time limit of the map
-proof. The twin builds take under a minute each.
+``make formal`` took 8.5 minutes with ``JOBS=2``, set by the time limit of
+the room proof. The run times of the map proofs are from that run, those of
+the map twins were taken alone, and the cell rows are from their own runs.
+The twin builds take under a minute each.
 
-The twin simulations also bind the units' own checkers (``ask_dba_check`` and
-``ask_buf_check``), and both pass. They draw a new pick at every reset, which
-comes every 20,000 cycles (map) or 5,000 cycles (cells).
+The engine's twin runs also bind its own checker (``ask_dba_check``), and the
+cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
+20,000 cycles, and the placement and cell twins draw a new pick at every
+reset, which comes every 5,000 cycles.
 
 Known issues
 ------------
 
-- The map proof does not finish. With the current engine BMC reaches step
-  170 in about two minutes, and step 171, the first in which a map can be
-  done, does not finish within the time limit. With the earlier fixed-class
-  engine it stopped the same way after step 104. The same wall was hit in runs of ten minutes and more with two
-  IDs, with guaranteed words cut to 6 or 10 bits, with frames-left cut to two
-  values and with the overhead fields cut to one or two bits (the harness
-  parameters ``ALLOCS_PER_PORT``, ``WORDS_BITS``, ``BIN_BITS`` and
-  ``OVERHEAD_BITS``). The solver has to show that the grants, summed by
-  terminal in record order, fit the room that the cut computed from sums by
-  frames-left, which is hard for a bit-level solver. With the overhead tied
-  to 15 words, no quiet window, the full rate, two IDs and 6-bit grants, BMC
-  did reach depth 115 in about six minutes, but grants that small never reach
-  the frame end, so that run says nothing about the last property. The
-  word-level solvers (yices and bitwuzla through smtbmc) were slower, and PDR
-  (task ``prove``) ran for 20 minutes without a result. The proof stays in
-  and fails until lemmas (for example the terminal totals against the scan's
-  final burst start) split the arithmetic.
+- The room part of the map proof (``formal-grant-map``) does not finish. BMC
+  of the whole engine stops near step 25, where the first guaranteed grant
+  can reach placement, far short of the 190 steps of a full pass. There the
+  solver must show that grants summed in sweep order, with one overhead for
+  every terminal, stay within the room that the cut computed from sums by
+  ``frames_left``. Runs with two IDs and two terminals, with 4-bit words and
+  frames of 40 and 10 words, and with smtbmc and yices stopped at steps 22 to
+  25 and made no progress for one to three minutes before they were ended.
+  The engine's steps after the cut, including the weighted rounds, the fill
+  and the extension, are therefore covered by the twin runs only. A decided proof needs the room split
+  further, for example into lemmas that tie the placement tally to the cut's
+  room and to the fill's words left, each proved by induction.
+- The placement part is bounded at one map of the smallest useful size. The
+  same reordered sums make it slow: grants are added to terminal totals in
+  arrival order, and records are laid out in index order. At four IDs and
+  four terminals, or with grants wider than 2 bits, neither abc bmc3 nor
+  yices (nor bitwuzla at full width) finished the first step at which a map
+  can end (step 22 at two IDs, about 28 at four) within one to three
+  minutes. PDR at two IDs, two terminals and 4-bit grants ran for a minute
+  and a half without a result.
 - The cell proof is bounded at depth 20, because each further step about
   doubles the solver time (depth 21 would take about five minutes). A cell
   can be handed out, given up, returned and handed out again within 17 cycles

@@ -97,6 +97,24 @@ port                                                dir   use
 ``dba_csr_pass_cycles``                             out   frame cycle of the last full done
 =================================================== ===== ==================================================
 
+Parameters
+----------
+
+==================== ======= ======================================================
+parameter            default use
+==================== ======= ======================================================
+``NUM_PORTS``        4       ports served in one pass
+``ALLOCS_PER_PORT``  512     allocation IDs of each port, a power of two
+``NUM_TERMS``        128     terminals of each port, a power of two
+``MAX_FRAMES_LEFT``  64      highest ``frames_left``, and half the parts of the cut
+``FRAME_WORDS_FULL`` 38,880  frame words at 9.95328 Gb/s
+``FRAME_WORDS_LOW``  9,720   frame words at 2.48832 Gb/s
+==================== ======= ======================================================
+
+The build uses the defaults of the last four, and only the map proof sets
+them smaller, so that a whole pass at its size takes under 200 cycles. A
+terminal number must be below ``NUM_TERMS``.
+
 Modules
 -------
 
