@@ -221,10 +221,11 @@ Known issues
   room and to the fill's words left, each proved by induction.
 - The placement part is bounded at one map of the smallest useful size. The
   same reordered sums make it slow: grants are added to terminal totals in
-  arrival order, and records are laid out in index order. At four IDs and
-  four terminals, or with grants wider than 2 bits, neither abc bmc3 nor
-  yices (nor bitwuzla at full width) finished the first step at which a map
-  can end (step 22 at two IDs, about 28 at four) within one to three
+  arrival order, and records are laid out in index order. With grants wider
+  than 2 bits neither abc bmc3 nor yices (nor bitwuzla at full width)
+  finished step 22, the first at which a map can end at two IDs, within one
+  to three minutes. At four IDs and four terminals with 2-bit grants, yices
+  did not finish step 28, the first such step at that size, within ten
   minutes. PDR at two IDs, two terminals and 4-bit grants ran for a minute
   and a half without a result.
 - The cell proof is bounded at depth 20, because each further step about
