@@ -2,6 +2,8 @@
 module ask_dba_cut
   import ask_pkg::*;
 #(
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,
+    parameter int unsigned MAX_FRAMES_LEFT = 64,
     localparam int unsigned FL_IDX_W = 6,
     localparam int unsigned SUM_W = 17,
     localparam int unsigned CAP_W = 19,
@@ -25,10 +27,10 @@ module ask_dba_cut
     output logic cut_dba_assured,  // cut falls in the assured parts
     output logic [SUM_W-1:0] cut_dba_left,
     output logic signed [CAP_W-1:0] cut_dba_room,
-    output logic [TERMS_PER_PORT-1:0] cut_dba_open  // first part before the cut
+    output logic [NUM_TERMS-1:0] cut_dba_open  // first part before the cut
 );
 
-  localparam int unsigned NUM_BINS = 2 ** FL_IDX_W;
+  localparam int unsigned NUM_BINS = MAX_FRAMES_LEFT;
   localparam int unsigned PART_W = FL_IDX_W + 1;
   localparam int unsigned NUM_PARTS = 2 * NUM_BINS;
   localparam logic [SUM_W-1:0] SUM_MAX = '1;
@@ -75,8 +77,8 @@ module ask_dba_cut
   // a compare of its own, and each part counts the terminals whose first
   // part it is. A terminal moving to an earlier part leaves the count of its
   // old one a cycle later.
-  logic [TERMS_PER_PORT-1:0] term_seen_q;
-  logic [PART_W-1:0] term_part_q[TERMS_PER_PORT];
+  logic [NUM_TERMS-1:0] term_seen_q;
+  logic [PART_W-1:0] term_part_q[NUM_TERMS];
   logic [COUNT_W-1:0] part_count_q[NUM_PARTS];
   logic add_words;
   logic [PART_W-1:0] add_part;
@@ -104,7 +106,7 @@ module ask_dba_cut
     end
   end
 
-  for (genvar t = 0; t < TERMS_PER_PORT; t++) begin : g_term
+  for (genvar t = 0; t < NUM_TERMS; t++) begin : g_term
     logic lower;
 
     assign lower = add_words && (dba_cut_add_terminal_s2 == TERM_W'(t)) &&
@@ -272,7 +274,7 @@ module ask_dba_cut
     if (!rst_n) begin
       cut_dba_open <= '0;
     end else if (!cut_dba_busy) begin
-      for (int t = 0; t < TERMS_PER_PORT; t++) begin
+      for (int t = 0; t < NUM_TERMS; t++) begin
         cut_dba_open[t] <= term_seen_q[t] && (term_part_q[t] < cut_part);
       end
     end

@@ -3,11 +3,11 @@ module ask_dba_grant
   import ask_pkg::*;
 #(
     parameter int unsigned ALLOCS_PER_PORT = 512,
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,
     localparam int unsigned ALLOC_IDX_W = $clog2(ALLOCS_PER_PORT),
     localparam int unsigned FL_IDX_W = 6,
     localparam int unsigned SUM_W = 17,
-    localparam int unsigned OH_W = OVERHEAD_W + 2,
-    localparam int unsigned TERMS = TERMS_PER_PORT
+    localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -20,7 +20,7 @@ module ask_dba_grant
     input  logic                              dba_grant_assured,
     input  logic          [        SUM_W-1:0] dba_grant_left,
     input  logic          [         OH_W-1:0] dba_grant_overhead,
-    input  logic          [        TERMS-1:0] dba_grant_open,
+    input  logic          [    NUM_TERMS-1:0] dba_grant_open,
     output logic                              grant_dba_read_valid,
     output logic          [  ALLOC_IDX_W-1:0] grant_dba_read_alloc,
     input  logic          [       TERM_W-1:0] dba_grant_terminal_g1,
@@ -125,7 +125,7 @@ module ask_dba_grant
   // left. A cut in the assured parts adds the first part whole.
   localparam int unsigned DIFF_W = SUM_W + 2;
   logic [SUM_W-1:0] grant_left_q;
-  logic [TERMS-1:0] grant_opened_q;
+  logic [NUM_TERMS-1:0] grant_opened_q;
   logic [SUM_W-1:0] grant_part_g2;
   logic grant_open_read_g2;
   logic grant_opened_last_q;

@@ -3,6 +3,7 @@ module ask_dba_tally
   import ask_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 4,
+    parameter int unsigned NUM_TERMS = TERMS_PER_PORT,
     localparam int unsigned TALLY_W = 17,
     localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
@@ -47,9 +48,9 @@ module ask_dba_tally
   // This stays right when a terminal shows its g after its N. The sets are
   // formed from the guaranteed sweep, so a terminal whose guaranteed words
   // were all cut is reserved in its class.
-  logic [TERMS_PER_PORT-1:0] seen_g_q;
-  logic [TERMS_PER_PORT-1:0] seen_gn_q;
-  logic [TERMS_PER_PORT-1:0] seen_gnb_q;
+  logic [NUM_TERMS-1:0] seen_g_q;
+  logic [NUM_TERMS-1:0] seen_gn_q;
+  logic [NUM_TERMS-1:0] seen_gnb_q;
   logic [TALLY_W-1:0] reserve_g_q;
   logic [TALLY_W-1:0] reserve_gn_q;
   logic [TALLY_W-1:0] reserve_gnb_q;
