@@ -9,9 +9,14 @@ FORMAL_TWINS := formal-grant-map-twin formal-cells-twin
 FORMAL_MAP_RTL := rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_cut.sv \
 	rtl/dba/ask_dba_place.sv rtl/dba/ask_dba_tally.sv rtl/dba/ask_dba_grant.sv \
 	rtl/dba/ask_dba_divide.sv rtl/dba/ask_dba_share.sv rtl/dba/ask_dba_fill.sv rtl/dba/ask_dba.sv
-FORMAL_CELLS_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
+FORMAL_CELLS_PKG := build/formal/cells_pkg/ask_pkg.sv
+FORMAL_CELLS_RTL := rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
 	rtl/buf/ask_buf_arb.sv rtl/buf/ask_buf_fifo.sv rtl/buf/ask_buf_free.sv rtl/buf/ask_buf_alloc.sv \
-	rtl/buf/ask_buf_reclaim.sv rtl/buf/ask_buf_reader.sv rtl/buf/ask_buf.sv
+	rtl/buf/ask_buf_reclaim.sv rtl/buf/ask_buf_reader.sv rtl/buf/ask_buf.sv rtl/qm/ask_qm_list.sv
+FORMAL_CELLS_VERILATOR := verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+	-O2 -Wno-fatal
+FORMAL_PROOFS += formal-cells-bmc formal-cells-cover
+FORMAL_TWINS += formal-cells-twin-verilator
 
 .PHONY: formal formal-run $(FORMAL_PROOFS) $(FORMAL_TWINS)
 
@@ -31,12 +36,29 @@ $(FORMAL_PKG): rtl/pkg/ask_pkg.sv
 	grep -q 'TERMS_PER_PORT = 4;' $@.tmp && grep -q 'TERM_W = 2;' $@.tmp
 	mv $@.tmp $@
 
+# Cell indices, counts, lengths and queue numbers are package constants, so the cell proof reads a
+# copy cut down to four cells and two queues.
+$(FORMAL_CELLS_PKG): rtl/pkg/ask_pkg.sv
+	mkdir -p $(dir $@)
+	sed -e 's/CELL_W = 13;/CELL_W = 2;/' -e 's/CELL_COUNT_W = 8;/CELL_COUNT_W = 3;/' \
+		-e 's/LEN_W = 14;/LEN_W = 10;/' -e 's/NUM_QUEUES = 256;/NUM_QUEUES = 2;/' \
+		-e 's/QUEUE_W = 8;/QUEUE_W = 1;/' $< >$@.tmp
+	test $$(grep -c -e 'CELL_W = 2;' -e 'CELL_COUNT_W = 3;' -e 'LEN_W = 10;' \
+		-e 'NUM_QUEUES = 2;' -e 'QUEUE_W = 1;' $@.tmp) -eq 5
+	mv $@.tmp $@
+
 # PROOFS
 formal-grant-map: $(FORMAL_PKG)
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_map.sby bmc $(FORMAL_BUILD)/grant_map
 
-formal-cells:
-	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby bmc $(FORMAL_BUILD)/cells
+formal-cells: $(FORMAL_CELLS_PKG)
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby prove $(FORMAL_BUILD)/cells
+
+formal-cells-bmc: $(FORMAL_CELLS_PKG)
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby bmc $(FORMAL_BUILD)/cells_bmc
+
+formal-cells-cover: $(FORMAL_CELLS_PKG)
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby cover $(FORMAL_BUILD)/cells_cover
 
 # TWINS IN SIMULATION
 $(FORMAL_BUILD)/grant_map_twin/Vtb: formal/twins/tb_grant_map.cpp formal/twins/ask_grant_map_proof_check.sv \
@@ -45,14 +67,24 @@ $(FORMAL_BUILD)/grant_map_twin/Vtb: formal/twins/tb_grant_map.cpp formal/twins/a
 		rtl/pkg/ask_pkg.sv $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv formal/grant_map/ask_grant_map_proof.sv \
 		formal/twins/ask_grant_map_proof_check.sv formal/twins/tb_grant_map.cpp
 
-$(FORMAL_BUILD)/cells_twin/Vtb: formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
-		formal/cells/ask_cells_proof.sv $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv
+FORMAL_CELLS_TWIN_SRC := formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
+	formal/cells/ask_cells_proof.sv $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv
+FORMAL_CELLS_TWIN_FILES := $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv \
+	formal/cells/ask_cells_proof.sv formal/twins/ask_cells_proof_check.sv formal/twins/tb_cells.cpp
+
+$(FORMAL_BUILD)/cells_twin/Vtb: $(FORMAL_CELLS_TWIN_SRC)
 	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_cells_proof \
-		$(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv formal/cells/ask_cells_proof.sv \
-		formal/twins/ask_cells_proof_check.sv formal/twins/tb_cells.cpp
+		$(FORMAL_CELLS_TWIN_FILES)
+
+$(FORMAL_BUILD)/cells_twin_verilator/Vtb: $(FORMAL_CELLS_TWIN_SRC)
+	$(FORMAL_CELLS_VERILATOR) -Mdir $(dir $@) -o Vtb --top-module ask_cells_proof \
+		$(FORMAL_CELLS_TWIN_FILES)
 
 formal-grant-map-twin: $(FORMAL_BUILD)/grant_map_twin/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=4000000
 
 formal-cells-twin: $(FORMAL_BUILD)/cells_twin/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=1000000
+
+formal-cells-twin-verilator: $(FORMAL_BUILD)/cells_twin_verilator/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=2 +cycles=1000000

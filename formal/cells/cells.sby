@@ -1,23 +1,27 @@
 [tasks]
-bmc
 prove
+bmc
+cover
 
 [options]
+prove: mode prove
 bmc: mode bmc
 bmc: depth 20
-prove: mode prove
+cover: mode cover
+cover: depth 40
 multiclock off
 
 [engines]
-bmc: abc bmc3
 prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_buf_arb.sv ask_buf_fifo.sv ask_buf_free.sv ask_buf_alloc.sv ask_buf_reclaim.sv ask_buf_reader.sv ask_buf.sv ask_cells_proof.sv --top ask_cells_proof -G NUM_CELLS=8
+read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_buf_arb.sv ask_buf_fifo.sv ask_buf_free.sv ask_buf_alloc.sv ask_buf_reclaim.sv ask_buf_reader.sv ask_buf.sv ask_qm_list.sv ask_cells_proof.sv --top ask_cells_proof
 prep -top ask_cells_proof
 
 [files]
-rtl/pkg/ask_pkg.sv
+build/formal/cells_pkg/ask_pkg.sv
 rtl/ram/ask_ram_1p.sv
 rtl/ram/ask_ram_2p.sv
 rtl/ram/macros/fakeram7_256x32.sv
@@ -31,4 +35,5 @@ rtl/buf/ask_buf_alloc.sv
 rtl/buf/ask_buf_reclaim.sv
 rtl/buf/ask_buf_reader.sv
 rtl/buf/ask_buf.sv
+rtl/qm/ask_qm_list.sv
 formal/cells/ask_cells_proof.sv

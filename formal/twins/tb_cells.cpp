@@ -11,7 +11,7 @@
 
 namespace {
 
-constexpr int NUM_CELLS = 8;
+constexpr int NUM_CELLS = 4;
 constexpr uint64_t RESET_EVERY = 5000;  // new picked cell
 
 struct Bench {
@@ -43,8 +43,11 @@ struct Bench {
     dut->env_row_index = draw(4);
     dut->env_close_good = draw(4) == 0;
     dut->env_close_bad = draw(8) == 0;
-    dut->env_drop = draw(4) == 0;
-    dut->env_send = draw(4) < static_cast<uint64_t>(mood == 0 ? 1 : 3);
+    dut->env_decide = draw(2);
+    dut->env_admit = draw(5) != 0;
+    dut->env_queue = draw(2);
+    dut->env_pop = draw(4) < static_cast<uint64_t>(mood == 0 ? 1 : 3);
+    dut->env_pop_queue = draw(2);
     dut->env_tail_bytes = draw(128);
     dut->env_row_ready = draw(2);
   }
@@ -66,6 +69,10 @@ int main(int argc, char** argv) {
   uint64_t handouts = 0;
   uint64_t returns = 0;
   uint64_t releases = 0;
+  uint64_t pops = 0;
+  uint64_t released_at = 0;
+  uint64_t longest_return = 0;
+  bool released = false;
   int mood = 0;
   for (uint64_t cycle = 0; cycle < cycles; cycle++) {
     bool in_reset = (cycle % RESET_EVERY) < 4;
@@ -78,15 +85,28 @@ int main(int argc, char** argv) {
       handouts += bench.dut->proof_handout;
       returns += bench.dut->proof_return;
       releases += bench.dut->proof_release;
+      pops += bench.dut->proof_pop_pick;
+      if (bench.dut->proof_release && !released) {
+        released = true;
+        released_at = cycle;
+      }
+      if (bench.dut->proof_return && released) {
+        released = false;
+        if (cycle - released_at > longest_return) longest_return = cycle - released_at;
+      }
+    } else {
+      released = false;
     }
     bench.step();
     if (bench.context->gotFinish()) break;
   }
   bench.dut->final();
-  std::printf("picked cell handed out %llu, given up %llu, returned %llu\n",
+  std::printf("picked cell handed out %llu, given up %llu, returned %llu, popped with its frame %llu\n",
               static_cast<unsigned long long>(handouts), static_cast<unsigned long long>(releases),
-              static_cast<unsigned long long>(returns));
-  if (handouts == 0 || returns == 0) {
+              static_cast<unsigned long long>(returns), static_cast<unsigned long long>(pops));
+  std::printf("longest wait from release to return %llu cycles\n",
+              static_cast<unsigned long long>(longest_return));
+  if (handouts == 0 || returns == 0 || pops == 0) {
     std::printf("FAIL the picked cell never went round\n");
     return 1;
   }
