@@ -91,9 +91,10 @@ Plan review
      - A descriptor in the decision path is an owner.
      - ``unit-buf-traffic`` (ownership model over all owners),
        ``top-truncation`` and ``top-errors`` (every cell back on the free
-       lists), ``formal-cells`` (bounded at depth 20, the buffer with the
-       queue manager and decision path as stand-ins) and its twin
-       ``formal-cells-twin``
+       lists), ``formal-cells-bmc`` (bounded at depth 20, the buffer and
+       the queue manager's frame lists, with the decision path as a
+       stand-in; the unbounded ``formal-cells`` is undecided) and its twins
+       ``formal-cells-twin`` and ``formal-cells-twin-verilator``
    * - R9
      - Counters did not fit the 16-bit address space.
      - low

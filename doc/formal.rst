@@ -13,12 +13,13 @@ one-expression immediate assertions, because the synthesis front end takes
 nothing else. The same properties are written again as concurrent SVA in a
 checker bound to each harness (``formal/twins``) and run in the simulator.
 
-``make formal`` runs both proofs and both twin simulations in parallel and
+``make formal`` runs every proof and twin simulation in parallel and
 prints ``formal: N passed, N failed``. It fails on any failed, undecided or
 timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``). Results, logs and run times go
 to ``build/formal/results``. Both ``.sby`` files also hold a ``prove`` task
-(PDR) for an unbounded attempt, which ``make formal`` does not run.
+(PDR) for an unbounded attempt. ``make formal`` runs the cell proof's, not the
+map proof's.
 
 Map invariants
 --------------
@@ -65,57 +66,131 @@ the depth was raised.
 Cell conservation
 -----------------
 
-The harness ``ask_cells_proof`` runs ``ask_buf`` with one port and 8 cells.
-The ingress stand-in builds one frame of up to three cells at a time, linking
-each cell to the one before, writes rows only into the newest cell at most
-once per eight cycles, and closes a frame only with no request or row write in
-flight. A bad frame is reclaimed by the ingress. A good frame waits in a
-two-entry queue and is then either reclaimed by the queue manager stand-in or
-read, with a length that ends anywhere in its last cell. Reclaim pulses of one
-source are at least four cycles apart and are not sent into a full queue. The
-scheduler holds a row back for at most one cycle in two.
+The harness ``ask_cells_proof`` runs ``ask_buf`` with one port and four cells
+beside the queue manager's frame lists (``ask_qm_list``) with two queues.
+Everything that holds a cell between its handout and its return is real RTL:
+allocation, both free lists with their prefetch queues, the link RAM, the bank
+arbitration, the reclaim source queues, the list of waiting chains linked
+through first cells, the walker, the egress reader, and the frame lists with
+their descriptor and link RAMs. Cell indices, cell counts, lengths and queue
+numbers are package constants, so the proof and its twins read a copy of the
+package made in the build folder with ``CELL_W = 2``, ``CELL_COUNT_W = 3``,
+``LEN_W = 10``, ``NUM_QUEUES = 2`` and ``QUEUE_W = 1``. The RTL files are read
+unchanged.
+
+Reset is free after the first cycle, and every choice of the stand-ins below
+is a free input in every cycle: cell requests and their bank, row writes and
+their row, closing a frame good or bad, the decision, admit or drop and the
+queue, the pop and its queue, the tail bytes of the length, and the row ready.
+
+The neighbours that stay stand-ins only offer work. They hold no cell the RTL
+could lose, and each follows the rule that the real unit keeps:
+
+================ ========================================= ==========================================
+stand-in         what it assumes                           where the real unit is checked
+================ ========================================= ==========================================
+ingress          One frame of one or two cells at a time,  ``ask_buf_check`` (rows only into owned
+                 each cell linked to the one before, rows  cells, reclaim pulses four cycles apart,
+                 only into the newest cell, a frame closed no pulse into a full queue, the first
+                 with no request or row in flight. A bad   cell of a pulse not free), and the
+                 frame is reclaimed with one pulse, at     top-level tests ``top-truncation`` and
+                 least four cycles after the last one and  ``top-errors`` (every cell back on the
+                 never into a full source queue.           free lists)
+decision path    Every good frame is decided once in       ``ask_qm_check`` (admit or reclaim
+                 ``ask_qm_adm``, four cycles or more after exactly once, descriptors four cycles
+                 the last decision, and is either pushed   apart, a held list write never meets a
+                 onto one queue's list with its first      push)
+                 cell, cell count and length, or
+                 reclaimed with one pulse.
+scheduler        Pops only a non-empty queue, pops four    ``ask_qm_check`` (pops four cycles apart,
+                 cycles apart, sends one read command with only a non-empty queue) and the joined
+                 the popped first cell and length, and     tests ``unit-bufqm-*`` of the real buffer,
+                 holds a row back at most one cycle in     queue manager and scheduler (the owner of
+                 two.                                      every cell tracked, every cell free after
+                                                           the drain)
+================ ========================================= ==========================================
+
+The length of a frame ends anywhere in its last cell, so the reader needs
+exactly the frame's cells. The decision stand-in takes one frame at a time and
+the scheduler stand-in one read command at a time, which the real units do not.
 
 One cell is picked by a free input that holds its value (``pick_cell``) and
 followed through three states: free, in use (handed out) and released (its
-frame was reclaimed or its read command taken).
+frame was reclaimed or its read command taken). While its frame is on a list,
+the harness counts the frames ahead of it in that queue, so it knows which pop
+must hand the frame back.
 
 =============================== ======================================================
 property                        violated when
 =============================== ======================================================
 never handed out twice          the cell is handed out while not free
 never returned twice or early   the cell reaches a free list while not released
-returned within the bound       the cell stays released for 96 cycles
+returned within the bound       the cell stays released for 64 cycles
+kept by its queue               the queue that holds the cell's frame reads as empty
+handed back in turn             the pop that must return the cell's frame returns
+                                another first cell
 =============================== ======================================================
 
 A one-row frame that finds the reader idle is read, and its cell returned, in
 the cycle its command is taken, so a return in the same cycle as the release
-is allowed. The bound of 96 cycles covers a full buffer read ahead of the cell
-at one row per two cycles with write conflicts. A random run of 200,000
-cycles passed with the bound set to 40.
+is allowed. The bound of 64 cycles allows four cycles for each of the 16 rows
+of all four cells, twice what the bank sharing and the scheduler stand-in each
+allow (one row per two cycles). The longest wait seen in the twin runs is 20
+cycles.
 
-The buffer cannot be read at ``NUM_CELLS = 4``. In ``ask_buf_free`` the
-prefetch room is compared in ``FREE_W`` bits, and ``FREE_W'(PREFETCH_DEPTH)``
-is 0 when ``FREE_W`` is 2, so no cell is ever prefetched and the first request
-is never answered (the unit checker's six-cycle answer fails in cycle 12). The
-shipped sizes are not affected. We use 8 cells, the smallest size that works.
+Four cells work since the prefetch room in ``ask_buf_free`` is counted in four
+bits. The twins bind ``ask_buf_check``, whose six-cycle answer to every cell
+request holds at this size.
+
+We run the properties three ways:
+
+- ``formal-cells`` runs the ``prove`` task, PDR (abc pdr) for an unbounded
+  proof. It has no helper invariants and does not finish (see Known issues).
+- ``formal-cells-bmc`` runs the ``bmc`` task, BMC (abc bmc3) from reset to
+  depth 20.
+- ``formal-cells-cover`` runs the ``cover`` task (smtbmc with yices) and fails
+  unless every reachability point below is reached.
+
+=========================================================== ===============
+reachability point                                          first step
+=========================================================== ===============
+the cell returned by the walker                             9
+the cell returned by the reader after its frame was read    11
+the cell handed out a second time                           11
+the frame popped after another frame of its queue           12
+the cell handed out as the last free cell                   14
+=========================================================== ===============
+
+Depth 20 therefore holds a full round of a cell through a queue, the reader
+and back to a free list, and a second handout after a reclaim. It does not
+hold the longest lifetime of a cell, which has no bound here, because the
+stand-ins may keep a frame in the building, in the decision or on a list for
+as long as they like. The bounded check is not a proof of conservation, which
+is why ``formal-cells`` stays in and fails.
 
 Results
 -------
 
-=========================== ======================================= ======================= ========
-check                       method and size                         result                  run time
-=========================== ======================================= ======================= ========
-``formal-grant-map``        BMC (abc bmc3) to depth 215, 4 IDs,     undecided, time-out     480 s
-                            4 terminals                             after step 170
-``formal-cells``            BMC (abc bmc3) to depth 20, 8 cells     pass                    120 s
-``formal-grant-map-twin``   simulation, 4 IDs, 128 terminals,       pass, 10,439 maps,      2 s
-                            4,000,000 cycles                        3,778 pairs checked
-``formal-cells-twin``       simulation, 8 cells, 1,000,000 cycles   pass, 22,015 handouts   11 s
-                                                                    of the picked cell
-=========================== ======================================= ======================= ========
+================================ ======================================= ======================= ========
+check                            method and size                         result                  run time
+================================ ======================================= ======================= ========
+``formal-grant-map``             BMC (abc bmc3) to depth 215, 4 IDs,     undecided, time-out     480 s
+                                 4 terminals                             after step 170
+``formal-cells``                 PDR (abc pdr), 4 cells, 2 queues        undecided, time-out     480 s
+``formal-cells-bmc``             BMC (abc bmc3) to depth 20, 4 cells,    pass                    193 s
+                                 2 queues
+``formal-cells-cover``           cover (smtbmc yices), 4 cells, 2 queues pass, 5 of 5 points     26 s
+``formal-grant-map-twin``        simulation, 4 IDs, 128 terminals,       pass, 10,439 maps,      2 s
+                                 4,000,000 cycles                        3,778 pairs checked
+``formal-cells-twin``            simulation, 4 cells, 2 queues,          pass, 37,067 handouts   37 s
+                                 1,000,000 cycles                        of the picked cell,
+                                                                         18,589 frame pops
+``formal-cells-twin-verilator``  the same in Verilator, seed 2           pass, 36,858 handouts,  4 s
+                                                                         18,589 frame pops
+================================ ======================================= ======================= ========
 
-``make formal`` takes 8 minutes on 8 cores, set by the time limit of the map
-proof. The twin builds take under a minute each.
+``make formal`` takes 8 minutes on 8 cores, set by the time limits of the map
+proof and the unbounded cell proof. The twin builds take under a minute each.
 
 The twin simulations also bind the units' own checkers (``ask_dba_check`` and
 ``ask_buf_check``), and both pass. They draw a new pick at every reset, which
@@ -141,14 +216,20 @@ Known issues
   (task ``prove``) ran for 20 minutes without a result. The proof stays in
   and fails until lemmas (for example the terminal totals against the scan's
   final burst start) split the arithmetic.
-- The cell proof is bounded at depth 20, because each further step about
-  doubles the solver time (depth 21 would take about five minutes). A cell
-  can be handed out, given up, returned and handed out again within 17 cycles
-  (checked once by hand with an inverted assertion), so one reuse is inside
-  the bound, but the 96-cycle return bound cannot be reached by the proof and
-  rests on the twin simulation. PDR at 8 and 16 cells ran for 13 minutes
-  without a result.
-- The decision path and ``ask_qm`` are stand-ins in the cell proof, so cell
-  conservation across the queue manager is covered by simulation only.
+- The cell proof has no unbounded result. PDR (``formal-cells``) ran for
+  about 12 minutes at four cells without a result, as it did for 13 minutes
+  at 8 and 16 cells on the buffer alone. k-induction (smtbmc) needs helper
+  invariants that place the picked cell in exactly one of the never-used
+  counter, the returned-cell FIFO, the prefetch queue, the allocator's answer,
+  a source queue, the chain list, the walker, the reader's command queue or
+  current frame and the frame lists, and that follow each chain through the
+  link RAMs. These have not been written, so the harness holds none, and
+  ``formal-cells`` stays listed in ``dv/known_failures.txt``.
+- The bounded check stops at depth 20, because each further step about
+  doubles the solver time (depth 21 would take about six minutes). The 64-cycle
+  return bound cannot be reached within it and rests on the twin simulations.
+- The decision path (``ask_qm_adm``) and the scheduler are stand-ins in the
+  cell proof. They hold no cell, and the rules they keep are checked in the
+  real units only by ``ask_qm_check`` and by simulation.
 - ``ask_tl`` is not in the map proof. The map is checked on the records that
   the allocation engine writes, not on the stream handed to the framer.
