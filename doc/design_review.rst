@@ -91,7 +91,7 @@ Plan review
      - A descriptor in the decision path is an owner.
      - ``unit-buf-traffic`` (ownership model over all owners),
        ``top-truncation`` and ``top-errors`` (every cell back on the free
-       lists), ``formal-cells-bmc`` (bounded at depth 20, the buffer and
+       lists), ``formal-cells-bmc`` (bounded at depth 19, the buffer and
        the queue manager's frame lists, with the decision path as a
        stand-in; the unbounded ``formal-cells`` is undecided) and its twins
        ``formal-cells-twin`` and ``formal-cells-twin-verilator``

@@ -147,7 +147,7 @@ We run the properties three ways:
 - ``formal-cells`` runs the ``prove`` task, PDR (abc pdr) for an unbounded
   proof. It has no helper invariants and does not finish (see Known issues).
 - ``formal-cells-bmc`` runs the ``bmc`` task, BMC (abc bmc3) from reset to
-  depth 20.
+  depth 19.
 - ``formal-cells-cover`` runs the ``cover`` task (smtbmc with yices) and fails
   unless every reachability point below is reached.
 
@@ -161,12 +161,18 @@ the frame popped after another frame of its queue           12
 the cell handed out as the last free cell                   14
 =========================================================== ===============
 
-Depth 20 therefore holds a full round of a cell through a queue, the reader
+Depth 19 therefore holds a full round of a cell through a queue, the reader
 and back to a free list, and a second handout after a reclaim. It does not
 hold the longest lifetime of a cell, which has no bound here, because the
 stand-ins may keep a frame in the building, in the decision or on a list for
 as long as they like. The bounded check is not a proof of conservation, which
 is why ``formal-cells`` stays in and fails.
+
+Two faults, each planted once by hand in a copy of the RTL in the build
+folder, fail the bounded check and the Verilator twin: a walker that returns
+one cell more than its chain holds (never returned twice or early, step 11)
+and frame lists that link a push onto a list that a pop empties in the same
+cycle (kept by its queue, step 12).
 
 Results
 -------
@@ -177,7 +183,7 @@ check                            method and size                         result 
 ``formal-grant-map``             BMC (abc bmc3) to depth 215, 4 IDs,     undecided, time-out     480 s
                                  4 terminals                             after step 170
 ``formal-cells``                 PDR (abc pdr), 4 cells, 2 queues        undecided, time-out     480 s
-``formal-cells-bmc``             BMC (abc bmc3) to depth 20, 4 cells,    pass                    193 s
+``formal-cells-bmc``             BMC (abc bmc3) to depth 19, 4 cells,    pass                    71 s
                                  2 queues
 ``formal-cells-cover``           cover (smtbmc yices), 4 cells, 2 queues pass, 5 of 5 points     26 s
 ``formal-grant-map-twin``        simulation, 4 IDs, 128 terminals,       pass, 10,439 maps,      2 s
@@ -225,9 +231,10 @@ Known issues
   current frame and the frame lists, and that follow each chain through the
   link RAMs. These have not been written, so the harness holds none, and
   ``formal-cells`` stays listed in ``dv/known_failures.txt``.
-- The bounded check stops at depth 20, because each further step about
-  doubles the solver time (depth 21 would take about six minutes). The 64-cycle
-  return bound cannot be reached within it and rests on the twin simulations.
+- The bounded check stops at depth 19, because each further step about
+  doubles the solver time. Depth 20 took 193 s, and 337 s on a loaded
+  machine, too close to the time limit. The 64-cycle return bound cannot be
+  reached within it and rests on the twin simulations.
 - The decision path (``ask_qm_adm``) and the scheduler are stand-ins in the
   cell proof. They hold no cell, and the rules they keep are checked in the
   real units only by ``ask_qm_check`` and by simulation.

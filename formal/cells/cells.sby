@@ -6,7 +6,7 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 19
 cover: mode cover
 cover: depth 40
 multiclock off

@@ -140,7 +140,7 @@ Control:
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | -46 ps full build, +13 ps layout build | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.9% of lines, 99.3% of branches; 57 of 58 cover points hit (`cover_drift_two_events` is a known issue) | `make coverage` |
 | mutation table | every row killed, at most two waived | 38 rows: 36 killed, M19 and M39 waived as equivalent | `make mutants` |
-| cell conservation proof | proved at small size | not proved: PDR undecided within 480 s; bounded to depth 20 at 4 cells and 2 queues with the queue manager's frame lists | `make formal` (`formal-cells`, `formal-cells-bmc`) |
+| cell conservation proof | proved at small size | not proved: PDR undecided within 480 s; bounded to depth 19 at 4 cells and 2 queues with the queue manager's frame lists | `make formal` (`formal-cells`, `formal-cells-bmc`) |
 | map invariant proof | proved at small size | undecided within 480 s | `make formal` (`formal-grant-map`) |
 
 ## Known issues
@@ -153,7 +153,7 @@ Control:
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
 | Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
-| Cell conservation proof (`formal-cells`) | undecided: PDR finds no result within its 480 s limit and the harness has no helper invariants for k-induction; the bounded check (`formal-cells-bmc`) reaches depth 20 with the buffer and the queue manager's frame lists, while the decision path and the scheduler stay stand-ins; listed in `dv/known_failures.txt` |
+| Cell conservation proof (`formal-cells`) | undecided: PDR finds no result within its 480 s limit and the harness has no helper invariants for k-induction; the bounded check (`formal-cells-bmc`) reaches depth 19 with the buffer and the queue manager's frame lists, while the decision path and the scheduler stay stand-ins; listed in `dv/known_failures.txt` |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped-event counts at 2^16, two drift events in one cycle, a terminal row clear in the cycle of an outcome, and a delimiter report in the last cycle before its outcome are not tested at the top level |
 | Unallocated-word and service checks | the random loads of `top-grant-unallocated` leave no released reservation, so they never need the fill or its extension: with either one disabled in a copy of the design, that test still passes. The directed R10 check in `top-grant-classes` does fail on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
