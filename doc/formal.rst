@@ -230,7 +230,9 @@ Known issues
   a source queue, the chain list, the walker, the reader's command queue or
   current frame and the frame lists, and that follow each chain through the
   link RAMs. These have not been written, so the harness holds none, and
-  ``formal-cells`` stays listed in ``dv/known_failures.txt``.
+  ``formal-cells`` stays listed in ``dv/known_failures.txt``. Without them,
+  k-induction at depth 8 fails within 10 s, from a state in which the walker
+  holds a chain of three cells that returns the picked cell twice.
 - The bounded check stops at depth 19, because each further step about
   doubles the solver time. Depth 20 took 193 s, and 337 s on a loaded
   machine, too close to the time limit. The 64-cycle return bound cannot be
