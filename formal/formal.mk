@@ -15,9 +15,12 @@ FORMAL_MAP_TWIN_SRC := $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv formal/grant
 FORMAL_PLACE_TWIN_SRC := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_place.sv \
 	formal/grant_map/ask_grant_place_proof.sv formal/twins/ask_grant_place_proof_check.sv \
 	formal/twins/tb_grant_place.cpp
-FORMAL_CELLS_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
+FORMAL_CELLS_PKG := build/formal/cells_pkg/ask_pkg.sv
+FORMAL_CELLS_RTL := rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
 	rtl/buf/ask_buf_arb.sv rtl/buf/ask_buf_fifo.sv rtl/buf/ask_buf_free.sv rtl/buf/ask_buf_alloc.sv \
-	rtl/buf/ask_buf_reclaim.sv rtl/buf/ask_buf_reader.sv rtl/buf/ask_buf.sv
+	rtl/buf/ask_buf_reclaim.sv rtl/buf/ask_buf_reader.sv rtl/buf/ask_buf.sv rtl/qm/ask_qm_list.sv
+FORMAL_PROOFS += formal-cells-prove formal-cells-cover
+FORMAL_TWINS += formal-cells-twin-verilator
 
 .PHONY: formal formal-run $(FORMAL_PROOFS) $(FORMAL_TWINS)
 
@@ -30,6 +33,17 @@ formal:
 
 formal-run: $(FORMAL_PROOFS) $(FORMAL_TWINS)
 
+# Cell indices, counts, lengths and queue numbers are package constants, so the cell proof reads a
+# copy cut down to four cells and two queues.
+$(FORMAL_CELLS_PKG): rtl/pkg/ask_pkg.sv
+	mkdir -p $(dir $@)
+	sed -e 's/CELL_W = 13;/CELL_W = 2;/' -e 's/CELL_COUNT_W = 8;/CELL_COUNT_W = 3;/' \
+		-e 's/LEN_W = 14;/LEN_W = 10;/' -e 's/NUM_QUEUES = 256;/NUM_QUEUES = 2;/' \
+		-e 's/QUEUE_W = 8;/QUEUE_W = 1;/' $< >$@.tmp
+	test $$(grep -c -e 'CELL_W = 2;' -e 'CELL_COUNT_W = 3;' -e 'LEN_W = 10;' \
+		-e 'NUM_QUEUES = 2;' -e 'QUEUE_W = 1;' $@.tmp) -eq 5
+	mv $@.tmp $@
+
 # PROOFS
 formal-grant-map:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_map.sby bmc $(FORMAL_BUILD)/grant_map
@@ -41,8 +55,14 @@ formal-grant-map-place:
 formal-grant-map-place-cover:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby cover $(FORMAL_BUILD)/grant_place_cover
 
-formal-cells:
+formal-cells: $(FORMAL_CELLS_PKG)
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby bmc $(FORMAL_BUILD)/cells
+
+formal-cells-prove: $(FORMAL_CELLS_PKG)
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby prove $(FORMAL_BUILD)/cells_prove
+
+formal-cells-cover: $(FORMAL_CELLS_PKG)
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby cover $(FORMAL_BUILD)/cells_cover
 
 # TWINS IN SIMULATION
 # Each map twin is built by the simulator and again by plain Verilator.
@@ -58,11 +78,18 @@ $(FORMAL_BUILD)/grant_place_twin/Vtb: $(FORMAL_PLACE_TWIN_SRC)
 $(FORMAL_BUILD)/grant_place_twin_verilator/Vtb: $(FORMAL_PLACE_TWIN_SRC)
 	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_place_proof $(FORMAL_PLACE_TWIN_SRC)
 
-$(FORMAL_BUILD)/cells_twin/Vtb: formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
-		formal/cells/ask_cells_proof.sv $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv
+FORMAL_CELLS_TWIN_SRC := formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
+	formal/cells/ask_cells_proof.sv $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv
+FORMAL_CELLS_TWIN_FILES := $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv \
+	formal/cells/ask_cells_proof.sv formal/twins/ask_cells_proof_check.sv formal/twins/tb_cells.cpp
+
+$(FORMAL_BUILD)/cells_twin/Vtb: $(FORMAL_CELLS_TWIN_SRC)
 	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_cells_proof \
-		$(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv formal/cells/ask_cells_proof.sv \
-		formal/twins/ask_cells_proof_check.sv formal/twins/tb_cells.cpp
+		$(FORMAL_CELLS_TWIN_FILES)
+
+$(FORMAL_BUILD)/cells_twin_verilator/Vtb: $(FORMAL_CELLS_TWIN_SRC)
+	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_cells_proof \
+		$(FORMAL_CELLS_TWIN_FILES)
 
 formal-grant-map-twin: $(FORMAL_BUILD)/grant_map_twin/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=4000000
@@ -78,3 +105,6 @@ formal-grant-map-place-twin-verilator: $(FORMAL_BUILD)/grant_place_twin_verilato
 
 formal-cells-twin: $(FORMAL_BUILD)/cells_twin/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=1000000
+
+formal-cells-twin-verilator: $(FORMAL_BUILD)/cells_twin_verilator/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=2 +cycles=1000000
