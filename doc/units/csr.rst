@@ -152,7 +152,10 @@ the next frame, which the pass time target excludes, and the sweep of this
 frame's pass starts after ``P``.
 
 The longest apply ahead of the pass is 256 profile, group scaling or terminal
-rows, 1,024 cycles, so the pass starts by frame cycle 1,024.
+rows, so the pass starts by frame cycle 1,024, as ``unit-csr-commit``
+measures with 256 group scaling rows. After the longest pass of
+``unit-dba-worst`` (20,517 cycles) the pass ends by frame cycle 21,541,
+within the target of 30,000.
 
 RAMs and flops
 --------------
