@@ -35,7 +35,7 @@ module ask_map
   localparam int unsigned SCALE_W = GRANT_WORDS_W + 1;
   localparam int unsigned GUARANTEED_W = BUDGET_W + 2;
   localparam int unsigned LEFT_W = DEMAND_W + 2;  // demand less budgets, signed
-  localparam int unsigned OFFSET_W = BUDGET_W + 3;  // budgets and cap less the probe, signed
+  localparam int unsigned OFFSET_W = BUDGET_W + 3;  // budget sums less the probe, signed
   localparam int unsigned ROOM_W = GUARANTEED_W + 2;  // maximum less G, signed
   localparam int unsigned SCALED_W = GRANT_WORDS_W + SCALE_W;
 
