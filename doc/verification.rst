@@ -316,7 +316,12 @@ Reading of the specification
 * With ``DEADLINE`` at or above the 30,000-cycle pass target the full map
   must be selected. Below it the model accepts the full map unmarked, or the
   fallback or an empty map marked, and resolves the choice from the first
-  record before anything depends on it.
+  record before anything depends on it. The tests that read ``PASS_CYCLES``
+  against the target (``top-grant-all-ids``, ``top-grant-pass-time``,
+  ``top-grant-deadline``, ``top-commit-pass-start``) set every port's
+  ``DEADLINE`` to 30,000, so each full map compared with the model also shows
+  that the pass ended in time. ``top-stats-grant`` reads ``PASS_CYCLES`` only
+  to print it and keeps its own deadlines of 33,000 and above.
 * The words charged to the demand tracker are data words, the grant less one
   report word for each record with ``report_req``. A demand row is read in
   frame ``K`` before the deadline, with no report for the ID since ``K``
@@ -366,7 +371,8 @@ test                                   what it checks                           
                                        phases, and the fixed words of every whole interval
 ``top-grant-all-ids``                  512 IDs per port on 128 terminals, one-frame intervals,        pass time target, R1 maps
                                        random queue reports, ``PASS_CYCLES`` against 30,000 at both
-                                       rates, clipped maps at the low rate
+                                       rates with ``DEADLINE`` at 30,000, clipped maps at the low
+                                       rate
 ``top-grant-report-collision``         a report for one ID in every cycle of the pass, reports        report met by the pass, demand
                                        naming the frame before, a report for a disabled ID, demand
                                        rows over three frames, ``REPORTS_IGNORED`` and its bit
@@ -377,8 +383,9 @@ test                                   what it checks                           
                                        while maps built at the old rate are due, delimiters at
                                        each map's rate
 ``top-grant-deadline``                 ``DEADLINE`` two cycles below ``PASS_CYCLES`` on one port      fallback map, ``pass_late``
-                                       and 64 on another, marked maps, ``pass_late`` bits, demand
-                                       charged for an empty map, full maps again afterwards
+                                       and 64 on another, 30,000 elsewhere, marked maps,
+                                       ``pass_late`` bits, demand charged for an empty map, full
+                                       maps again afterwards
 ``top-grant-reset``                    reset during a handover and again during a pass, an            reset of the grant path
                                        ``IRQ_STATUS`` read right after reset, empty maps for frames
                                        1 and 2, new profiles afterwards, from a random initial state
@@ -414,15 +421,19 @@ test                                   what it checks                           
                                        and resuming (S4), half-filled grants
 ``top-grant-report-collision-classes`` ``top-grant-report-collision`` with fixed, assured,            report met by the pass, every
                                        non-assured and best-effort words all taken from demand        class on demand
-``top-grant-unallocated``              random over-subscribed loads on every port at both rates,      unallocated words per map
-                                       with and without quiet windows, fewer unallocated words than
-                                       one overhead in every map, worst map printed
+``top-grant-unallocated``              random over-subscribed loads on every port at both rates,      unallocated words per map,
+                                       with and without quiet windows, then released reservations     fill and extension
+                                       on ports 0 and 1 (one fixed ID, four polled terminals with
+                                       no demand, 40 best-effort terminals with maxima below their
+                                       shares), fewer unallocated words than one overhead in every
+                                       map, fill words and an extension each in at least one map of
+                                       the model, worst map printed
 ``top-grant-intervals-assured``        random loads with intervals of 1 to 64 frames, random phases,  fixed and assured service
                                        long intervals that clip where they open, the fixed and
                                        assured words of every whole interval
 ``top-grant-pass-time``                all 2,048 IDs with random demand in every class, clipped       pass time in the worst case
                                        maps, quiet windows, ``PASS_CYCLES`` against 30,000 after
-                                       every pass at both rates
+                                       every pass at both rates, ``DEADLINE`` at 30,000
 ``top-grant-drift``                    delimiters at ``DRIFT_LIMIT - 1``, ``DRIFT_LIMIT`` and         drift events, terminal rows
                                        ``DRIFT_LIMIT + 1`` words of both signs on every port (limits
                                        1 to 4), one terminal outside the window and one missing,
@@ -930,7 +941,8 @@ test                           what it checks                                   
                                outcome and ``tl_framer_rate_low`` against the model
 ``top-commit-pass-start``      250 profile rows and 6 group scaling rows, so ``P = F + 4,288``,  pass after an apply
                                ``PASS_CYCLES`` raised by exactly that, ``COMMIT_STATUS`` in
-                               the replay, and maps that miss the deadline falling back
+                               the replay, and maps that miss the deadline falling back;
+                               ``DEADLINE`` at 30,000 until the tight value
 ``top-modes-random-1``, ``-2`` 14 frames of Ethernet frames, reports, delimiters and handover   every run-time mode with
                                on four ports while random commits change port rate, demand      traffic
                                mode, marking, red action, uplink rate, quiet window,

@@ -303,7 +303,9 @@ int test_commit_pass_start(Harness& harness) {
   }
   profiles[3][0] = class_profile(0, 0, 100, 300, 2000, 5000, 7);
   profiles[3][1] = class_profile(0, 0, 0, 200, 3000, 8000, 20);
+  // DEADLINE at the pass target until the tight value below.
   for (int p = 0; p < ports; p++) {
+    bench.write_port(p, kPortDeadline, kPassTarget);
     for (int i = 0; i < per_port; i++) bench.write_profile(p, i, profiles[p][i]);
   }
   uint64_t applied = bench.commit();

@@ -311,10 +311,39 @@ std::vector<int> random_load(GrantBench& bench, int port, const LoadShape& shape
   return indices;
 }
 
+// One fixed ID that leaves a few hundred words, four polled terminals with no demand, and 40
+// best-effort terminals whose maxima lie below their weighted shares. The best-effort share
+// meets some of them and leaves others with nothing, whose overheads the fill gives out again.
+// When fewer than one overhead is left at the end, the last open grant, often a polled ID far
+// below its maximum, takes it. Sized for port 0 at 2.48832 Gb/s with a 14-word overhead and
+// port 1 at 9.95328 Gb/s with an 8-word one.
+void release_load(GrantBench& bench, int port, std::vector<Reporter>* reporters) {
+  std::mt19937& random = bench.harness().random();
+  const uint32_t fixed = port == 0 ? 8886 : 38316;
+  bench.write_profile(port, 3, fixed_only(0, fixed, fixed));
+  for (int k = 0; k < 4; k++) {
+    ClassRequest polled;
+    polled.terminal = 1 + k;
+    polled.maximum = 300 + random() % 500;
+    polled.weight = int(random() % 256);
+    bench.write_profile(port, 130 * k + 60, class_profile(polled, 0, 0, 0));
+  }
+  for (int k = 0; k < 40; k++) {
+    ClassRequest request;
+    request.terminal = 5 + k;
+    request.maximum = k % 4 == 1 ? 2 + random() % 4 : 2 + random() % 11;
+    request.weight = k % 4 == 1 ? 255 : 0;
+    int index = 12 * k + 7;
+    bench.write_profile(port, index, class_profile(request));
+    reporters->push_back({port, index, request.terminal, kLargeDemand,
+                          uint32_t(8000 + random() % 20000)});
+  }
+}
+
 int test_unallocated(Harness& harness) {
   GrantBench bench(harness);
   bench.reset();
-  harness.set_watchdog(30 * kFrameCycles);
+  harness.set_watchdog(34 * kFrameCycles);
 
   bench.write_port(1, kPortCtrl, 3);
   bench.write_port(2, kPortQuiet, quiet_value(1, 0, 700));
@@ -325,11 +354,13 @@ int test_unallocated(Harness& harness) {
 
   std::vector<Reporter> reporters;
   std::vector<int> port0;
+  std::vector<int> port1;
   for (int p = 0; p < bench.ports(); p++) {
     LoadShape shape;
     shape.maximum_max = p % 2 == 0 ? 3000 : 1500;
     std::vector<int> indices = random_load(bench, p, shape, &reporters);
     if (p == 0) port0 = indices;
+    if (p == 1) port1 = indices;
   }
 
   // A report two cycles after the commit's wait has passed the pass start of the apply. The
@@ -371,12 +402,55 @@ int test_unallocated(Harness& harness) {
   bench.write_port(3, kPortCtrl, 1);
   bench.write_port(3, kPortQuiet, 0);
   uint64_t second = bench.commit() + 2;
-  for (uint64_t frame = second; frame < second + 6; frame++) {
+  for (uint64_t frame = second; frame < second + 4; frame++) {
     check_irq_after_pass(bench, frame);
     check_unallocated(bench, frame);
   }
-  bench.run_to(second + 6, 100);
-  int status = harness.finish("grant_unallocated", compared_note(bench));
+
+  // Released reservations on ports 0 and 1, which replace their random loads.
+  // Their reports start after the pass start of the apply, so the maps from two frames after
+  // the first one carry the best-effort demand.
+  port0.push_back(fresh);
+  std::vector<int> released_ports = {0, 1};
+  std::vector<Reporter> released;
+  for (int p : released_ports) {
+    const std::vector<int>& old = p == 0 ? port0 : port1;
+    for (int index : old) bench.write_profile(p, index, Profile());
+    release_load(bench, p, &released);
+  }
+  bench.write_port(0, kPortQuiet, quiet_value(1, 0, 60));
+  bench.write_port(1, kPortQuiet, quiet_value(1, 1, 150));
+  uint64_t third = bench.commit();
+  for (const Reporter& reporter : released) {
+    report_each_frame(bench, reporter.port, reporter.alloc, reporter.terminal, reporter.words,
+                      third, third + 6, reporter.offset);
+  }
+  int fill_maps = 0;
+  int extension_maps = 0;
+  for (uint64_t frame = third + 3; frame < third + 6; frame++) {
+    check_irq_after_pass(bench, frame);
+    check_unallocated(bench, frame);
+    for (int p : released_ports) {
+      const PortMap* map = bench.model().map(p, frame);
+      if (map == nullptr || !map->built || map->exposed) continue;
+      bool fill = false;
+      bool extension = false;
+      for (const AllocPass& id : map->ids) {
+        fill = fill || id.fill > 0;
+        extension = extension || id.extension > 0;
+      }
+      fill_maps += fill ? 1 : 0;
+      extension_maps += extension ? 1 : 0;
+    }
+  }
+  bench.run_to(third + 6, 100);
+  harness.check(fill_maps > 0 && extension_maps > 0,
+                "released reservations gave %d maps with fill words and %d with an extension, "
+                "wanted at least one of each", fill_maps, extension_maps);
+  char note[96];
+  snprintf(note, sizeof(note), ", %d maps with fill words and %d with an extension",
+           fill_maps, extension_maps);
+  int status = harness.finish("grant_unallocated", compared_note(bench) + note);
   printf("grant_unallocated: %s\n", worst_note(bench).c_str());
   return status;
 }
@@ -466,8 +540,10 @@ int test_pass_time(Harness& harness) {
   int allocs = harness.sizes().allocs_per_port;
   int per_terminal = std::max(1, allocs / kTerminalsPerPort);
 
+  // DEADLINE at the pass target, so every full map compared shows the pass ended in time.
   for (int p = 0; p < bench.ports(); p++) {
     bench.write_port(p, kPortQuiet, quiet_value(uint32_t(p % 3), 0, 200 + 100 * uint32_t(p)));
+    bench.write_port(p, kPortDeadline, kPassTarget);
   }
   for (int p = 0; p < bench.ports(); p++) {
     for (int i = 0; i < allocs; i++) {
