@@ -455,6 +455,17 @@ test                                   what it checks                           
                                        each port's records as one stream, ``handover_cut`` bits
 ====================================== ============================================================== =================================
 
+``top-grant-unallocated`` was run against two copies of the design, each
+with one line of the fill changed: one whose fill sweep takes no item, so only
+the extension gives out the released words, and one that never extends the
+last open grant. Both fail, in the maps of the released reservations only: 27
+failures without the fill (maps differ from the model on ports 0 and 1 from
+the first such map on) and 13 without the extension (maps differ, and port 0
+leaves 14 words, one overhead, unallocated in one map). The unchanged design
+passes, with fill words in 6 of those maps and an extension in 3. These runs
+used the grant model as it was before it followed the fixes of review cases
+C1, C2, C6, C8 and C15.
+
 The last four tests are listed in ``dv/top/delim.mk`` with
 ``top-layout-policer-index`` (``make delim-test`` runs the five). Drift
 events, both event queues and the offset and drift flag of the terminal rows
@@ -495,7 +506,8 @@ test                                result  note
                                             thresholds
 ``top-grant-monitor``               PASS
 top-grant-report-collision-classes  PASS
-``top-grant-unallocated``           PASS    no word unallocated in the 49 maps over capacity
+``top-grant-unallocated``           PASS    no word unallocated in the 71 maps over capacity, fill
+                                            words in 6 maps and an extension in 3
 ``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
 ``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
                                             clipped

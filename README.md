@@ -132,7 +132,7 @@ Control:
 |---|---|---|---|
 | 64-byte frames on four ports at 9.95328 Gb/s through classifier and policer | no loss | 77.76 Mframes/s decided, 0 lost of 8,000, spread over 64 contexts and on one context | `make test` (`top-line-rate`, `top-line-rate-one-context`) |
 | allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start | 12,461 cycles at both rates with maps clipped at the top level; 20,516 at 9.95328 Gb/s and 20,517 at 2.48832 Gb/s when every port runs the longest mix of steps | `make test` (`top-grant-pass-time`, `unit-dba-worst`) |
-| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 49 over-subscribed maps, at both rates, with and without quiet windows | `make test` (`top-grant-unallocated`) |
+| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 71 over-subscribed maps, at both rates, with and without quiet windows and with released reservations | `make test` (`top-grant-unallocated`) |
 | fixed and assured words, up to demand, in every service interval | every interval | 1,201 intervals of 1 to 64 frames, none short, 148 of 288 maps clipped | `make test` (`top-grant-intervals-assured`) |
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
@@ -156,7 +156,7 @@ Control:
 | Cell conservation proof | bounded at depth 20 on the buffer alone, with the queue manager and decision path as stand-ins; no unbounded proof |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped-event counts at 2^16, two drift events in one cycle, a terminal row clear in the cycle of an outcome, and a delimiter report in the last cycle before its outcome are not tested at the top level |
-| Unallocated-word and service checks | the random loads of `top-grant-unallocated` leave no released reservation, so they never need the fill or its extension: with either one disabled in a copy of the design, that test still passes. The directed R10 check in `top-grant-classes` does fail on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
+| Unallocated-word and service checks | `top-grant-unallocated` fails on a copy of the design without the fill and on one without the extension, but only through its released-reservation loads on ports 0 and 1: its random loads leave no released reservation and need neither. The directed R10 check in `top-grant-classes` also fails on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
 | Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load |
 | Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 330,504 cells after synthesis, so it will be laid out unit by unit |
