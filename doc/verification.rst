@@ -242,11 +242,13 @@ of the interface specification. It shares the harness, the framer agents and
 the register model with the frame-path tests. At every frame start the model
 reads the port registers and the profile rows that the register model holds,
 runs the pass for frame ``N + 2`` of every port, and selects each map at the
-port's deadline. The pass follows the interface note step by step: budgets
-and polls, demand, congestion scales, the guaranteed step with its cut by
-``frames_left`` from the rotating index, the non-assured and best-effort
-steps with their two weighted rounds and sweep, the fill with the last open
-grant, and placement of both the full and the fallback map. It also keeps the
+port's deadline. The pass follows the interface note step by step: budgets,
+polls with the pending poll of each ID, demand with the monitoring probe,
+congestion scales, the guaranteed step with overhead loaded on each
+terminal's first part and its cut served in the frame's serving order, the
+non-assured and best-effort steps with their two weighted rounds and sweep,
+the two fill sweeps in class order with the last open grant, and placement of
+both the full and the fallback map. It also keeps the
 reports and monitoring estimates per allocation ID, the used words of every
 ID per frame from the framer words it sees, the delimiter reports per frame,
 one outcome per burst at its recording cycle, the terminal rows and the
@@ -336,10 +338,28 @@ Reading of the specification
   ``FAULT_LIMIT``.
 * A window that would start before word 0 or end after the frame is cut to
   the frame. The tests do not rely on this.
-* A clipped map releases the overhead reserved for terminals that were cut to
-  nothing, and the fill gives it to the cut requests. Fixed-only profiles
-  therefore give the same maps as before only when nothing is clipped, and
+* A clipped map reserves overhead only for terminals that are served, so
+  fixed-only profiles can receive fill words beside their fixed words, and
   ``top-grant-intervals`` asks for at least the fixed words per interval.
+* The serving order of the guaranteed cut, the last sweep of each class step,
+  both fill sweeps and the last open grant reverses ``log2(ALLOCS_PER_PORT)``
+  bits, nine at full size and eight in the layout build.
+* When the room ``C = W - Qw`` is below zero, the cut is the first part of
+  the order, poll and fixed words at one frame left, whether or not any ID
+  has words there. Every guaranteed grant is then zero and the map is
+  clipped.
+* A terminal counts as open at the cut when its first part comes before the
+  cut part. Its IDs at the cut level take their share without a new
+  overhead, and every other terminal opens only with more than ``OH`` words
+  left.
+* The fill's first sweep serves the guaranteed words cut at the clip and the
+  missing non-assured words of every ID together, in serving order. The last
+  open grant is taken after both sweeps, from the words ``w`` of every ID.
+* A pending poll follows the guaranteed grant that the pass computed, which
+  the full and the fallback map share, whether or not the map is selected at
+  the deadline, in the same way as the budgets.
+* The monitoring demand ``d = E + monitor_step`` is taken at full width. The
+  estimate saturates at 2^32 - 1, and the tests keep it far below that.
 * The used words of a frame are counted at its end word, under the
   allocation index and tag of its first word. The tests send the frames
   tagged ``f`` wholly inside frame ``f``, well before the limit of cycle
@@ -434,6 +454,31 @@ test                                   what it checks                           
 ``top-grant-pass-time``                all 2,048 IDs with random demand in every class, clipped       pass time in the worst case
                                        maps, quiet windows, ``PASS_CYCLES`` against 30,000 after
                                        every pass at both rates, ``DEADLINE`` at 30,000
+``top-grant-overhead-order``           C1: an ID with 38,000 fixed words and a poll in every frame    overhead in serving order
+                                       beside 127 terminals polled every other frame, which must
+                                       leave it every word; random clipped loads of many small
+                                       terminals beside large fixed IDs on the other ports
+``top-grant-fill-order``               C8: a fixed ID leaving a few hundred words beside more         fill in class order
+                                       non-assured terminals than their overheads allow, so the
+                                       non-assured step has no room; best-effort IDs placed ahead
+                                       in index order get nothing while non-assured requests wait
+                                       (ports 0, 2 and 3), a best-effort ID on an open terminal
+                                       takes the last words ahead of the extension (port 1), the
+                                       extension takes what no terminal can use (port 0), and the
+                                       words of every class checked by hand in every map
+``top-grant-clip-rotation``            C15: two, three or four IDs of index 0 up, equal fixed words   rotation of the clip
+                                       on their own terminals, one overhead short of fitting at both
+                                       rates, exactly one cut short per map, each cut short once in
+                                       every aligned run of ``2^j`` maps when ``a = 2^j`` and once
+                                       or twice otherwise
+``top-grant-poll-carry``               C2: unreported status-reporting IDs behind a fixed ID whose    pending polls
+                                       budget overbooks the first frame of their common interval,
+                                       a poll with ``report_req`` in every whole interval of every
+                                       such ID, at least one carried past the interval's first frame
+``top-grant-congestion-probe``         C6: ``top-grant-congestion`` with a monitoring ID per group    probe scaled beyond the
+                                       and port, whose probe gets its fixed and assured budget and    budgets
+                                       beyond it exactly its words scaled by the group's scale,
+                                       zero above the upper threshold and all below the lower one
 ``top-grant-drift``                    delimiters at ``DRIFT_LIMIT - 1``, ``DRIFT_LIMIT`` and         drift events, terminal rows
                                        ``DRIFT_LIMIT + 1`` words of both signs on every port (limits
                                        1 to 4), one terminal outside the window and one missing,
@@ -511,7 +556,22 @@ top-grant-report-collision-classes  PASS
 ``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
 ``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
                                             clipped
+``top-grant-overhead-order``        FAIL    until the fix of C1 lands: the one-frame ID gets 37,864
+                                            of its 38,001 words in the four maps that poll the other
+                                            terminals
+``top-grant-fill-order``            FAIL    until the fix of C8 lands: per map, 856 best-effort and
+                                            no non-assured words on port 0, 500 and 308 on port 1,
+                                            688 and none on port 2, 80 best-effort words on port 3
+``top-grant-clip-rotation``         FAIL    until the fix of C15 lands: the highest of the low
+                                            indices is cut short in every map
+``top-grant-poll-carry``            FAIL    until the fix of C2 lands: no poll of the unreported
+                                            IDs in any interval whose first frame clipped it
+``top-grant-congestion-probe``      FAIL    until the fix of C6 lands
 =================================== ======= ==========================================================
+
+The five FAIL results are from the design as of this note, with the grant
+model following the fixes. Each new test fails there as the review case
+predicts, in the maps and hand checks named above.
 
 Top-level verification of statistics and the uplink
 ===================================================

@@ -158,6 +158,7 @@ void GrantModel::reset() {
   budget_.assign(ports, std::vector<uint32_t>(sizes_.allocs_per_port, 0));
   assured_budget_.assign(ports, std::vector<uint32_t>(sizes_.allocs_per_port, 0));
   estimate_.assign(ports, std::vector<uint64_t>(sizes_.allocs_per_port, 0));
+  pending_poll_.assign(ports, std::vector<bool>(sizes_.allocs_per_port, false));
   used_.assign(ports, {});
   open_frames_.assign(ports, OpenFrame());
   group_yellow_.assign(kNumGroups, 0);
@@ -275,7 +276,7 @@ uint64_t scaled(uint64_t words, uint32_t scale) { return words * scale / kScaleO
 
 // Shares words among the requests of one class and returns the words it leaves.
 int64_t share_class(std::vector<AllocPass>& ids, uint64_t AllocPass::*request,
-                    uint64_t AllocPass::*granted, int64_t words, int rotate) {
+                    uint64_t AllocPass::*granted, int64_t words, const std::vector<int>& order) {
   if (words <= 0) return words;
   uint64_t wanted = 0;
   for (const AllocPass& id : ids) wanted += id.*request;
@@ -304,9 +305,8 @@ int64_t share_class(std::vector<AllocPass>& ids, uint64_t AllocPass::*request,
   }
 
   // SWEEP
-  int count = int(ids.size());
-  for (int k = 0; k < count && left > 0; k++) {
-    AllocPass& id = ids[(rotate + k) % count];
+  for (size_t k = 0; k < order.size() && left > 0; k++) {
+    AllocPass& id = ids[order[k]];
     uint64_t add = std::min(id.*request - id.*granted, uint64_t(left));
     id.*granted += add;
     left -= int64_t(add);
@@ -330,7 +330,47 @@ int64_t new_terminals(const std::vector<AllocPass>& ids, uint64_t AllocPass::*re
   return count;
 }
 
+// One fill sweep in serving order over the words each ID still misses. Returns F after it.
+int64_t fill_sweep(std::vector<AllocPass>& ids, const std::vector<int>& order,
+                   std::vector<bool>& open, int64_t fill, int64_t overhead, bool with_best_effort) {
+  for (int i : order) {
+    AllocPass& id = ids[i];
+    uint64_t wanted = id.guaranteed + id.non_assured + (with_best_effort ? id.best_effort : 0);
+    uint64_t have = id.granted_guaranteed + id.granted_non_assured + id.fill +
+                    (with_best_effort ? id.granted_best_effort : 0);
+    if (wanted <= have) continue;
+    uint64_t missing = wanted - have;
+    uint64_t given = 0;
+    if (open[id.terminal]) {
+      given = std::min<uint64_t>(missing, uint64_t(std::max<int64_t>(0, fill)));
+    } else if (fill > overhead) {
+      open[id.terminal] = true;
+      fill -= overhead;
+      given = std::min<uint64_t>(missing, uint64_t(fill));
+    }
+    id.fill += given;
+    fill -= int64_t(given);
+  }
+  return fill;
+}
+
 }  // namespace
+
+// The k-th ID served is rev((rev(M mod A) + k) mod A), with rev reversing log2(A) bits.
+std::vector<int> GrantModel::serving_order(uint64_t map_frame, int allocs) {
+  int bits = 0;
+  while ((1 << bits) < allocs) bits++;
+  auto reverse = [bits](uint32_t value) {
+    uint32_t out = 0;
+    for (int b = 0; b < bits; b++) out |= ((value >> b) & 1u) << (bits - 1 - b);
+    return out;
+  };
+  uint32_t mask = uint32_t(allocs) - 1;
+  uint32_t start = reverse(uint32_t(map_frame) & mask);
+  std::vector<int> order(allocs);
+  for (int k = 0; k < allocs; k++) order[k] = int(reverse((start + uint32_t(k)) & mask));
+  return order;
+}
 
 uint64_t GrantModel::status_demand(int port, int alloc, uint64_t pass_frame, bool* known) const {
   const DemandState& state = demand_[port][alloc];
@@ -400,7 +440,7 @@ PortMap GrantModel::build_map(int port, uint64_t map_frame, uint64_t pass_cycle)
   // REQUESTS
   update_estimates(port, pass_frame, config.idle_words);
   int allocs = sizes_.allocs_per_port;
-  int rotate = int(map_frame % uint64_t(allocs));
+  std::vector<int> order = serving_order(map_frame, allocs);
   map.alloc_terminal.assign(allocs, 0);
   map.ids.assign(allocs, AllocPass());
   bool demand_known = true;
@@ -426,10 +466,14 @@ PortMap GrantModel::build_map(int port, uint64_t map_frame, uint64_t pass_cycle)
 
     id.active = profile.enable && !terminals_[port][profile.terminal].suppressed;
     if (!id.active) continue;
-    if (position == 0) id.poll = profile.mode == 0 ? 1 : profile.monitor_step;
-    id.report = position == 0 && profile.mode == 0;
-    id.demand = profile.mode == 0 ? status_demand(port, i, pass_frame, &demand_known)
-                                  : estimate_[port][i];
+    // A status poll clipped away stays pending, and a monitoring probe adds to the demand.
+    if (profile.mode == 0) {
+      id.report = position == 0 || pending_poll_[port][i];
+      id.poll = id.report ? 1 : 0;
+      id.demand = status_demand(port, i, pass_frame, &demand_known);
+    } else {
+      id.demand = estimate_[port][i] + (position == 0 ? profile.monitor_step : 0);
+    }
 
     uint32_t scale = map.scale[profile.group];
     uint64_t after_fixed = id.demand > id.fixed_budget ? id.demand - id.fixed_budget : 0;
@@ -450,89 +494,86 @@ PortMap GrantModel::build_map(int port, uint64_t map_frame, uint64_t pass_cycle)
   }
 
   // GUARANTEED STEP
-  std::vector<bool> seen(kTerminalsPerPort, false);
-  int64_t guaranteed_terminals = new_terminals(map.ids, &AllocPass::guaranteed, seen);
-  int64_t room = int64_t(config.words()) - int64_t(map.quiet) - guaranteed_terminals * overhead;
-  uint64_t total = 0;
-  for (const AllocPass& id : map.ids) total += id.guaranteed;
-  if (int64_t(total) <= room) {
+  // Parts in serving order of the cut: 2 (frames_left - 1) for poll and fixed words, one more
+  // for assured words. A terminal's overhead loads the first part in which it has words.
+  constexpr int kParts = 128;
+  auto first_words = [](const AllocPass& id) { return id.active ? id.poll + id.fixed_budget : 0; };
+  std::vector<uint64_t> part_words(kParts, 0);
+  std::vector<int> terminal_part(kTerminalsPerPort, kParts);
+  for (const AllocPass& id : map.ids) {
+    uint64_t first = first_words(id);
+    uint64_t assured = id.guaranteed - first;
+    int level = 2 * (id.frames_left - 1);
+    part_words[level] += first;
+    part_words[level + 1] += assured;
+    int part = first > 0 ? level : assured > 0 ? level + 1 : kParts;
+    terminal_part[id.terminal] = std::min(terminal_part[id.terminal], part);
+  }
+  std::vector<uint64_t> load = part_words;
+  for (int t = 0; t < kTerminalsPerPort; t++) {
+    if (terminal_part[t] < kParts) load[terminal_part[t]] += uint64_t(overhead);
+  }
+  int64_t room = int64_t(config.words()) - int64_t(map.quiet);
+  int64_t loaded = 0;
+  for (uint64_t words : load) loaded += int64_t(words);
+  if (loaded <= room) {
     for (AllocPass& id : map.ids) id.granted_guaranteed = id.guaranteed;
   } else {
     map.clipped = true;
-
-    // Poll and fixed words first, then assured words, level by level.
-    std::vector<uint64_t> first_parts(65, 0);
-    std::vector<uint64_t> assured_parts(65, 0);
-    for (const AllocPass& id : map.ids) {
-      uint64_t first_part = id.poll + id.fixed_budget;
-      if (!id.active) first_part = 0;
-      first_parts[id.frames_left] += first_part;
-      assured_parts[id.frames_left] += id.guaranteed - first_part;
-    }
-    int cut = 64;
-    bool cut_in_assured = true;
+    int cut = 0;
     int64_t below = 0;
-    for (int f = 1; f <= 64; f++) {
-      if (below + int64_t(first_parts[f]) > room) {
-        cut = f;
-        cut_in_assured = false;
-        break;
-      }
-      below += int64_t(first_parts[f]);
-      if (below + int64_t(assured_parts[f]) > room) {
-        cut = f;
-        break;
-      }
-      below += int64_t(assured_parts[f]);
-    }
+    while (cut < kParts - 1 && below + int64_t(load[cut]) <= room) below += int64_t(load[cut++]);
+    int cut_level = cut / 2 + 1;
+    bool cut_in_assured = cut % 2 == 1;
     int64_t left = std::max<int64_t>(0, room - below);
-    for (int k = 0; k < allocs; k++) {
-      AllocPass& id = map.ids[(rotate + k) % allocs];
-      if (id.frames_left < cut) id.granted_guaranteed = id.guaranteed;
-      if (id.frames_left != cut || id.guaranteed == 0) continue;
-      uint64_t first_part = id.poll + id.fixed_budget;
-      uint64_t part = cut_in_assured ? id.guaranteed - first_part : first_part;
-      uint64_t given = std::min<uint64_t>(part, uint64_t(left));
-      id.granted_guaranteed = (cut_in_assured ? first_part : 0) + given;
-      left -= int64_t(given);
+    std::vector<bool> open(kTerminalsPerPort, false);
+    for (int t = 0; t < kTerminalsPerPort; t++) open[t] = terminal_part[t] < cut;
+    for (int i : order) {
+      AllocPass& id = map.ids[i];
+      if (id.frames_left < cut_level) id.granted_guaranteed = id.guaranteed;
+      if (id.frames_left != cut_level) continue;
+      uint64_t first = first_words(id);
+      uint64_t part = cut_in_assured ? id.guaranteed - first : first;
+      uint64_t share = 0;
+      if (part > 0 && open[id.terminal]) {
+        share = std::min<uint64_t>(part, uint64_t(left));
+      } else if (part > 0 && left > overhead) {
+        open[id.terminal] = true;
+        left -= overhead;
+        share = std::min<uint64_t>(part, uint64_t(left));
+      }
+      left -= int64_t(share);
+      id.granted_guaranteed = (cut_in_assured ? first : 0) + share;
     }
     add_irq(irq_clipped(port), pass_cycle, pass_cycle + kPassTarget);
   }
-  int64_t left = room;
-  for (const AllocPass& id : map.ids) left -= int64_t(id.granted_guaranteed);
 
   // NON-ASSURED AND BEST-EFFORT STEPS
+  std::vector<bool> seen(kTerminalsPerPort, false);
+  int64_t left = room - new_terminals(map.ids, &AllocPass::granted_guaranteed, seen) * overhead;
+  for (const AllocPass& id : map.ids) left -= int64_t(id.granted_guaranteed);
   int64_t shared = left - new_terminals(map.ids, &AllocPass::non_assured, seen) * overhead;
   left = share_class(map.ids, &AllocPass::non_assured, &AllocPass::granted_non_assured, shared,
-                     rotate);
+                     order);
   shared = left - new_terminals(map.ids, &AllocPass::best_effort, seen) * overhead;
-  share_class(map.ids, &AllocPass::best_effort, &AllocPass::granted_best_effort, shared, rotate);
+  share_class(map.ids, &AllocPass::best_effort, &AllocPass::granted_best_effort, shared, order);
 
   // FILL STEP
+  // Guaranteed and non-assured words first, then best effort, then the extension.
   std::vector<bool> open(kTerminalsPerPort, false);
-  int64_t fill = int64_t(config.words()) - int64_t(map.quiet);
+  int64_t fill = room;
   for (const AllocPass& id : map.ids) {
     uint64_t words = id.total();
     fill -= int64_t(words);
     if (words > 0) open[id.terminal] = true;
   }
   fill -= std::count(open.begin(), open.end(), true) * overhead;
+  fill = fill_sweep(map.ids, order, open, fill, overhead, false);
+  fill = fill_sweep(map.ids, order, open, fill, overhead, true);
   int last_open = -1;
   bool unmet = false;
-  for (int k = 0; k < allocs; k++) {
-    int i = (rotate + k) % allocs;
-    AllocPass& id = map.ids[i];
-    uint64_t wanted = id.requested() > id.total() ? id.requested() - id.total() : 0;
-    if (wanted > 0 && fill > 0) {
-      if (open[id.terminal]) {
-        id.fill = std::min<uint64_t>(wanted, uint64_t(fill));
-      } else if (fill > overhead) {
-        open[id.terminal] = true;
-        fill -= overhead;
-        id.fill = std::min<uint64_t>(wanted, uint64_t(fill));
-      }
-      fill -= int64_t(id.fill);
-    }
+  for (int i : order) {
+    const AllocPass& id = map.ids[i];
     if (id.requested() > id.total()) unmet = true;
     if (id.total() > 0 && id.total() < id.maximum) last_open = i;
   }
@@ -553,6 +594,7 @@ PortMap GrantModel::build_map(int port, uint64_t map_frame, uint64_t pass_cycle)
     uint64_t assured_words = words - poll_words - fixed_words;
     budget_[port][i] = uint32_t(id.fixed_budget - fixed_words);
     assured_budget_[port][i] = uint32_t(id.assured_budget - assured_words);
+    pending_poll_[port][i] = id.report && id.granted_guaranteed == 0;
   }
 
   // GRANTS

@@ -109,13 +109,13 @@ struct GrantRecord {
 // One ID in one pass, all in words
 struct AllocPass {
   bool active = false;
-  bool report = false;  // status-reporting poll
+  bool report = false;  // status-reporting poll, q = 1
   int terminal = 0;
   int frames_left = 0;
   int weight = 0;
   uint64_t maximum = 0;
   uint64_t demand = 0;          // d
-  uint64_t poll = 0;            // q
+  uint64_t poll = 0;            // q, one report word or none
   uint64_t fixed_budget = 0;    // bf before the pass
   uint64_t assured_budget = 0;  // ba before the pass
   uint64_t guaranteed = 0;      // G
@@ -216,9 +216,12 @@ class GrantModel {
   uint32_t budget(int port, int index) const { return budget_[port][index]; }
   uint32_t assured_budget(int port, int index) const { return assured_budget_[port][index]; }
   uint64_t estimate(int port, int index) const { return estimate_[port][index]; }
+  bool pending_poll(int port, int index) const { return pending_poll_[port][index]; }
   uint32_t used_words(int port, int index, uint64_t frame) const;
   uint64_t group_yellow(int group) const { return group_yellow_[group]; }
   static uint32_t congestion_scale(uint64_t yellow, uint32_t lower, uint32_t upper);
+  // IDs of a port in the serving order of map frame M.
+  static std::vector<int> serving_order(uint64_t map_frame, int allocs);
   const TerminalState& terminal(int port, int terminal) const {
     return terminals_[port][terminal];
   }
@@ -276,6 +279,7 @@ class GrantModel {
   std::vector<std::vector<uint32_t>> budget_;
   std::vector<std::vector<uint32_t>> assured_budget_;
   std::vector<std::vector<uint64_t>> estimate_;
+  std::vector<std::vector<bool>> pending_poll_;
   std::vector<std::map<uint64_t, std::vector<uint32_t>>> used_;
   std::vector<OpenFrame> open_frames_;
   std::vector<uint64_t> group_yellow_;

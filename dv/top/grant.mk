@@ -10,6 +10,8 @@ GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
 GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
 GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time
 GRANT_TESTS += top-commit-rate top-commit-pass-start
+GRANT_TESTS += top-grant-overhead-order top-grant-fill-order top-grant-clip-rotation
+GRANT_TESTS += top-grant-poll-carry top-grant-congestion-probe
 TOP_TESTS += $(GRANT_TESTS)
 
 .PHONY: grant-build grant-test
@@ -72,3 +74,13 @@ top-commit-rate: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=commit_rate +seed=1
 top-commit-pass-start: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=commit_pass_start +seed=1
+top-grant-overhead-order: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_overhead_order +seed=1
+top-grant-fill-order: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_fill_order +seed=1
+top-grant-clip-rotation: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_clip_rotation +seed=1
+top-grant-poll-carry: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_poll_carry +seed=1
+top-grant-congestion-probe: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_congestion_probe +seed=1

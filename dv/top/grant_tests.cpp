@@ -669,7 +669,8 @@ bool run_grant_test(const std::string& name, Harness& harness, int* status) {
   }
   return run_grant_class_test(name, harness, status) ||
          run_grant_traffic_test(name, harness, status) ||
-         run_commit_grant_test(name, harness, status);
+         run_commit_grant_test(name, harness, status) ||
+         run_grant_review_test(name, harness, status);
 }
 
 }  // namespace ask

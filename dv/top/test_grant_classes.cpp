@@ -159,8 +159,8 @@ int test_classes(Harness& harness) {
   }
 
   // Port 3: a 12-word overhead, two fixed IDs that leave 12 words, and one best-effort
-  // terminal waiting. The last open grant in the sweep takes the 12 words: index 300 while
-  // the rotating index is at most 7, index 7 after.
+  // terminal waiting. The last open grant takes the 12 words: index 7 or 300, whichever
+  // comes later in the frame's serving order.
   bench.write_port(3, kPortOverhead, overhead_value(6, 5, 1));
   bench.write_profile(3, 7, fixed_only(0, 20000, 30000));
   bench.write_profile(3, 300, fixed_only(1, 18844, 30000));
@@ -238,8 +238,9 @@ int test_classes(Harness& harness) {
     if (seen == nullptr) continue;
     uint32_t a = words_of(*seen, 7);
     uint32_t b = words_of(*seen, 300);
-    uint64_t rotate = frame % uint64_t(allocs);
-    bool first_is_last = rotate >= 8 && rotate <= 300;
+    std::vector<int> order = GrantModel::serving_order(frame, allocs);
+    auto place = [&](int index) { return std::find(order.begin(), order.end(), index); };
+    bool first_is_last = place(7) > place(300);
     uint32_t want_a = first_is_last ? 20012 : 20000;
     uint32_t want_b = first_is_last ? 18844 : 18856;
     harness.check(a == want_a && b == want_b && words_of(*seen, 400) == 0 &&

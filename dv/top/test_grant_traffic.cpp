@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <cstring>
 #include <string>
 #include <vector>
 
@@ -178,7 +179,31 @@ struct GroupLoad {
   uint32_t yellow_frames;  // 1,500-byte frames of DEI 1 per port
 };
 
-int test_congestion(Harness& harness) {
+// Monitoring IDs beside the congestion load, one per group and port. Their probe of 500 words
+// in the even frames is served from 100 fixed and 150 assured words, and only the 250 beyond
+// those budgets are non-assured words, which the group's scale cuts.
+constexpr int kProbeIndex = 40;
+constexpr uint32_t kProbeBudget = 250;
+constexpr uint32_t kProbeBeyond = 250;
+
+Profile probe_profile(int group) {
+  Profile profile;
+  profile.terminal = 20 + group;
+  profile.group = group;
+  profile.mode = 1;
+  profile.monitor_step = 500;
+  profile.fixed = 100;
+  profile.assured = 150;
+  profile.non_assured = 1000;
+  profile.maximum = kProbeBudget;
+  profile.weight = 5;
+  profile.interval_log = 1;
+  profile.enable = true;
+  return profile;
+}
+
+int congestion(Harness& harness, bool probes) {
+  const char* name = probes ? "grant_congestion_probe" : "grant_congestion";
   GrantBench bench(harness);
   bench.reset();
   harness.set_watchdog(30 * kFrameCycles);
@@ -218,6 +243,7 @@ int test_congestion(Harness& harness) {
       profile.mode = 0;
       profile.enable = true;
       bench.write_profile(p, 20 + g, profile);
+      if (probes) bench.write_profile(p, kProbeIndex + g, probe_profile(g));
     }
   }
 
@@ -289,11 +315,39 @@ int test_congestion(Harness& harness) {
   harness.check(below > 0 && between > 0 && above > 0,
                 "the groups did not cover every scale region (%d below, %d between, %d above)",
                 below, between, above);
-  char note[96];
+  char note[160];
   snprintf(note, sizeof(note), ", %d maps below, %d between and %d above the thresholds", below,
            between, above);
-  return harness.finish("grant_congestion",
-                        compared_note(bench) + ", " + worst_note(bench) + note);
+
+  // A probe gets its budgets, and beyond them its words scaled by the group's scale.
+  if (probes) {
+    int scaled_probes = 0;
+    int zero_probes = 0;
+    for (uint64_t frame = first + 2; frame <= last + 2; frame++) {
+      for (int p = 0; p < bench.ports(); p++) {
+        const PortMap* map = bench.model().map(p, frame);
+        if (map == nullptr || !map->built) continue;
+        for (int g = 0; g < 4; g++) {
+          uint32_t words = words_of(bench.records(p, frame), kProbeIndex + g);
+          uint32_t scale = map->scale[g];
+          bool opens = frame % 2 == 0;
+          uint32_t expected =
+              opens ? kProbeBudget + uint32_t(uint64_t(kProbeBeyond) * scale / kScaleOne) : 0;
+          zero_probes += opens && scale == 0 ? 1 : 0;
+          scaled_probes += opens && scale > 0 ? 1 : 0;
+          harness.check(words == expected, "port %d group %d frame %llu: monitoring ID got %u "
+                        "words, expected %u (probe frame %d, scale %u)", p, g,
+                        (unsigned long long)frame, words, expected, opens, scale);
+        }
+      }
+    }
+    harness.check(zero_probes > 0 && scaled_probes > 0,
+                  "probes into groups at zero scale %d, at a scale above zero %d, wanted both",
+                  zero_probes, scaled_probes);
+    snprintf(note + strlen(note), sizeof(note) - strlen(note),
+             ", %d probes at zero scale and %d above", zero_probes, scaled_probes);
+  }
+  return harness.finish(name, compared_note(bench) + ", " + worst_note(bench) + note);
 }
 
 }  // namespace
@@ -302,7 +356,9 @@ bool run_grant_traffic_test(const std::string& name, Harness& harness, int* stat
   if (name == "grant_monitor") {
     *status = test_monitor(harness);
   } else if (name == "grant_congestion") {
-    *status = test_congestion(harness);
+    *status = congestion(harness, false);
+  } else if (name == "grant_congestion_probe") {
+    *status = congestion(harness, true);
   } else {
     return false;
   }
