@@ -137,7 +137,7 @@ Control:
 |---|---|---|---|
 | 64-byte frames on four ports at 9.95328 Gb/s through classifier and policer | no loss | 77.76 Mframes/s decided, 0 lost of 8,000, spread over 64 contexts and on one context | `make test` (`top-line-rate`, `top-line-rate-one-context`) |
 | allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start | 20,521 cycles at both rates when every port runs one of the two longest mixes of steps, each at both rates; 1,024 + 20,521 = 21,545 after the longest apply (256 group scaling rows); 12,461 at both rates with maps clipped at the top level, measured before the fixes of review cases C1, C8 and C15 and not run since | `make test` (`unit-dba-worst`, `unit-csr-commit`, `top-grant-pass-time`) |
-| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 49 over-subscribed maps, at both rates, with and without quiet windows | `make test` (`top-grant-unallocated`) |
+| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 71 over-subscribed maps, at both rates, with and without quiet windows and with released reservations, measured before the grant model followed the fixes of review cases C1, C2, C6, C8 and C15 | `make test` (`top-grant-unallocated`) |
 | fixed and assured words, up to demand, in every service interval | every interval | 1,201 intervals of 1 to 64 frames, none short, 148 of 288 maps clipped | `make test` (`top-grant-intervals-assured`) |
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
@@ -154,14 +154,13 @@ Control:
 |---|---|
 | Setup timing | `make synth` misses the clock by 142 ps in the full build on the demand read path (slot select and forwarding into `dem_map_demand`), -46 ps in the run before, and by 13 ps in the layout build on the mapper's best-effort choice, +13 ps in the run before. The demand unit did not change since a run in which its path had 290 ps of slack, so the tool's result moves between runs. Hold timing and the fast corner are not run |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
-| Transaction model behind the allocation rules | the model in `dv/model` still follows the guaranteed overhead, serving order and fill of the rules before the fixes of review cases C1, C8 and C15, so top-level tests that compare maps with it fail until it follows the interface note. `top-grant-classes` and `top-grant-intervals-assured` were run and fail on map records; the other top-level tests were not run. The unit tests check the engine against the bench's own reference of the new rules |
 | Formal proof of the map invariants (`formal-grant-map`) | the room part, which runs the whole engine with requests in every class, is undecided: the bounded check stops near the first grant handed to placement, far short of the 190 steps of a full pass, within its 480 s limit; listed in `dv/known_failures.txt`. The placement part passes only as a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants. Both parts' assertions pass in their twin runs in the simulator and in Verilator |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
 | Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
 | Cell conservation proof (`formal-cells-prove`) | undecided: PDR finds no result within its 480 s limit and the harness has no helper invariants for k-induction; the bounded check (`formal-cells`) reaches depth 19 with the buffer and the queue manager's frame lists, while the decision path and the scheduler stay stand-ins; listed in `dv/known_failures.txt` |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped-event counts at 2^16, two drift events in one cycle, a terminal row clear in the cycle of an outcome, and a delimiter report in the last cycle before its outcome are not tested at the top level |
-| Unallocated-word and service checks | the random loads of `top-grant-unallocated` leave no released reservation, so they never need the fill or its extension: with either one disabled in a copy of the design, that test still passes. The directed R10 check in `top-grant-classes` does fail on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
+| Unallocated-word and service checks | `top-grant-unallocated` fails on a copy of the design without the fill and on one without the extension, but only through its released-reservation loads on ports 0 and 1: its random loads leave no released reservation and need neither. The directed R10 check in `top-grant-classes` also fails on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
 | Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load |
 | Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 330,504 cells after synthesis, so it will be laid out unit by unit |
