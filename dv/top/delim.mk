@@ -1,5 +1,6 @@
 DELIM_TESTS := top-grant-drift top-grant-event-overflow top-grant-ranging-queue
 DELIM_TESTS += top-grant-handover-cut top-layout-policer-index
+DELIM_TESTS += top-grant-drift-corners top-grant-event-wrap top-layout-event-wrap
 TOP_TESTS += $(DELIM_TESTS)
 
 .PHONY: delim-test
@@ -19,3 +20,9 @@ top-grant-handover-cut: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_handover_cut +seed=1
 top-layout-policer-index: $(TOP_LAYOUT_BUILD)/Vtop
 	$(TOP_RUN) +test=layout_policer_index +seed=1
+top-grant-drift-corners: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_drift_corners +seed=1
+top-grant-event-wrap: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_event_wrap +seed=1
+top-layout-event-wrap: $(TOP_LAYOUT_BUILD)/Vtop
+	$(TOP_RUN) +test=grant_event_wrap +seed=1

@@ -2,7 +2,9 @@
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
+#include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vask_top.h"
@@ -89,6 +91,9 @@ class EventBench {
   GrantBench& grant() { return grant_; }
   uint64_t last_report_cycle(int port) const { return last_report_[port]; }
   uint64_t events_checked() const { return events_checked_; }
+  // Remembers the cycle of every delimiter report from now on.
+  void keep_presented() { keep_presented_ = true; }
+  bool presented(int port, uint64_t cycle) const { return presented_.count({port, cycle}) > 0; }
 
   // Reads an event register, in the cycle given when it is not zero, against the model.
   uint32_t read_event(int port, DelimQueue queue, uint64_t at = 0) {
@@ -209,6 +214,7 @@ class EventBench {
       uint32_t data = uint32_t(get_bits(top->framer_ing_data, 32 * p, 32));
       model_.delimiter_report(p, tag, data & 0xFFFF, cycle);
       last_report_[p] = cycle;
+      if (keep_presented_) presented_.insert({p, cycle});
     }
     model_.tick(cycle);
   }
@@ -218,6 +224,8 @@ class EventBench {
   DelimEvents model_;
   std::vector<uint64_t> last_report_;
   uint64_t events_checked_ = 0;
+  bool keep_presented_ = false;
+  std::set<std::pair<int, uint64_t>> presented_;
 };
 
 std::string events_note(EventBench& bench) {
@@ -530,6 +538,285 @@ int test_ranging_queue(Harness& harness) {
     bench.check_irq();
   }
   return harness.finish("grant_ranging_queue", events_note(bench));
+}
+
+// DRIFT AND OUTCOME CORNERS
+struct PlacedReport {
+  int port;
+  uint64_t cycle;
+};
+
+// Reads every queue, row and interrupt bit of the corner test where no outcome is near.
+void check_corner_frame(EventBench& bench, uint64_t frame,
+                        const std::vector<std::vector<int>>& terminals) {
+  GrantBench& grant = bench.grant();
+  run_until(grant.harness(), cycle_of(frame, kReadCycle));
+  for (int p = 0; p < grant.ports(); p++) {
+    bench.check_queue(p, DelimQueue::Drift);
+    for (int terminal : terminals[p]) bench.check_row(p, terminal);
+  }
+  bench.check_irq();
+  bench.clear_irq(0x00F00F00);
+  bench.check_irq();
+}
+
+// Cycle T of burst k of a port's map, from the model.
+uint64_t due_cycle(EventBench& bench, int port, uint64_t frame, int burst) {
+  uint64_t landing = bench.model().outcome_cycle(port, frame, burst);
+  return landing == 0 ? 0 : landing - 5;
+}
+
+int test_drift_corners(Harness& harness) {
+  GrantBench grant(harness);
+  EventBench bench(grant);
+  bench.reset();
+  bench.keep_presented();
+  // Terminal 1 leads every map, on the window edge in most frames.
+  const int edge = 1;
+  const std::vector<std::vector<int>> terminals = {
+      {edge, 5, 9}, {edge, 3, 12, 20}, {edge, 30, 40}, {edge, 33, 44}};
+  const uint32_t first_lag = 400;
+
+  for (int p = 0; p < grant.ports(); p++) {
+    grant.write_port(p, kPortWindow, window_value(4, 1));
+    grant.write_port(p, kPortFaultLimit, 0);
+    grant.write_port(p, kPortDriftLimit, 2);
+    for (size_t i = 0; i < terminals[p].size(); i++) {
+      grant.write_profile(p, int(i + 1), fixed_burst(terminals[p][i], 60));
+    }
+  }
+  // Port 0 drifts on both bursts in every frame. On ports 2 and 3 the outcome of the last burst
+  // reaches its row 16 and 32 cycles after the frame start, where the second and third rows of
+  // a replay clear their rows.
+  grant.write_port(0, kPortReportLag, first_lag);
+  grant.write_port(2, kPortReportLag, 12);
+  grant.write_port(3, kPortReportLag, 28);
+  grant.framer(0).set_behaviour(5, shifted(3));
+  grant.framer(0).set_behaviour(9, shifted(3));
+  grant.framer(2).set_behaviour(40, absent(0, ~uint64_t(0)));
+  grant.framer(3).set_behaviour(44, shifted(3));
+  uint64_t applied = grant.commit();
+
+  // The edge terminal: early, out of window and missing in later frames of its own.
+  uint64_t base = applied + 3;
+  for (int p = 0; p < grant.ports(); p++) {
+    grant.framer(p).set_behaviour(edge, shifted(4));
+    grant.framer(p).set_behaviour(edge, shifted(-4, base + 2, base + 2));
+    grant.framer(p).set_behaviour(edge, shifted(6, base + 5, base + 5));
+    grant.framer(p).set_behaviour(edge, absent(base + 6, base + 6));
+  }
+
+  // Second apply: clears meeting outcomes on ports 2 and 3, and a report lag on port 0 that
+  // makes the last burst of the old map and the first burst of the new one due in one cycle.
+  grant.run_to(applied + 2, kQuietWriteCycle);
+  const PortMap* shape = grant.model().map(0, applied + 2);
+  uint32_t span = shape != nullptr && shape->bursts.size() == 3 ? shape->bursts[0].span_last : 0;
+  harness.check(span > 0 && span < first_lag, "port 0 map of frame %llu lacks its three bursts",
+                (unsigned long long)(applied + 2));
+  grant.clear_terminal(2, 30);
+  grant.clear_terminal(2, 40);
+  grant.clear_terminal(3, 44);
+  grant.write_port(0, kPortReportLag, first_lag - 1 - span);
+  grant.write_port(2, kPortReportLag, 11);
+  grant.write_port(3, kPortReportLag, 29);
+  uint64_t second = grant.commit();
+  harness.check(second == base, "second apply at frame %llu, planned for %llu",
+                (unsigned long long)second, (unsigned long long)base);
+  uint64_t landing[2] = {bench.model().outcome_cycle(2, second - 1, 2),
+                         bench.model().outcome_cycle(3, second - 1, 2)};
+  uint64_t replay = second * kFrameCycles;
+  harness.check(landing[0] == replay + 16 && landing[1] == replay + 32,
+                "outcomes of the last bursts of ports 2 and 3 reach their rows in cycles %llu and "
+                "%llu, not with the clears in %llu and %llu",
+                (unsigned long long)landing[0], (unsigned long long)landing[1],
+                (unsigned long long)(replay + 16), (unsigned long long)(replay + 32));
+  check_corner_frame(bench, second, terminals);
+
+  // Port 1: reports in the last cycle before their outcome count, those in its cycle do not.
+  uint64_t frame = second + 1;
+  std::vector<PlacedReport> placed;
+  grant.run_to(second, 36000);
+  for (size_t i = 1; i < terminals[1].size(); i++) {
+    grant.framer(1).set_behaviour(terminals[1][i], absent(frame, frame + 1));
+  }
+  for (uint64_t f = frame; f <= frame + 1; f++) {
+    const PortMap* map = grant.model().map(1, f);
+    bool ready = map != nullptr && map->bursts.size() == 4;
+    harness.check(ready, "port 1 map of frame %llu lacks its four bursts", (unsigned long long)f);
+    if (!ready) continue;
+    uint64_t start = f * kFrameCycles;
+    int tag = int(f & 3);
+    // Bursts 1 to 3 of the map are terminals 3, 12 and 20.
+    auto place = [&](uint64_t cycle, int burst, int offset) {
+      const Burst& target = map->bursts[burst + 1];
+      grant.framer(1).schedule(cycle, delimiter_report_word(target.terminal, tag,
+                                                            uint32_t(int(target.delimiter) + offset)));
+      placed.push_back({1, cycle});
+    };
+    // Presented two words after the word it names, as the framer finds a delimiter.
+    auto found = [&](int burst, int offset) {
+      return start + uint64_t(int(map->bursts[burst + 1].delimiter) + offset + 2);
+    };
+    uint64_t due[3];
+    for (int k = 0; k < 3; k++) due[k] = due_cycle(bench, 1, f, k + 1);
+    if (f == frame) {
+      place(found(0, 6), 0, 6);      // out of window, then on time in T - 1
+      place(due[0] - 1, 0, 1);
+      place(due[1], 1, 0);           // on time in T only, so missing
+      place(found(2, 1), 2, 1);      // on time, then a later on-time offset in T - 1
+      place(due[2] - 1, 2, -3);
+      place(due[2], 2, 2);
+    } else {
+      place(found(0, -6), 0, -6);    // out of window, then on time in T
+      place(due[0], 0, 0);
+      place(due[1] - 1, 1, -2);      // on time in T - 1 alone, a drift event
+      place(due[2] + 1, 2, 0);       // after its outcome, so missing
+    }
+  }
+
+  check_corner_frame(bench, frame, terminals);
+  check_corner_frame(bench, frame + 1, terminals);
+
+  // Third apply: the clears one cycle after the outcome on port 2 and one cycle before it on
+  // port 3, and two drift events in one cycle on port 0.
+  uint64_t meet = bench.model().outcome_cycle(0, frame, 2);
+  bool together = meet != 0 && meet == bench.model().outcome_cycle(0, frame + 1, 0);
+  printf("port 0: last burst of frame %llu and first burst of frame %llu reach the drift queue "
+         "in cycle %llu\n", (unsigned long long)frame, (unsigned long long)(frame + 1),
+         (unsigned long long)meet);
+  harness.check(together, "the stimulus missed two drift events in one cycle");
+  check_corner_frame(bench, frame + 2, terminals);
+  grant.clear_terminal(2, 30);
+  grant.clear_terminal(2, 40);
+  grant.clear_terminal(3, 44);
+  grant.write_port(0, kPortReportLag, first_lag);
+  uint64_t third = grant.commit();
+  check_corner_frame(bench, third, terminals);
+  check_corner_frame(bench, third + 1, terminals);
+  check_corner_frame(bench, third + 2, terminals);
+
+  for (const PlacedReport& report : placed) {
+    harness.check(bench.presented(report.port, report.cycle),
+                  "port %d: delimiter report planned for cycle %llu was not presented then",
+                  report.port, (unsigned long long)report.cycle);
+  }
+  harness.check(grant.maps_compared() >= uint64_t(grant.ports()) * 8, "only %llu maps compared",
+                (unsigned long long)grant.maps_compared());
+  return harness.finish("grant_drift_corners", events_note(bench));
+}
+
+// EVENT QUEUES OF EVERY PORT
+// One ranging report per cycle on every port into a quiet window of 30,000 words until the
+// dropped counts wrap, drift queues overflowing beside them, then ports 2 and 3 moved to the low
+// rate while the last burst of their old map is still due.
+const int kEdgeShifts[4] = {3, -3, 4, -4};  // drift events, two on the window edge
+
+int test_event_wrap(Harness& harness) {
+  GrantBench grant(harness);
+  EventBench bench(grant);
+  bench.reset();
+  const uint32_t window = 30000;
+  const int bursts = 10;
+  const uint64_t reports = 65536 + kDelimQueueDepth + 20;
+
+  for (int p = 0; p < grant.ports(); p++) {
+    grant.write_port(p, kPortQuiet, quiet_value(0, 0, window));
+    grant.write_port(p, kPortFaultLimit, 0);
+    grant.write_port(p, kPortDriftLimit, 2);
+    if (p >= 2 || grant.ports() == 1) grant.write_port(p, kPortReportLag, 1000);
+    for (int i = 0; i < bursts; i++) {
+      int terminal = 10 + 4 * i + p;
+      grant.write_profile(p, 20 + i, fixed_burst(terminal, 40));
+      grant.framer(p).set_behaviour(terminal, shifted(kEdgeShifts[i % 4]));
+    }
+  }
+  uint64_t first = grant.commit() + 2;
+
+  // The first burst of every port out of window once and missing once.
+  for (int p = 0; p < grant.ports(); p++) {
+    grant.framer(p).set_behaviour(10 + p, shifted(6, first + 1, first + 1));
+    grant.framer(p).set_behaviour(10 + p, absent(first + 2, first + 2));
+  }
+
+  // Reports name the frame they are presented in, from cycle 100 of the first frame on.
+  grant.run_to(first, 1);
+  uint64_t start = cycle_of(first, 100);
+  for (int p = 0; p < grant.ports(); p++) {
+    for (uint64_t i = 0; i < reports; i++) {
+      uint64_t at = start + i;
+      bench.send_report(p, at, at / kFrameCycles, uint32_t((7 * i + 1000 * p) % window));
+    }
+  }
+
+  // Status before, near and after the wrap, with a read of the head into the flood.
+  const uint64_t probes[] = {start + 1000, start + 40000, start + 65536 + 10,
+                             start + 65536 + kDelimQueueDepth + 2, start + reports + 40};
+  for (uint64_t probe : probes) {
+    run_until(harness, probe);
+    for (int p = 0; p < grant.ports(); p++) {
+      bench.check_status(p, DelimQueue::Ranging);
+      bench.read_event(p, DelimQueue::Ranging);
+      bench.check_status(p, DelimQueue::Ranging);
+    }
+  }
+  for (int p = 0; p < grant.ports(); p++) {
+    uint32_t status = bench.check_status(p, DelimQueue::Ranging);
+    harness.check((status >> 16) < 100, "port %d: ranging dropped count 0x%04x has not wrapped",
+                  p, status >> 16);
+    printf("port %d: %llu ranging reports, RANGING_STATUS 0x%08x after the wrap\n", p,
+           (unsigned long long)reports, status);
+    bench.check_queue(p, DelimQueue::Ranging);
+  }
+
+  // Drift queues full since the first frame; a read of each in the cycle of a push.
+  uint64_t frame = first + 2;
+  for (int p = 0; p < grant.ports(); p++) {
+    uint64_t at = bench.model().outcome_cycle(p, frame, 2 * p + 1);
+    harness.check(at != 0, "port %d: no burst %d in the map of frame %llu", p, 2 * p + 1,
+                  (unsigned long long)frame);
+    if (at == 0) continue;
+    run_until(harness, at - 30);
+    uint32_t before = bench.check_status(p, DelimQueue::Drift);
+    harness.check((before & 0xFF) == kDelimQueueDepth && (before >> 16) > 0,
+                  "port %d: drift queue not full before the meeting read (model status 0x%08x)",
+                  p, before);
+    bench.read_event(p, DelimQueue::Drift, at);
+  }
+  run_until(harness, cycle_of(frame, kReadCycle));
+  for (int p = 0; p < grant.ports(); p++) bench.check_queue(p, DelimQueue::Drift);
+  bench.check_irq();
+  bench.clear_irq(0x00F0F000);
+  bench.check_irq();
+
+  // Ports 2 and 3, or the only port of the layout build, to the low rate without a quiet
+  // window. The last burst of the map built at the high rate is due 1,000 words into the first
+  // low-rate frame.
+  grant.run_to(frame, kQuietWriteCycle);
+  int slow_from = grant.ports() > 2 ? 2 : 0;
+  for (int p = slow_from; p < grant.ports(); p++) {
+    grant.write_port(p, kPortQuiet, 0);
+    grant.write_port(p, kPortCtrl, 3);
+  }
+  uint64_t low = grant.commit() + 2;
+  for (int p = slow_from; p < grant.ports(); p++) {
+    const PortMap* old_map = grant.model().map(p, low - 1);
+    const PortMap* new_map = grant.model().map(p, low);
+    bool switched = old_map != nullptr && new_map != nullptr && !old_map->config.rate_low &&
+                    new_map->config.rate_low;
+    harness.check(switched, "port %d: maps of frames %llu and %llu not at the high and low rate",
+                  p, (unsigned long long)(low - 1), (unsigned long long)low);
+  }
+  for (uint64_t f = low; f <= low + 1; f++) {
+    run_until(harness, cycle_of(f, kReadCycle));
+    for (int p = 0; p < grant.ports(); p++) {
+      bench.check_queue(p, DelimQueue::Drift);
+      bench.check_status(p, DelimQueue::Ranging);
+    }
+    bench.check_irq();
+  }
+  harness.check(grant.maps_compared() >= uint64_t(grant.ports()) * 6, "only %llu maps compared",
+                (unsigned long long)grant.maps_compared());
+  return harness.finish("grant_event_wrap", events_note(bench));
 }
 
 // HANDOVER CUT
@@ -938,6 +1225,8 @@ bool run_delim_test(const std::string& name, Harness& harness, int* status) {
       {"grant_drift", test_drift},
       {"grant_event_overflow", test_event_overflow},
       {"grant_ranging_queue", test_ranging_queue},
+      {"grant_drift_corners", test_drift_corners},
+      {"grant_event_wrap", test_event_wrap},
       {"grant_handover_cut", test_handover_cut},
       {"layout_policer_index", test_policer_index},
   };
