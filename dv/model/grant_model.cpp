@@ -159,7 +159,6 @@ void GrantModel::reset() {
   assured_budget_.assign(ports, std::vector<uint32_t>(sizes_.allocs_per_port, 0));
   estimate_.assign(ports, std::vector<uint64_t>(sizes_.allocs_per_port, 0));
   used_.assign(ports, {});
-  open_frames_.assign(ports, OpenFrame());
   group_yellow_.assign(kNumGroups, 0);
   terminals_.assign(ports, std::vector<TerminalState>(kTerminalsPerPort));
   demand_.assign(ports, std::vector<DemandState>(sizes_.allocs_per_port));
@@ -338,6 +337,7 @@ uint64_t GrantModel::status_demand(int port, int alloc, uint64_t pass_frame, boo
   const DemandReport* usable = &state;
   if (!state.reported || state.presented >= pass_cycle) usable = &state.earlier;
   if (!usable->reported || usable->presented >= pass_cycle) return 0;
+  if (!report_fresh(*usable, pass_frame)) return 0;
   uint64_t charged = 0;
   for (uint64_t m = usable->frame + 1; m <= pass_frame + 1; m++) {
     const PortMap* selected = map(port, m);
@@ -346,6 +346,13 @@ uint64_t GrantModel::status_demand(int port, int alloc, uint64_t pass_frame, boo
     charged += selected->data_words_of(alloc);
   }
   return usable->report > charged ? usable->report - charged : 0;
+}
+
+// A report arrived in frame a counts for the passes of frames N with
+// floor(N / 1,024) <= floor(a / 1,024) + 1.
+bool GrantModel::report_fresh(const DemandReport& report, uint64_t pass_frame) {
+  uint64_t arrived = report.presented / kFrameCycles;
+  return pass_frame / kReportEpochFrames <= arrived / kReportEpochFrames + 1;
 }
 
 // Estimates of the pass of frame N from the selected map and the used words of frame N - 2.
@@ -632,27 +639,19 @@ void GrantModel::queue_report(int port, int alloc, int tag, uint32_t words, uint
   state.presented = cycle;
 }
 
-// Used words count on the first word's allocation index and tag, whatever becomes of the
-// frame, once its end word is presented by cycle 38,880 (f + 2) - 4.
+// Every frame word counts one used word for its own index and tag, and a start word counts
+// ENCAP_WORDS more, whatever becomes of its Ethernet frame.
 void GrantModel::frame_word(int port, const FramerWord& word, uint64_t cycle) {
   if (!(registers_.value(port_base(port) + kPortCtrl) & 1) || word.kind != 0) return;
-  OpenFrame& open = open_frames_[port];
-  if (word.sof) {
-    open.open = true;
-    open.alloc = word.alloc;
-    open.frame = resolve_tag(word.frame_tag, cycle);
-    open.words = 0;
-  }
-  if (!open.open) return;
-  open.words++;
-  if (!word.eof) return;
-  open.open = false;
-  if (open.alloc >= sizes_.allocs_per_port) return;
-  if (cycle + 4 > (open.frame + 2) * kFrameCycles) return;
-  uint32_t encap = registers_.value(port_base(port) + kPortEncapWords) & 0xFF;
-  std::vector<uint32_t>& used = used_[port][open.frame];
+  if (word.alloc >= sizes_.allocs_per_port) return;
+  uint64_t presented = frame_of(cycle);
+  uint64_t back = (presented - uint64_t(word.frame_tag)) & 3;
+  if (back > 1 || back > presented) return;
+  uint32_t words = 1;
+  if (word.sof) words += registers_.value(port_base(port) + kPortEncapWords) & 0xFF;
+  std::vector<uint32_t>& used = used_[port][presented - back];
   if (used.empty()) used.assign(sizes_.allocs_per_port, 0);
-  used[open.alloc] = std::min(used[open.alloc] + open.words + encap, kUsedWordsMax);
+  used[word.alloc] = std::min(used[word.alloc] + words, kUsedWordsMax);
 }
 
 void GrantModel::delimiter_report(int port, int tag, uint32_t word, uint64_t cycle) {

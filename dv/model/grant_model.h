@@ -31,6 +31,7 @@ constexpr uint32_t kIrqGrantMask = 0xFFFFu | kIrqReportIgnored;
 constexpr uint64_t kScaleOne = 65536;
 constexpr uint64_t kEstimateMax = 0xFFFFFFFFu;
 constexpr uint32_t kUsedWordsMax = 65535;
+constexpr uint64_t kReportEpochFrames = 1024;
 
 struct Profile {
   uint32_t monitor_step = 0;
@@ -254,12 +255,6 @@ class GrantModel {
     uint32_t word;
     uint64_t cycle;
   };
-  struct OpenFrame {
-    bool open = false;
-    int alloc = 0;
-    uint64_t frame = 0;  // named by the tag of its first word
-    uint32_t words = 0;
-  };
 
   void run_pass(uint64_t frame, uint64_t cycle);
   PortMap build_map(int port, uint64_t map_frame, uint64_t pass_cycle);
@@ -269,6 +264,7 @@ class GrantModel {
   uint64_t resolve_tag(int tag, uint64_t cycle) const;
   bool profile_enabled(int port, int alloc) const;
   uint64_t status_demand(int port, int alloc, uint64_t pass_frame, bool* known) const;
+  static bool report_fresh(const DemandReport& report, uint64_t pass_frame);
   void update_estimates(int port, uint64_t pass_frame, uint32_t idle_words);
 
   Sizes sizes_;
@@ -277,7 +273,6 @@ class GrantModel {
   std::vector<std::vector<uint32_t>> assured_budget_;
   std::vector<std::vector<uint64_t>> estimate_;
   std::vector<std::map<uint64_t, std::vector<uint32_t>>> used_;
-  std::vector<OpenFrame> open_frames_;
   std::vector<uint64_t> group_yellow_;
   std::vector<std::vector<TerminalState>> terminals_;
   std::vector<std::vector<DemandState>> demand_;

@@ -10,6 +10,7 @@ GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
 GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
 GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time
 GRANT_TESTS += top-commit-rate top-commit-pass-start
+GRANT_TESTS += top-grant-monitor-jumbo
 TOP_TESTS += $(GRANT_TESTS)
 
 .PHONY: grant-build grant-test
@@ -72,3 +73,5 @@ top-commit-rate: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=commit_rate +seed=1
 top-commit-pass-start: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=commit_pass_start +seed=1
+top-grant-monitor-jumbo: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_monitor_jumbo +seed=1

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <string>
 #include <vector>
 
@@ -170,6 +171,123 @@ int test_monitor(Harness& harness) {
   return harness.finish("grant_monitor", compared_note(bench) + ", " + worst_note(bench));
 }
 
+// JUMBO FRAMES ACROSS GRANTS
+// The terminal fills every grant from one stream of jumbo frames, so most frames start in one
+// grant and end in a later one, and some grants carry no frame start at all.
+class GrantStream {
+ public:
+  GrantStream(Harness& harness, int port, int terminal, int alloc, uint32_t frame_words)
+      : harness_(harness), port_(port), terminal_(terminal), alloc_(alloc),
+        frame_words_(frame_words) {}
+
+  // Sends the next words of the stream, all tagged with the grant's frame, and returns how
+  // many of them start an Ethernet frame.
+  int send(uint64_t frame, uint32_t words) {
+    FramerItem item;
+    int starts = 0;
+    while (item.words.size() < words) {
+      if (pending_.empty()) refill();
+      FramerWord word = pending_.front();
+      pending_.pop_front();
+      word.frame_tag = int(frame & 3);
+      starts += word.sof ? 1 : 0;
+      item.words.push_back(word);
+    }
+    if (!item.words.empty()) harness_.framer(port_).send(item);
+    return starts;
+  }
+
+ private:
+  void refill() {
+    FrameSpec spec;
+    spec.terminal = terminal_;
+    spec.alloc = alloc_;
+    spec.length = 4 * frame_words_;
+    spec.id = next_frame_id();
+    FramerItem item = frame_item(spec, build_frame(spec, harness_.random()));
+    pending_.insert(pending_.end(), item.words.begin(), item.words.end());
+  }
+
+  Harness& harness_;
+  int port_;
+  int terminal_;
+  int alloc_;
+  uint32_t frame_words_;
+  std::deque<FramerWord> pending_;
+};
+
+const uint32_t kJumboStep[2] = {900, 250};
+
+int test_monitor_jumbo(Harness& harness) {
+  GrantBench bench(harness);
+  bench.reset();
+  harness.set_watchdog(14 * kFrameCycles);
+
+  // Port 0 at the high rate and port 1 at the low rate, 9,600-byte frames on both.
+  const uint32_t encap_words = 2;
+  const uint32_t idle_words = 8;
+  const uint32_t maximum[2] = {6000, 1500};
+  bench.write_port(1, kPortCtrl, 3);
+  for (int p = 0; p < 2; p++) {
+    bench.write_port(p, kPortEncapWords, encap_words);
+    bench.write_port(p, kPortIdleWords, idle_words);
+    bench.write_port(p, kPortMaxLength, 9600);
+    Profile profile;
+    profile.terminal = 5;
+    profile.mode = 1;
+    profile.monitor_step = kJumboStep[p];
+    profile.fixed = p == 0 ? 150 : 60;
+    profile.non_assured = maximum[p];
+    profile.maximum = maximum[p];
+    profile.weight = 5;
+    profile.enable = true;
+    bench.write_profile(p, 11, profile);
+  }
+  uint64_t applied = bench.commit();
+  std::vector<GrantStream> streams = {GrantStream(harness, 0, 5, 11, 2400),
+                                      GrantStream(harness, 1, 5, 11, 2400)};
+
+  // Every grant filled exactly, from the first map with the profile on.
+  const uint64_t first = applied + 2;
+  const uint64_t last = first + 6;
+  std::vector<uint32_t> previous(2, 0);
+  std::vector<uint32_t> first_grant(2, 0);
+  int without_start = 0;
+  for (uint64_t frame = first; frame <= last; frame++) {
+    bench.run_to(frame, 200);
+    for (int p = 0; p < 2; p++) {
+      const PortMap* map = bench.model().map(p, frame);
+      uint32_t granted = map == nullptr ? 0 : map->data_words_of(11);
+      int starts = streams[p].send(frame, granted);
+      without_start += granted > 0 && starts == 0 ? 1 : 0;
+      const std::vector<GrantRecord>* seen = bench.records(p, frame);
+      uint32_t seen_words = words_of(seen, 11);
+      harness.check(seen_words >= previous[p],
+                    "port %d frame %llu: %u words granted after %u, the estimate fell while "
+                    "every grant was filled", p, (unsigned long long)frame, seen_words,
+                    previous[p]);
+      previous[p] = seen_words;
+      if (frame == first) first_grant[p] = seen_words;
+      printf("port %d frame %llu: %u words granted and sent, %d frame starts, estimate %llu\n",
+             p, (unsigned long long)frame, granted, starts,
+             (unsigned long long)bench.model().estimate(p, 11));
+    }
+    bench.run_to(frame, kAfterPass);
+    bench.check_irq();
+  }
+  bench.run_to(last + 2, 200);
+
+  // Every filled grant raised the estimate, so the last grant holds several steps more.
+  for (int p = 0; p < 2; p++) {
+    harness.check(previous[p] >= first_grant[p] + 2 * kJumboStep[p],
+                  "port %d: the last grant was %u words after a first grant of %u", p,
+                  previous[p], first_grant[p]);
+  }
+  harness.check(without_start >= 4, "only %d grants carried no frame start", without_start);
+  printf("grant_monitor_jumbo: %d filled grants without a frame start\n", without_start);
+  return harness.finish("grant_monitor_jumbo", compared_note(bench));
+}
+
 // CONGESTION SCALING
 struct GroupLoad {
   int vid;
@@ -301,6 +419,8 @@ int test_congestion(Harness& harness) {
 bool run_grant_traffic_test(const std::string& name, Harness& harness, int* status) {
   if (name == "grant_monitor") {
     *status = test_monitor(harness);
+  } else if (name == "grant_monitor_jumbo") {
+    *status = test_monitor_jumbo(harness);
   } else if (name == "grant_congestion") {
     *status = test_congestion(harness);
   } else {
