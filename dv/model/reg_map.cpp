@@ -172,7 +172,26 @@ bool table_staged(int table) {
 }
 
 uint64_t staged_row_cycles(int table) {
-  return table == kTableGroupScaling ? kScalingRowCycles : kStagedRowCycles;
+  return table == kTablePolicerConfig ? kPolicerRowCycles : kPassRowCycles;
+}
+
+ReplayPlan replay_plan(uint64_t frame_start, const std::vector<int>& tables) {
+  ReplayPlan plan;
+  for (size_t i = 0; i < tables.size(); i++) {
+    if (tables[i] != kTablePolicerConfig) plan.order.push_back(i);
+  }
+  size_t pass_rows = plan.order.size();
+  for (size_t i = 0; i < tables.size(); i++) {
+    if (tables[i] == kTablePolicerConfig) plan.order.push_back(i);
+  }
+  uint64_t cycle = frame_start - 1;
+  for (size_t position : plan.order) {
+    plan.cycles.push_back(cycle);
+    cycle += staged_row_cycles(tables[position]);
+  }
+  plan.pass_start = frame_start + kPassRowCycles * pass_rows;
+  plan.pending_end = cycle + 1;
+  return plan;
 }
 
 uint64_t commit_frame_start(uint64_t commit_cycle) {

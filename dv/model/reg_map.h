@@ -1,6 +1,8 @@
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
+#include <vector>
 
 #include "row.h"
 
@@ -59,8 +61,9 @@ constexpr int kCommitRowsShift = 16;
 constexpr uint32_t kCommitRowsMask = 0x1FFu << kCommitRowsShift;
 constexpr int kStagedQueueRows = 256;
 constexpr uint64_t kCommitLead = 3;         // F >= W + 3
-constexpr uint64_t kStagedRowCycles = 16;   // replay slot of a staged row
-constexpr uint64_t kScalingRowCycles = 48;  // and of a group scaling row
+constexpr uint64_t kPassRowCycles = 4;      // replay slot of a profile, group scaling or terminal row
+constexpr uint64_t kPolicerRowCycles = 16;  // and of a policer configuration row
+constexpr uint64_t kScalingStageHold = 33;  // write channels held after staging a scaling row
 
 constexpr uint32_t kIrqVlanInvalid = 1u << 16;
 constexpr uint32_t kIrqAdmitDrop = 1u << 17;
@@ -149,6 +152,16 @@ bool commit_exempt(uint32_t address);
 bool table_staged(int table);
 uint64_t staged_row_cycles(int table);
 uint64_t commit_frame_start(uint64_t commit_cycle);
+
+// Replay of an apply: the profile, group scaling and terminal rows in staging order, then the
+// policer rows in staging order.
+struct ReplayPlan {
+  std::vector<size_t> order;    // staging position of the row replayed k-th
+  std::vector<uint64_t> cycles;  // W_k
+  uint64_t pass_start = 0;       // P = F + 4 a
+  uint64_t pending_end = 0;      // W_n + 1, the first cycle the commit is no longer pending
+};
+ReplayPlan replay_plan(uint64_t frame_start, const std::vector<int>& tables);
 
 // How the block answers a table write of a given row.
 enum class RowVerdict {

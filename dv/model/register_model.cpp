@@ -53,6 +53,7 @@ void RegisterModel::reset() {
   pending_from_ = 1;
   pending_until_ = 0;
   replay_from_ = 0;
+  write_hold_until_ = 0;
   shadows_applied_ = false;
 }
 
@@ -152,6 +153,10 @@ Response RegisterModel::table_command(uint32_t command, uint64_t write_cycle, bo
     values_[kRegTableCommand] = command;
     table_error_ = false;
     staged_.push_back({table, index, data_, write_cycle, 0});
+    // The reciprocal of a scaling row with Up > Lo is computed while the write channels wait.
+    if (table == kTableGroupScaling && data_.get(21, 21) > data_.get(0, 21)) {
+      write_hold_until_ = write_cycle + kScalingStageHold;
+    }
     return Response::Okay;
   }
 
@@ -194,16 +199,20 @@ Response RegisterModel::commit_command(uint32_t command, uint64_t write_cycle,
   if (!(command & kCommitArm)) return Response::Okay;
 
   uint64_t frame_start = commit_frame_start(write_cycle);
-  uint64_t slot_cycle = frame_start - 1;
-  for (StagedRow& staged : staged_) {
-    staged.replay_cycle = slot_cycle;
-    slot_cycle += staged_row_cycles(staged.table);
+  std::vector<int> tables;
+  for (const StagedRow& staged : staged_) tables.push_back(staged.table);
+  ReplayPlan plan = replay_plan(frame_start, tables);
+  std::deque<StagedRow> replay;
+  for (size_t k = 0; k < plan.order.size(); k++) {
+    replay.push_back(staged_[plan.order[k]]);
+    replay.back().replay_cycle = plan.cycles[k];
   }
+  staged_.swap(replay);
   armed_ = true;
   frame_start_ = frame_start;
-  pass_start_ = slot_cycle + 1;
+  pass_start_ = plan.pass_start;
   pending_from_ = write_cycle + 1;
-  pending_until_ = pass_start_;
+  pending_until_ = plan.pending_end;
   replay_from_ = staged_.empty() ? 0 : frame_start - 1;
   shadows_applied_ = false;
   replayed_cycles_.clear();
@@ -242,7 +251,7 @@ void RegisterModel::advance(uint64_t cycle) {
     }
   }
 
-  if (shadows_applied_ && cycle + 1 >= pass_start_) armed_ = false;
+  if (shadows_applied_ && staged_.empty() && cycle + 1 >= pending_until_) armed_ = false;
 }
 
 // READS

@@ -92,6 +92,12 @@ void AxiLiteMaster::sample(Vask_top* top, uint64_t cycle) {
                         write.address, (unsigned long long)cycle,
                         (unsigned long long)(write.write_cycle + 1));
         }
+        if (harness_.registers().write_held(write.write_cycle)) {
+          harness_.fail(cycle, "write 0x%04x accepted in cycle %llu, within %llu cycles of a "
+                        "staged group scaling row", write.address,
+                        (unsigned long long)write.write_cycle,
+                        (unsigned long long)kScalingStageHold);
+        }
         write.expected = harness_.registers().write(write.address, write.data, write.strobes,
                                                     write.write_cycle, write.response == 0);
         bool okay = write.response == 0;

@@ -10,7 +10,7 @@ GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
 GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
 GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time
 GRANT_TESTS += top-commit-rate top-commit-pass-start
-GRANT_TESTS += top-grant-monitor-jumbo
+GRANT_TESTS += top-grant-monitor-jumbo top-commit-apply-worst
 TOP_TESTS += $(GRANT_TESTS)
 
 .PHONY: grant-build grant-test
@@ -75,3 +75,5 @@ top-commit-pass-start: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=commit_pass_start +seed=1
 top-grant-monitor-jumbo: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_monitor_jumbo +seed=1
+top-commit-apply-worst: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=commit_apply_worst +seed=1

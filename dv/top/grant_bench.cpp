@@ -483,12 +483,12 @@ uint64_t GrantBench::commit(uint64_t cycle, bool wait) {
   const RegisterModel& registers = harness_.registers();
   if (!registers.commit_armed()) return frame();
   uint64_t frame_start = registers.armed_frame_start();
-  uint64_t pass_start = registers.armed_pass_start();
+  uint64_t until = std::max(registers.armed_pass_start(), registers.armed_pending_end());
   if (wait) {
-    harness_.run(pass_start + 1 - std::min(harness_.cycle(), pass_start + 1));
+    harness_.run(until + 1 - std::min(harness_.cycle(), until + 1));
     uint32_t status = harness_.read(kRegCommitStatus);
-    harness_.check(status == 0, "COMMIT_STATUS reads 0x%08x after the pass start %llu", status,
-                   (unsigned long long)pass_start);
+    harness_.check(status == 0, "COMMIT_STATUS reads 0x%08x after the replay ended in %llu",
+                   status, (unsigned long long)until);
   }
   return frame_start / kFrameCycles;
 }

@@ -269,11 +269,11 @@ void Harness::commit_and_wait() {
   uint32_t response = commit();
   check(response == 0, "COMMIT refused with response %u", response);
   if (response != 0 || !registers_.commit_armed()) return;
-  uint64_t pass_start = registers_.armed_pass_start();
-  run(pass_start + 1 - std::min(cycle_, pass_start + 1));
+  uint64_t until = std::max(registers_.armed_pass_start(), registers_.armed_pending_end());
+  run(until + 1 - std::min(cycle_, until + 1));
   uint32_t status = read(kRegCommitStatus);
-  check(status == 0, "COMMIT_STATUS reads 0x%08x after the apply's pass start %llu", status,
-        (unsigned long long)pass_start);
+  check(status == 0, "COMMIT_STATUS reads 0x%08x after the apply's replay ended in %llu", status,
+        (unsigned long long)until);
 }
 
 Row Harness::table_read(int table, uint32_t index, uint32_t* response) {
@@ -286,26 +286,27 @@ Row Harness::table_read(int table, uint32_t index, uint32_t* response) {
   return row;
 }
 
-// Reads need two cycles each, so the edge is seen from both channels.
-void Harness::check_pass_edge(uint64_t pass_start) {
-  check(cycle_ + 1 <= pass_start, "pass start %llu wanted, already in cycle %llu",
-        (unsigned long long)pass_start, (unsigned long long)cycle_);
-  while (cycle_ + 1 < pass_start) step();
+// The last cycle of the pending window and the first after it, the pass start P when no policer
+// row is staged. Reads need two cycles each, so the edge is seen from both channels.
+void Harness::check_pass_edge(uint64_t pending_end) {
+  check(cycle_ + 1 <= pending_end, "end of the pending commit %llu wanted, already in cycle %llu",
+        (unsigned long long)pending_end, (unsigned long long)cycle_);
+  while (cycle_ + 1 < pending_end) step();
   auto edge_read = axil_.post_read(kRegCommitStatus);
   step();
   auto edge_write = axil_.post_write(kRegTableIndex, 0x1F);
   wait_until([&] { return edge_read->done && edge_write->done; }, 200,
              "COMMIT_STATUS and TBL_INDEX");
-  check(edge_read->read_cycle + 1 == pass_start && edge_read->data == kCommitPending,
-        "COMMIT_STATUS reads 0x%08x in cycle %llu, expected pending with no rows in P - 1 = %llu",
+  check(edge_read->read_cycle + 1 == pending_end && edge_read->data == kCommitPending,
+        "COMMIT_STATUS reads 0x%08x in cycle %llu, expected pending with no rows in W_n = %llu",
         edge_read->data, (unsigned long long)edge_read->read_cycle,
-        (unsigned long long)(pass_start - 1));
-  check(edge_write->write_cycle == pass_start && edge_write->response == 0,
-        "TBL_INDEX write in cycle %llu answered %u, expected OKAY in P = %llu",
+        (unsigned long long)(pending_end - 1));
+  check(edge_write->write_cycle == pending_end && edge_write->response == 0,
+        "TBL_INDEX write in cycle %llu answered %u, expected OKAY in W_n + 1 = %llu",
         (unsigned long long)edge_write->write_cycle, edge_write->response,
-        (unsigned long long)pass_start);
+        (unsigned long long)pending_end);
   uint32_t status = read(kRegCommitStatus);
-  check(status == 0, "COMMIT_STATUS reads 0x%08x after P", status);
+  check(status == 0, "COMMIT_STATUS reads 0x%08x after the replay", status);
 }
 
 // CHECKS

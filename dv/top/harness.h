@@ -70,7 +70,7 @@ class Harness {
   uint64_t last_apply_frame_start() const { return last_apply_frame_start_; }
   uint64_t last_apply_pass_start() const { return last_apply_pass_start_; }
   // Checks COMMIT_STATUS pending in P - 1 and a TBL_INDEX write taken in P.
-  void check_pass_edge(uint64_t pass_start);
+  void check_pass_edge(uint64_t pending_end);
 
   // CHECKS
   void fail(uint64_t cycle, const char* format, ...);

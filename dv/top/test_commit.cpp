@@ -34,15 +34,14 @@ uint64_t apply_frame_start(uint64_t commit_cycle) {
   return next_frame_start(commit_cycle + kCommitLead - 1);
 }
 
-// Replay cycles W_k of the rows, with P as the last entry.
+// Replay cycles W_k of the rows in replay order, with the end of the pending window W_n + 1 as
+// the last entry. It is P when no policer row is staged.
 std::vector<uint64_t> replay_cycles(uint64_t frame_start, const std::vector<Staged>& rows) {
-  std::vector<uint64_t> cycles;
-  uint64_t cycle = frame_start - 1;
-  for (const Staged& row : rows) {
-    cycles.push_back(cycle);
-    cycle += row.table == kTableGroupScaling ? 48 : 16;
-  }
-  cycles.push_back(cycle + 1);
+  std::vector<int> tables;
+  for (const Staged& row : rows) tables.push_back(row.table);
+  ReplayPlan plan = replay_plan(frame_start, tables);
+  std::vector<uint64_t> cycles = plan.cycles;
+  cycles.push_back(plan.pending_end);
   return cycles;
 }
 
@@ -224,7 +223,7 @@ int test_frame_edge(Harness& harness) {
                 "COMMIT in F - 3 refused");
   harness.check(status == commit_status(true, 1), "COMMIT_STATUS 0x%x in cycle F - 2", status);
   check_status_at(harness, frame_start, commit_status(true, 0), "F");
-  harness.check_pass_edge(frame_start + 16);
+  harness.check_pass_edge(frame_start + kPassRowCycles);
   check_row(harness, kTableProfile, 3, stored(kTableProfile, first.row), "after COMMIT in F - 3");
 
   harness.write(kRegHandoverCycle, 25000);
@@ -241,7 +240,7 @@ int test_frame_edge(Harness& harness) {
   frame_start += kFrameCycles;
   check_status_at(harness, frame_start - 1, commit_status(true, 1), "F - 1");
   check_status_at(harness, frame_start + 1, commit_status(true, 0), "F + 1");
-  harness.check_pass_edge(frame_start + 16);
+  harness.check_pass_edge(frame_start + kPassRowCycles);
   check_row(harness, kTableProfile, 3, stored(kTableProfile, second.row), "after COMMIT in F - 2");
 
   harness.run(frame_start + kFrameCycles - harness.cycle());
@@ -420,11 +419,12 @@ int test_queue_full(Harness& harness) {
 
   uint64_t commit_cycle = harness.cycle() + 4;
   uint64_t frame_start = apply_frame_start(commit_cycle);
-  uint64_t pass_start = frame_start + 256 * kStagedRowCycles;
+  // Policer rows only, so the pass starts in F and the replay runs beside it.
+  uint64_t pending_end = frame_start + 256 * kPolicerRowCycles;
   harness.check(commit_at(harness, commit_cycle) == kOkay, "COMMIT of 256 rows refused");
-  check_status_at(harness, frame_start + 128 * kStagedRowCycles, commit_status(true, 127),
+  check_status_at(harness, frame_start + 128 * kPolicerRowCycles, commit_status(true, 127),
                   "W_128 + 1");
-  harness.check_pass_edge(pass_start);
+  harness.check_pass_edge(pending_end);
   for (const Staged& row : rows) {
     check_row(harness, row.table, row.index, stored(row.table, row.row), "after the apply");
   }
@@ -571,7 +571,8 @@ int test_status_depth(Harness& harness) {
     std::snprintf(where, sizeof(where), "W_%u + 1", k);
     check_status_at(harness, cycles[k] + 1, commit_status(true, n - k - 1), where);
 
-    // The replay never sets table_busy.
+    // The replay never sets table_busy. A 4-cycle slot leaves no room for this read.
+    if (k + 1 < n && cycles[k + 1] - cycles[k] <= kPassRowCycles) continue;
     uint32_t status = harness.read_at(cycles[k] + 3, kRegStatus);
     harness.check(!(status & kStatusTableBusy), "table_busy set in cycle W_%u + 3", k);
   }

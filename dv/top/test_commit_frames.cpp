@@ -56,14 +56,13 @@ struct Staging {
   std::vector<std::pair<uint32_t, uint32_t>> registers;  // shadowed register and value
   std::vector<StagedWrite> rows;
 
-  // Replay cycle W_k of every row for an apply at the frame start.
+  // Replay cycle of every row, by staging position, for an apply at the frame start.
   std::vector<uint64_t> replay_cycles(uint64_t frame_start) const {
-    std::vector<uint64_t> cycles;
-    uint64_t cycle = frame_start - 1;
-    for (const StagedWrite& write : rows) {
-      cycles.push_back(cycle);
-      cycle += write.table == kTableGroupScaling ? kScalingRowCycles : kStagedRowCycles;
-    }
+    std::vector<int> tables;
+    for (const StagedWrite& write : rows) tables.push_back(write.table);
+    ReplayPlan plan = replay_plan(frame_start, tables);
+    std::vector<uint64_t> cycles(rows.size());
+    for (size_t k = 0; k < plan.order.size(); k++) cycles[plan.order[k]] = plan.cycles[k];
     return cycles;
   }
 };

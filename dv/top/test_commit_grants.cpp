@@ -362,11 +362,11 @@ int test_commit_pass_start(Harness& harness) {
   harness.check(rows == kStagedQueueRows, "%d rows staged, wanted a full queue", rows);
 
   uint64_t frame_start = apply * kFrameCycles;
-  std::vector<uint64_t> replay(1, frame_start - 1);  // W_k, then P
-  for (const Staged& row : staged) {
-    replay.push_back(replay.back() + (row.table == kTableGroupScaling ? 48 : 16));
-  }
-  uint64_t pass_start = replay.back() + 1;
+  std::vector<int> tables;
+  for (const Staged& row : staged) tables.push_back(row.table);
+  ReplayPlan plan = replay_plan(frame_start, tables);
+  const std::vector<uint64_t>& replay = plan.cycles;  // W_k
+  uint64_t pass_start = plan.pass_start;
   uint32_t delay = uint32_t(pass_start - frame_start);
   printf("%d rows staged, pass start expected at frame cycle %u\n", rows, delay);
   harness.check(base_max + delay + margin < 34000,
@@ -396,8 +396,8 @@ int test_commit_pass_start(Harness& harness) {
 
   // COMMIT_STATUS DURING THE REPLAY
   // Read in the middle of slots, so each read follows a known number of replayed rows.
-  for (int k : {0, 1, 99, 100, 101, 111, 112, 200, rows - 1}) {
-    uint64_t cycle = replay[size_t(k)] + 8;
+  for (int k : {0, 1, 99, 100, 101, 111, 112, 200, rows - 2}) {
+    uint64_t cycle = replay[size_t(k)] + kPassRowCycles / 2;
     uint32_t seen = harness.read_at(cycle, kRegCommitStatus);
     uint32_t expected = kCommitPending | (uint32_t(rows - k - 1) << kCommitRowsShift);
     harness.check(seen == expected,
@@ -446,6 +446,88 @@ int test_commit_pass_start(Harness& harness) {
   return harness.finish("commit_pass_start", note + compared_note(bench));
 }
 
+// WORST APPLY BEFORE THE LONGEST PASS
+// Every port runs the longest mix of steps: non-assured requests that fit, best-effort requests
+// far over the frame shared in two weighted rounds and a sweep, then the fill. A full queue of
+// group scaling rows is applied before that pass, and every port's DEADLINE is the pass target,
+// so a full map at the deadline shows that the apply and the pass ended within 30,000 cycles.
+int test_commit_apply_worst(Harness& harness) {
+  GrantBench bench(harness);
+  bench.reset();
+  harness.set_watchdog(14 * kFrameCycles);
+  int ports = bench.ports();
+
+  for (int p = 0; p < ports; p++) {
+    if (p >= 2) bench.write_port(p, kPortCtrl, 3);
+    bench.write_port(p, kPortDeadline, kPassTarget);
+    bench.write_profile(p, 0, class_profile(1, 0, 100, 0, 300, 400, 1));
+    for (int k = 1; k <= 3; k++) {
+      bench.write_profile(p, k, class_profile(1 + k, 0, 0, 0, 0, 30000, k));
+    }
+  }
+  uint64_t applied = bench.commit();
+  for (uint64_t frame = applied; frame < applied + 12; frame++) {
+    for (int p = 0; p < ports; p++) {
+      for (int k = 0; k <= 3; k++) {
+        bench.framer(p).schedule(frame * kFrameCycles + kReportCycle + 50 * uint32_t(k),
+                                 queue_report_word(1 + k, k, int(frame & 3), kLargeDemand));
+      }
+    }
+  }
+
+  // PASS TIME WITHOUT ROWS
+  uint32_t base = 0;
+  for (uint64_t frame = applied + 2; frame <= applied + 3; frame++) {
+    bench.run_to(frame, kAfterPass);
+    base = std::max(base, bench.read_pass_cycles());
+  }
+  printf("PASS_CYCLES without rows staged: %u\n", base);
+  harness.check(base >= 20000 && base <= kPassTarget,
+                "PASS_CYCLES %u: the loads did not give the longest mix of steps", base);
+
+  // FULL QUEUE OF GROUP SCALING ROWS
+  bench.run_to(applied + 4, 100);
+  for (int i = 0; i < kStagedQueueRows; i++) {
+    Row row;
+    row.set(0, 21, 1000 + uint32_t(i));
+    row.set(21, 21, 200000 + 7 * uint32_t(i));
+    uint32_t response = harness.table_write(kTableGroupScaling, uint32_t(i % 32), row);
+    harness.check(response == 0, "staging of group scaling row %d refused", i);
+  }
+  uint32_t status = harness.read(kRegCommitStatus);
+  harness.check(status == uint32_t(kStagedQueueRows) << kCommitRowsShift,
+                "COMMIT_STATUS 0x%08x with the queue full", status);
+  uint64_t apply = bench.commit(0, false);
+  uint64_t pass_start = harness.registers().armed_pass_start();
+  printf("apply at frame %llu, pass start expected at frame cycle %llu\n",
+         (unsigned long long)apply,
+         (unsigned long long)(pass_start - apply * kFrameCycles));
+  for (int p = 0; p < ports; p++) {
+    for (uint64_t frame = apply + 1; frame <= apply + 4; frame++) {
+      bench.model().expect_selection(p, frame, Selection::Full);
+    }
+  }
+
+  // PASS TIME WITH THE APPLY
+  bench.run_to(apply, kFrameCycles - 1000);
+  uint32_t with_apply = bench.read_pass_cycles();
+  printf("PASS_CYCLES %u with the apply of %d group scaling rows\n", with_apply,
+         kStagedQueueRows);
+  harness.check(with_apply <= kPassTarget,
+                "PASS_CYCLES %u with the apply, above the target of %u counted from the frame "
+                "start", with_apply, kPassTarget);
+  bench.run_to(apply + 4, 100);
+  for (int p = 0; p < ports; p++) {
+    const std::vector<GrantRecord>* seen = bench.records(p, apply + 2);
+    bool full = seen != nullptr && !seen->empty() && !seen->front().fallback;
+    harness.check(full, "port %d: the map built after the apply is not the full map", p);
+  }
+  bench.check_irq();
+  harness.check(bench.maps_compared() >= uint64_t(ports) * 6, "only %llu maps compared",
+                (unsigned long long)bench.maps_compared());
+  return harness.finish("commit_apply_worst", compared_note(bench));
+}
+
 }  // namespace
 
 bool run_commit_grant_test(const std::string& name, Harness& harness, int* status) {
@@ -453,6 +535,8 @@ bool run_commit_grant_test(const std::string& name, Harness& harness, int* statu
     *status = test_commit_rate(harness);
   } else if (name == "commit_pass_start") {
     *status = test_commit_pass_start(harness);
+  } else if (name == "commit_apply_worst") {
+    *status = test_commit_apply_worst(harness);
   } else {
     return false;
   }

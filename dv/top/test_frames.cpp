@@ -197,7 +197,7 @@ int test_policer_rewrite(Harness& harness) {
     std::vector<uint64_t> config_cycles;
     std::vector<std::vector<uint64_t>> ids(kRewritesPerCommit);
     for (int j = 0; j < kRewritesPerCommit; j++) {
-      uint64_t write_cycle = frame_start - 1 + kStagedRowCycles * uint64_t(positions[j]);
+      uint64_t write_cycle = frame_start - 1 + kPolicerRowCycles * uint64_t(positions[j]);
       uint64_t config = PolicerModel::config_cycle(write_cycle);
       config_cycles.push_back(config);
       bool timed = (round + j) % 2 == 1;
@@ -229,7 +229,7 @@ int test_policer_rewrite(Harness& harness) {
                   "%zu rewrites of the context replayed, %d staged",
                   replays.size() - first_replay, kRewritesPerCommit);
     for (int j = 0; j < kRewritesPerCommit && first_replay + size_t(j) < replays.size(); j++) {
-      uint64_t expected = frame_start - 1 + kStagedRowCycles * uint64_t(positions[j]);
+      uint64_t expected = frame_start - 1 + kPolicerRowCycles * uint64_t(positions[j]);
       harness.check(replays[first_replay + size_t(j)] == expected,
                     "rewrite %d replayed in cycle %llu, expected W_k = %llu", round + j,
                     (unsigned long long)replays[first_replay + size_t(j)],

@@ -142,7 +142,7 @@ class ModeTest {
 
   // Rows and registers staged since the last COMMIT
   int staged_rows_ = 0;
-  uint64_t staged_slots_ = 0;
+  std::vector<int> staged_tables_;
   std::vector<uint32_t> staged_registers_;
 
   // The latest COMMIT
@@ -150,6 +150,7 @@ class ModeTest {
   uint64_t commit_cycle_ = 0;  // W
   uint64_t apply_start_ = 0;   // F
   uint64_t pass_start_ = 0;    // P
+  uint64_t pending_end_ = 0;   // W_n + 1
   int apply_rows_ = 0;
   std::vector<uint32_t> applied_registers_;
   bool aim_missed_ = false;  // aimed COMMITs alternate between F - 3 and F - 2
@@ -336,7 +337,7 @@ void ModeTest::stage_row(int table, uint32_t index, const Row& row) {
   harness_.check(response == 0, "staging write of table %d row %u refused (bresp %u)", table,
                  index, response);
   staged_rows_++;
-  staged_slots_ += table == kTableGroupScaling ? kScalingRowCycles : kStagedRowCycles;
+  staged_tables_.push_back(table);
 }
 
 void ModeTest::stage(ChangeKind kind) {
@@ -413,7 +414,7 @@ void ModeTest::check_commit_status(const char* when) {
   uint32_t status = read_commit_status(&cycle);
   bool pending = status & kCommitPending;
   int rows = int((status & kCommitRowsMask) >> kCommitRowsShift);
-  bool armed = pending_ && cycle > commit_cycle_ && cycle < pass_start_;
+  bool armed = pending_ && cycle > commit_cycle_ && cycle < pending_end_;
   bool replaying = armed && cycle + 1 >= apply_start_;
   int wanted_rows = armed ? apply_rows_ : staged_rows_;
   bool rows_right = replaying ? rows <= apply_rows_ : rows == wanted_rows;
@@ -438,13 +439,15 @@ void ModeTest::commit_at(uint64_t cycle) {
 
   commit_cycle_ = write_cycle;
   apply_start_ = apply_frame_start(write_cycle);
-  pass_start_ = apply_start_ + staged_slots_;
+  ReplayPlan plan = replay_plan(apply_start_, staged_tables_);
+  pass_start_ = plan.pass_start;
+  pending_end_ = plan.pending_end;
   apply_rows_ = staged_rows_;
   pending_ = true;
   applied_registers_ = staged_registers_;
   staged_registers_.clear();
   staged_rows_ = 0;
-  staged_slots_ = 0;
+  staged_tables_.clear();
 
   commits_++;
   rows_replayed_ += apply_rows_;
@@ -481,7 +484,7 @@ void ModeTest::commit_clear() {
 
 // Writes while pending are refused except the interrupt and counter window registers.
 void ModeTest::probe_writes() {
-  if (!pending_ || harness_.cycle() + kProbeMargin >= pass_start_) return;
+  if (!pending_ || harness_.cycle() + kProbeMargin >= pending_end_) return;
   struct Probe {
     uint32_t address;
     uint32_t data;
@@ -501,12 +504,12 @@ void ModeTest::probe_writes() {
   const Probe& probe = probes[random_() % (sizeof(probes) / sizeof(probes[0]))];
   uint32_t response = 0;
   uint64_t cycle = write_at(harness_.cycle(), probe.address, probe.data, &response);
-  bool refused = !probe.exempt && cycle > commit_cycle_ && cycle < pass_start_;
+  bool refused = !probe.exempt && cycle > commit_cycle_ && cycle < pending_end_;
   harness_.check(response == (refused ? 2u : 0u),
-                 "write 0x%04x data 0x%08x in cycle %llu while a commit is pending (P %llu): "
+                 "write 0x%04x data 0x%08x in cycle %llu while a commit is pending (until %llu): "
                  "bresp %u, expected %u",
                  probe.address, probe.data, (unsigned long long)cycle,
-                 (unsigned long long)pass_start_, response, refused ? 2u : 0u);
+                 (unsigned long long)pending_end_, response, refused ? 2u : 0u);
 }
 
 void ModeTest::probe_pending() {
@@ -525,16 +528,16 @@ void ModeTest::probe_pending() {
     harness_.run(missed + 20 - harness_.cycle());
     check_commit_status("after the frame start the commit missed");
   }
-  if (pass_start_ > apply_start_ + 40 && harness_.cycle() < apply_start_) {
-    harness_.run(apply_start_ + random_() % (pass_start_ - apply_start_ - 20) - harness_.cycle());
+  if (pending_end_ > apply_start_ + 40 && harness_.cycle() < apply_start_) {
+    harness_.run(apply_start_ + random_() % (pending_end_ - apply_start_ - 20) - harness_.cycle());
     check_commit_status("during the replay");
   }
 }
 
-// Waits for P, then every shadow that the apply took still reads as written.
+// Waits for the end of the replay, then every shadow that the apply took still reads as written.
 void ModeTest::wait_applied() {
   if (!pending_) return;
-  if (harness_.cycle() < pass_start_) harness_.run(pass_start_ - harness_.cycle());
+  if (harness_.cycle() < pending_end_) harness_.run(pending_end_ - harness_.cycle());
   check_commit_status("after the apply");
   pending_ = false;
   for (uint32_t address : applied_registers_) {
