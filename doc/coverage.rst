@@ -233,7 +233,18 @@ What was not run
   with them, none of them hit a line or branch that the other tests missed.
   ``top-grant-intervals-assured`` is skipped too, and it was never run with
   coverage.
-- No test was extended for the cover points. The per-instance misses above
-  would need the delimiter tests repeated on ports 1 to 3 and longer
-  layout-size tests of the policer, timeline, allocation engine and demand
-  tracker.
+- ``top-grant-drift-corners``, ``top-grant-event-wrap`` and
+  ``top-layout-event-wrap`` were written for the missed points. They send
+  on-time, window-edge, out-of-window and missing delimiters on every port,
+  fill and overflow both event queues of every port with reads meeting a
+  push, move ports 2 and 3 and the layout build's port to the low rate with
+  bursts of the old map due, and make two drift events arrive in one cycle
+  on port 0. They have not yet been run with coverage, so the figures above
+  are still those of the earlier run, and ``cover_drift_two_events`` stays
+  listed as ``coverage-target`` until a coverage run shows it hit.
+- Three layout-size points of ``ask_pol`` cannot be reached at the top
+  level. Their reasons are kept as comments in
+  ``dv/coverage/exclusions.txt``, because the report adds up every instance
+  and build and reads no per-instance entry. The layout-size points of the
+  allocation engine (``cover_clipped_map``) and the demand tracker
+  (``cover_report_meets_read``) still need a layout-size test.

@@ -325,7 +325,15 @@ Reading of the specification
   ``t mod 4``. Rows of IDs that never had a report are not compared.
 * A delimiter outcome is recorded in the first cycle of word ``last + 1 +
   REPORT_LAG`` of the map's frame, where ``last`` is the end of the burst's
-  span. The tests keep every report at least 20 words away from that cycle.
+  span. The tests keep every report at least 20 words away from that cycle,
+  except ``top-grant-drift-corners``, which places reports in ``T - 1`` and
+  ``T`` on purpose.
+* Two drift events arrive in one cycle only when two maps' outcomes fall in
+  one cycle. With one rate this needs a ``REPORT_LAG`` change between the
+  maps: the last burst of map ``N`` at lag ``L1`` and the first burst of map
+  ``N + 1``, whose span ends at word ``h``, at lag ``L2`` are due together
+  when ``h + L2 = L1 - 1``. ``top-grant-drift-corners`` sets it up so, and
+  expects the event of map ``N`` first in the queue.
 * A suppressed terminal leaves the passes that start after its outcome. Maps
   built before then still carry its burst, so its fault count can pass
   ``FAULT_LIMIT``.
@@ -335,11 +343,21 @@ Reading of the specification
   nothing, and the fill gives it to the cut requests. Fixed-only profiles
   therefore give the same maps as before only when nothing is clipped, and
   ``top-grant-intervals`` asks for at least the fixed words per interval.
-* The used words of a frame are counted at its end word, under the
-  allocation index and tag of its first word. The tests send the frames
-  tagged ``f`` wholly inside frame ``f``, well before the limit of cycle
-  ``38,880 (f + 2) - 4``, and keep ``ENCAP_WORDS`` and ``IDLE_WORDS`` fixed
-  while they run.
+* Used words are counted word by word, each under the index and tag it
+  carries, with ``ENCAP_WORDS`` added on every start word at the value
+  active in its cycle. The model takes the active register, the one that
+  the last apply set. Most tests send the frames tagged ``f`` wholly inside
+  frame ``f`` and keep ``ENCAP_WORDS`` and ``IDLE_WORDS`` fixed while they
+  run. ``top-grant-monitor-jumbo`` sends frames that span grants.
+* The rows of an apply are counted out of ``COMMIT_STATUS`` one per ``W_k``,
+  policer rows included, and its pending bit stays set up to ``W_n``, the
+  last cycle of the last slot, even when the pass has started. The write
+  hold after a staged group scaling row counts from the handshake cycle of
+  its ``TBL_CMD`` write, and a row with ``Up = 0`` holds nothing.
+* A report ages out by the epoch of its arrival frame alone. The model
+  gives an aged report a demand of zero. No top-level test runs the 1,024
+  frames that this needs, and the ``fresh`` bit 98 of the demand row is not
+  compared, because the design before the age limit reads it as zero.
 * The yellow depth ``Y`` sampled at frame start ``F`` counts the yellow and
   re-marked red frames admitted at ``A <= F - 1`` less those whose first beat
   was accepted at ``U <= F - 2``. The frame-path model releases in cycle
@@ -412,6 +430,11 @@ test                                   what it checks                           
                                        ``ENCAP_WORDS``, grants filled, filled to the idle count and
                                        one word short, an ID going idle, probed once per interval
                                        and resuming (S4), half-filled grants
+``top-grant-monitor-jumbo``            one monitoring ID per port (high and low rate) whose grants    used words per grant, C5
+                                       are filled exactly from a stream of 9,600-byte frames, so
+                                       frames span grants and some grants hold no frame start;
+                                       maps against the model, grants never falling, the last
+                                       grant near the maximum
 ``top-grant-report-collision-classes`` ``top-grant-report-collision`` with fixed, assured,            report met by the pass, every
                                        non-assured and best-effort words all taken from demand        class on demand
 ``top-grant-unallocated``              random over-subscribed loads on every port at both rates,      unallocated words per map
@@ -442,10 +465,33 @@ test                                   what it checks                           
                                        and 5 records of an 11-record map and after 0 records of 4-
                                        and 5-record maps, one hold released before the next start,
                                        each port's records as one stream, ``handover_cut`` bits
+``top-grant-drift-corners``            on port 0 the last burst of one map and the first burst of     two drift events in one cycle,
+                                       the next due in one cycle after a ``REPORT_LAG`` change,       report in ``T - 1``, clear
+                                       both drift events queued; on port 1 reports in ``T - 1``       meeting an outcome, every
+                                       that count and reports in ``T`` that do not, for a middle      outcome on every port
+                                       and a last burst, with the offset of the latest on-time
+                                       report; on ports 2 and 3 replayed terminal clears in the
+                                       cycle a missing and a drift outcome reach the row, then
+                                       one cycle before and after; a terminal on every port on the
+                                       window edge, out of window and missing; queues, rows and
+                                       interrupt bits after every frame
+``top-grant-event-wrap``               one ranging report per cycle on every port into a              dropped counts wrapping,
+                                       30,000-word quiet window until both dropped counts have        reads meeting a push into a
+                                       passed 2^16, reads of the head during the flood, drift         full queue, rate switch on
+                                       queues full with a read in the cycle of a push on every        ports 2 and 3
+                                       port, then ports 2 and 3 moved to the low rate while the
+                                       last burst of their old map is due 1,000 words later
+``top-layout-event-wrap``              the same on the layout build, with its one port moved to the   layout-size timeline
+                                       low rate
 ====================================== ============================================================== =================================
 
-The last four tests are listed in ``dv/top/delim.mk`` with
-``top-layout-policer-index`` (``make delim-test`` runs the five). Drift
+The last seven tests are listed in ``dv/top/delim.mk`` with
+``top-layout-policer-index`` (``make delim-test`` runs the eight). The wrap of
+the dropped drift count is not run at the top level: a port queues at most one
+drift event per burst and has at most 128 bursts a frame, so 2^16 events take
+512 frames, about 20 million cycles, far more than a top-level test can
+simulate. The model wraps both counts alike, and ``top-grant-event-wrap``
+checks the ranging count across its wrap. Drift
 events, both event queues and the offset and drift flag of the terminal rows
 come from ``DelimEvents`` in ``dv/model/delim_events.*``, which follows the
 grant model's maps and the delimiter reports seen at the ports. A read is
@@ -488,6 +534,18 @@ top-grant-report-collision-classes  PASS
 ``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
 ``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
                                             clipped
+``top-grant-drift-corners``         PASS    the two drift events of port 0 due in cycle 233,684,
+                                            48 drift events read, 409,052 cycles (2 min 43 s of
+                                            processor time)
+``top-grant-event-wrap``            PASS    65,572 ranging reports per port, ``RANGING_STATUS``
+                                            0x0010000f and 0x0011000e after the wrap, 250 drift
+                                            events read, 370,042 cycles (2 min 57 s of processor
+                                            time)
+``top-layout-event-wrap``           PASS    65,572 ranging reports, 63 drift events read, the port
+                                            moved to the low rate, 369,958 cycles
+``top-grant-monitor-jumbo``         FAIL    known failure (C5): from frame 7 the design's grants stay
+                                            at 1,050 and 310 words while the model's estimate grows
+                                            by ``monitor_step`` after every filled grant
 =================================== ======= ==========================================================
 
 Top-level verification of statistics and the uplink
@@ -859,11 +917,16 @@ named below hit each point in the coverage run, the one with most hits first.
      - ``ask_csr``
      - ``top-regs``, ``top-layout-regs``, ``top-reset``
 
-Every point is hit at full size. A few checker instances never hit some of
-their points: the layout-size checkers of the policer, timeline,
-allocation engine and demand tracker, the timeline checkers of ports 1 to 3
-for the out-of-window, missing and window-edge points, and those of ports 2
-and 3 for the rate switch. ``doc/coverage.rst`` lists them.
+In the last coverage run every point but ``cover_drift_two_events`` was hit
+at full size, and a few checker instances missed some of their points: the
+layout-size checkers of the policer, timeline, allocation engine and demand
+tracker, the timeline checkers of ports 1 to 3 for the out-of-window, missing
+and window-edge points, and those of ports 2 and 3 for the rate switch.
+``top-grant-drift-corners``, ``top-grant-event-wrap`` and
+``top-layout-event-wrap`` now drive these timeline cases on every port and on
+the layout build, and the first makes two drift events arrive in one cycle.
+They have not been run with coverage yet. ``doc/coverage.rst`` lists the
+instances and the layout-size points that no top-level test can reach.
 
 Top-level verification of the commit
 ====================================
@@ -875,11 +938,18 @@ the armed apply with its ``F``, its row cycles ``W_k`` and its pass start
 ``P``, all computed from the write cycles of ``COMMIT`` and the staging
 writes. The harness advances it every cycle. In cycle ``F - 1`` it copies the
 shadows, and in each ``W_k`` it hands the replayed row to the frame model, the
-grant model and the drift model as a table write of that cycle. A response
-that the interface note fixes is compared exactly, and ``COMMIT_STATUS`` is
-compared in every cycle it is read. ``STATUS.table_error`` is not compared
-between ``F - 1`` and ``P``, where the note does not say in which cycle of a
-slot an owner answers.
+grant model and the drift model as a table write of that cycle. The replay
+follows the interface note: the profile, group scaling and terminal rows
+first in 4-cycle slots, so ``P = F + 4a`` for ``a`` such rows, then the
+policer rows in 16-cycle slots beside the pass, with the commit pending until
+the end of the last slot. ``replay_plan`` in ``dv/model/reg_map.*`` gives
+these cycles to the model and to the tests. A response that the interface
+note fixes is compared exactly, and ``COMMIT_STATUS`` is compared in every
+cycle it is read. ``STATUS.table_error`` is not compared between ``F - 1``
+and the end of the replay, where the note does not say in which cycle of a
+slot an owner answers. The harness also fails a write accepted within 33
+cycles of a staging write of a group scaling row with ``Up > Lo``, while the
+block computes the row's reciprocal.
 
 Every frame-path and grant-path test configures, commits and waits for the
 apply before the traffic that depends on it, so each commit adds up to a frame
@@ -928,9 +998,16 @@ test                           what it checks                                   
                                quiet-window and overhead changes on other ports, demand mode    demand mode
                                switched on port 3, every record, strobe, window, delimiter
                                outcome and ``tl_framer_rate_low`` against the model
-``top-commit-pass-start``      250 profile rows and 6 group scaling rows, so ``P = F + 4,288``,  pass after an apply
+``top-commit-pass-start``      250 profile rows and 6 group scaling rows, so ``P = F + 1,024``,  pass after an apply
                                ``PASS_CYCLES`` raised by exactly that, ``COMMIT_STATUS`` in
-                               the replay, and maps that miss the deadline falling back
+                               the replay, and maps that miss a deadline set 256 cycles
+                               after the usual pass end falling back
+``top-commit-apply-worst``     every port on the longest mix of steps (non-assured requests     apply time target
+                               that fit, best effort over the frame in two rounds and a
+                               sweep, the fill), ports 2 and 3 at the low rate, ``DEADLINE``
+                               30,000 on every port, then a full queue of 256 group scaling
+                               rows applied before that pass; every map against the model,
+                               the maps after the apply full, ``PASS_CYCLES`` at most 30,000
 ``top-modes-random-1``, ``-2`` 14 frames of Ethernet frames, reports, delimiters and handover   every run-time mode with
                                on four ports while random commits change port rate, demand      traffic
                                mode, marking, red action, uplink rate, quiet window,
@@ -951,9 +1028,33 @@ is checked mostly by ``top-grant-congestion``.
 Status
 ------
 
-Every test above passes on the design as of this note. ``top-commit-pass-start``
-saw three of the four ports fall back after the 4,288-cycle apply, and
-``top-modes-random-1`` made 11 commits (3 in ``F - 3``, 2 in ``F - 2``, one
+The register model now follows the replay of the interface note, 4-cycle
+slots for the profile, group scaling and terminal rows ahead of the policer
+rows, which the design does not do yet. Every test that stages one of those
+rows therefore fails on the design as of this note and is listed in
+``dv/known_failures.txt`` until the apply-time change reaches the design.
+Of these, only ``top-commit-apply-worst`` was run on the design with the new
+model. The results of the grant-path status table above were taken before
+the change.
+
+``top-commit-apply-worst`` fails on the design as expected. Without rows
+staged its loads give the longest mix of steps, with ``PASS_CYCLES`` 20,509.
+After the full queue of group scaling rows the pass-end assertion
+of the allocation engine's checker fires from frame cycle 30,000 of the
+apply's frame, because the design starts the pass only after a
+12,288-cycle replay. Its other failures are the harness's write-hold check
+on the 256 staging writes and ``COMMIT_STATUS`` read at the end of the
+model's replay while the design still replays. To hand over: stimulus
+``top-commit-apply-worst``, expected the pass of the apply's frame to start
+at frame cycle 1,024 and every map after the apply full, seen the pass still
+running at frame cycle 30,000. The tests that stage policer rows alone
+(``top-commit-stage``, ``top-commit-busy``, ``top-commit-shadow-effect``,
+``top-commit-policer``, ``top-commit-uplink-rate`` and the frame-path tests)
+replay in the same cycles under both rules.
+
+Before this change every test above passed. ``top-commit-pass-start``
+saw three of the four ports fall back after the 4,288-cycle apply of the old
+rules, and ``top-modes-random-1`` made 11 commits (3 in ``F - 3``, 2 in ``F - 2``, one
 left for a later frame and one empty) with 48 rows replayed and 72 maps
 compared. While the grant tests were moved to the commit, the grant model
 was found to take delimiter reports presented in the outcome's own cycle

@@ -148,14 +148,14 @@ Control:
 | item | reason |
 |---|---|
 | Setup timing of the full build | `make synth` misses the clock by 46 ps on the demand read path (slot select and forwarding into `dem_map_demand`) after two repair runs; the layout build meets it by 13 ps. The path did not change in the last run and had 290 ps of slack in the run before, so the tool's result moves between runs. Hold timing and the fast corner are not run |
-| Pass time after a large apply | the pass of a frame with a commit starts after the replay, 16 cycles per staged row and 48 per group scaling row, and the pass time target counts from frame start. A 4,288-cycle apply ends the pass 4,288 cycles later (`top-commit-pass-start`). A full queue of 256 group scaling rows (12,288 cycles) before the longest pass of `unit-dba-worst` (20,517 cycles) would end near cycle 32,800, past the 30,000-cycle target and close to the default `DEADLINE`; this case is not run. Firmware that keeps each apply under 4,000 cycles, as the grant tests do, stays within the target |
-| Review cases C1, C2, C5, C6, C8, C13, C14 and C15 (see the design review note) | not fixed: a clipped poll holds its terminal's overhead and is not carried over, used words are counted by each Ethernet frame's first word, the monitoring probe is never scaled, the fill after a failed non-assured step is not in class order, the extension stops at the ID's maximum, the charged total wraps after about 14 s without a report, and the rotating index barely moves when few low indices are used |
+| Pass time after a large apply | the design starts the pass of a frame with a commit after the whole replay, 16 cycles per staged row and 48 per group scaling row, and the pass time target counts from frame start. A full queue of 256 group scaling rows (12,288 cycles) before the longest mix of steps ends the pass past the 30,000-cycle target: `top-commit-apply-worst` runs this case and fails. The interface note now replays the profile, group scaling and terminal rows first in 4-cycle slots (the pass starts at most 1,024 cycles after the frame start) and the policer rows beside the pass. The register model and the tests follow the note, so every test that stages a profile, group scaling or terminal row fails on the design until that change reaches it; these tests are listed in `dv/known_failures.txt` |
+| Review cases C1, C2, C5, C6, C8, C13, C14 and C15 (see the design review note) | not fixed: a clipped poll holds its terminal's overhead and is not carried over, used words are counted by each Ethernet frame's first word, the monitoring probe is never scaled, the fill after a failed non-assured step is not in class order, the extension stops at the ID's maximum, the charged total wraps after about 14 s without a report, and the rotating index barely moves when few low indices are used. The grant model already counts used words per grant and ages reports as the interface note now specifies, so `top-grant-monitor-jumbo` (C5) fails and is listed in `dv/known_failures.txt` |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
-| Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
-| Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
+| Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker was never hit in the last coverage run. `top-grant-drift-corners` now makes the drift outcomes of two maps meet in one cycle, but it has not been run with coverage, so the point stays listed as `coverage-target` in `dv/known_failures.txt` |
+| Cover points on every checker instance | each point is hit when summed over instances, but in the last coverage run the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 missed some of theirs. `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` now drive the timeline cases on every port and at the layout size, not yet measured with coverage. Three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`), and the layout-size points of the allocation engine and demand tracker have no test |
 | Cell conservation proof | bounded at depth 20 on the buffer alone, with the queue manager and decision path as stand-ins; no unbounded proof |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
-| Drift and ranging corners | the wrap of the dropped-event counts at 2^16, two drift events in one cycle, a terminal row clear in the cycle of an outcome, and a delimiter report in the last cycle before its outcome are not tested at the top level |
+| Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is not tested: a port queues at most 128 drift events a frame, so the wrap takes 512 frames, about 20 million cycles, beyond a top-level run, and no unit test covers it yet. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | the random loads of `top-grant-unallocated` leave no released reservation, so they never need the fill or its extension: with either one disabled in a copy of the design, that test still passes. The directed R10 check in `top-grant-classes` does fail on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
 | Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load |
