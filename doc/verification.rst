@@ -1035,22 +1035,22 @@ rows therefore fails on the design as of this note and is listed in
 ``dv/known_failures.txt`` until the apply-time change reaches the design.
 Of these, only ``top-commit-apply-worst`` was run on the design with the new
 model. The results of the grant-path status table above were taken before
-the change.
+the change. The tests that stage policer rows alone (``top-commit-stage``,
+``top-commit-busy``, ``top-commit-shadow-effect``, ``top-commit-policer``,
+``top-commit-uplink-rate`` and the frame-path tests) replay in the same
+cycles under both rules.
 
 ``top-commit-apply-worst`` fails on the design as expected. Without rows
 staged its loads give the longest mix of steps, with ``PASS_CYCLES`` 20,509.
-After the full queue of group scaling rows the pass-end assertion
-of the allocation engine's checker fires from frame cycle 30,000 of the
-apply's frame, because the design starts the pass only after a
-12,288-cycle replay. Its other failures are the harness's write-hold check
-on the 256 staging writes and ``COMMIT_STATUS`` read at the end of the
-model's replay while the design still replays. To hand over: stimulus
-``top-commit-apply-worst``, expected the pass of the apply's frame to start
-at frame cycle 1,024 and every map after the apply full, seen the pass still
-running at frame cycle 30,000. The tests that stage policer rows alone
-(``top-commit-stage``, ``top-commit-busy``, ``top-commit-shadow-effect``,
-``top-commit-policer``, ``top-commit-uplink-rate`` and the frame-path tests)
-replay in the same cycles under both rules.
+After the full queue of group scaling rows the pass-end assertion of the
+allocation engine's checker fires from frame cycle 30,000 of the apply's
+frame, because the design starts the pass only after a 12,288-cycle replay,
+and ``PASS_CYCLES`` reads 32,797. Its other failures are the harness's
+write-hold check on the 256 staging writes and ``COMMIT_STATUS`` read at the
+end of the model's replay while the design still replays. For the design:
+stimulus ``top-commit-apply-worst``, expected the pass of the apply's frame
+to start at frame cycle 1,024 and every map after the apply to be full, seen
+the pass still running at frame cycle 30,000 (388,910 cycles run).
 
 Before this change every test above passed. ``top-commit-pass-start``
 saw three of the four ports fall back after the 4,288-cycle apply of the old
