@@ -253,6 +253,17 @@ std::vector<int> drift_offsets(const DriftPlan& plan) {
   return {-(limit + 1), -limit, -(limit - 1), limit - 1, limit, limit + 1, int(plan.tolerance) + 1};
 }
 
+// A high-rate map's last burst is due in frame cycle REPORT_LAG - 1 of the next frame, and its
+// outcome reaches the row five cycles later.
+constexpr uint64_t kOutcomeReachesRow = 4;
+
+// Frame cycle in which replayed terminal row k clears its row, behind the given profile rows.
+uint64_t clear_cycle(size_t row, size_t profiles_before) {
+  std::vector<int> tables(profiles_before, kTableProfile);
+  tables.resize(profiles_before + row + 1, kTableTerminal);
+  return replay_plan(0, tables).cycles.back() + 1;
+}
+
 void check_drift_frame(EventBench& bench, uint64_t frame) {
   GrantBench& grant = bench.grant();
   run_until(grant.harness(), cycle_of(frame, kReadCycle));
@@ -280,9 +291,10 @@ int test_drift(Harness& harness) {
       grant.write_profile(p, int(3 * i + p + 1), fixed_burst(kDriftTerminals[i], 60));
     }
   }
-  // The outcome of the last burst on port 0 reaches its row in frame cycle 96 of the next frame,
-  // the cycle in which the seventh replayed terminal row of the later commit clears that row.
-  grant.write_port(0, kPortReportLag, 92);
+  // The outcome of the last burst on port 0 reaches its row in the cycle in which the seventh
+  // replayed terminal row of the later commit clears that row.
+  uint64_t clear_offset = clear_cycle(kDriftTerminals.size() - 1, 0);
+  grant.write_port(0, kPortReportLag, uint32_t(clear_offset - kOutcomeReachesRow));
   uint64_t first = grant.commit() + 2;
 
   // Offsets as planned, then negated, then as planned again, with one terminal missing once.
@@ -309,7 +321,7 @@ int test_drift(Harness& harness) {
   check_drift_frame(bench, first + 3);
   check_drift_frame(bench, first + 4);
 
-  // Cleared rows, and a limit one higher than before. The rows are replayed 16 cycles apart
+  // Cleared rows, and a limit one higher than before. The rows are replayed 4 cycles apart
   // from the frame start, so the later ones clear after the outcome of the frame's last burst
   // reached its row.
   run_until(harness, cycle_of(first + 4, kQuietWriteCycle));
@@ -323,7 +335,7 @@ int test_drift(Harness& harness) {
   if (map != nullptr && !map->bursts.empty()) {
     int last_burst = int(map->bursts.size()) - 1;
     uint64_t landing = bench.model().outcome_cycle(0, first + 4, last_burst);
-    uint64_t cleared = harness.last_apply_frame_start() + 16 * (kDriftTerminals.size() - 1);
+    uint64_t cleared = harness.last_apply_frame_start() + clear_offset;
     meet = map->bursts.back().terminal == kDriftTerminals.back() && landing == cleared;
     printf("last outcome of port 0 reaches its row in cycle %llu, the replayed row clears it in "
            "%llu\n", (unsigned long long)landing, (unsigned long long)cleared);
@@ -586,11 +598,23 @@ int test_drift_corners(Harness& harness) {
     }
   }
   // Port 0 drifts on both bursts in every frame. On ports 2 and 3 the outcome of the last burst
-  // reaches its row 16 and 32 cycles after the frame start, where the second and third rows of
-  // a replay clear their rows.
+  // reaches its row in the cycle in which the second and third terminal rows of a replay, behind
+  // eight profile rows, clear their rows.
+  const size_t fillers = 8;
+  const uint64_t meets[2] = {clear_cycle(1, fillers), clear_cycle(2, fillers)};
+  const uint32_t lags[2] = {uint32_t(meets[0] - kOutcomeReachesRow),
+                            uint32_t(meets[1] - kOutcomeReachesRow)};
+  auto stage_clears = [&]() {
+    for (size_t i = 0; i < fillers; i++) {
+      grant.write_profile(0, 1, fixed_burst(terminals[0][0], 60));
+    }
+    grant.clear_terminal(2, 30);
+    grant.clear_terminal(2, 40);
+    grant.clear_terminal(3, 44);
+  };
   grant.write_port(0, kPortReportLag, first_lag);
-  grant.write_port(2, kPortReportLag, 12);
-  grant.write_port(3, kPortReportLag, 28);
+  grant.write_port(2, kPortReportLag, lags[0]);
+  grant.write_port(3, kPortReportLag, lags[1]);
   grant.framer(0).set_behaviour(5, shifted(3));
   grant.framer(0).set_behaviour(9, shifted(3));
   grant.framer(2).set_behaviour(40, absent(0, ~uint64_t(0)));
@@ -613,23 +637,21 @@ int test_drift_corners(Harness& harness) {
   uint32_t span = shape != nullptr && shape->bursts.size() == 3 ? shape->bursts[0].span_last : 0;
   harness.check(span > 0 && span < first_lag, "port 0 map of frame %llu lacks its three bursts",
                 (unsigned long long)(applied + 2));
-  grant.clear_terminal(2, 30);
-  grant.clear_terminal(2, 40);
-  grant.clear_terminal(3, 44);
+  stage_clears();
   grant.write_port(0, kPortReportLag, first_lag - 1 - span);
-  grant.write_port(2, kPortReportLag, 11);
-  grant.write_port(3, kPortReportLag, 29);
+  grant.write_port(2, kPortReportLag, lags[0] - 1);
+  grant.write_port(3, kPortReportLag, lags[1] + 1);
   uint64_t second = grant.commit();
   harness.check(second == base, "second apply at frame %llu, planned for %llu",
                 (unsigned long long)second, (unsigned long long)base);
   uint64_t landing[2] = {bench.model().outcome_cycle(2, second - 1, 2),
                          bench.model().outcome_cycle(3, second - 1, 2)};
   uint64_t replay = second * kFrameCycles;
-  harness.check(landing[0] == replay + 16 && landing[1] == replay + 32,
+  harness.check(landing[0] == replay + meets[0] && landing[1] == replay + meets[1],
                 "outcomes of the last bursts of ports 2 and 3 reach their rows in cycles %llu and "
                 "%llu, not with the clears in %llu and %llu",
                 (unsigned long long)landing[0], (unsigned long long)landing[1],
-                (unsigned long long)(replay + 16), (unsigned long long)(replay + 32));
+                (unsigned long long)(replay + meets[0]), (unsigned long long)(replay + meets[1]));
   check_corner_frame(bench, second, terminals);
 
   // Port 1: reports in the last cycle before their outcome count, those in its cycle do not.
@@ -686,9 +708,7 @@ int test_drift_corners(Harness& harness) {
          (unsigned long long)meet);
   harness.check(together, "the stimulus missed two drift events in one cycle");
   check_corner_frame(bench, frame + 2, terminals);
-  grant.clear_terminal(2, 30);
-  grant.clear_terminal(2, 40);
-  grant.clear_terminal(3, 44);
+  stage_clears();
   grant.write_port(0, kPortReportLag, first_lag);
   uint64_t third = grant.commit();
   check_corner_frame(bench, third, terminals);
