@@ -1033,12 +1033,15 @@ slots for the profile, group scaling and terminal rows ahead of the policer
 rows, which the design does not do yet. Every test that stages one of those
 rows therefore fails on the design as of this note and is listed in
 ``dv/known_failures.txt`` until the apply-time change reaches the design.
-Of these, only ``top-commit-apply-worst`` was run on the design with the new
-model. The results of the grant-path status table above were taken before
-the change. The tests that stage policer rows alone (``top-commit-stage``,
-``top-commit-busy``, ``top-commit-shadow-effect``, ``top-commit-policer``,
+Of these, ``top-commit-apply-worst`` and ``top-commit-frame-edge`` were run
+on the design with the new model. The second fails as expected: a write in
+``W_n + 1 = F + 4`` after one staged profile row is refused, because the
+design keeps the commit pending through its 16-cycle slot. The results of the
+grant-path status table above were taken before the change. The tests that
+stage policer rows alone (``top-commit-stage``, ``top-commit-busy``,
+``top-commit-shadow-effect``, ``top-commit-policer``,
 ``top-commit-uplink-rate`` and the frame-path tests) replay in the same
-cycles under both rules.
+cycles under both rules, and ``top-commit-stage`` passes with the new model.
 
 ``top-commit-apply-worst`` fails on the design as expected. Without rows
 staged its loads give the longest mix of steps, with ``PASS_CYCLES`` 20,509.
