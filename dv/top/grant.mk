@@ -12,6 +12,7 @@ GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time
 GRANT_TESTS += top-commit-rate top-commit-pass-start
 GRANT_TESTS += top-grant-overhead-order top-grant-fill-order top-grant-clip-rotation
 GRANT_TESTS += top-grant-poll-carry top-grant-congestion-probe
+GRANT_TESTS += top-grant-monitor-jumbo top-commit-apply-worst
 TOP_TESTS += $(GRANT_TESTS)
 
 .PHONY: grant-build grant-test
@@ -84,3 +85,7 @@ top-grant-poll-carry: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_poll_carry +seed=1
 top-grant-congestion-probe: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_congestion_probe +seed=1
+top-grant-monitor-jumbo: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_monitor_jumbo +seed=1
+top-commit-apply-worst: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=commit_apply_worst +seed=1
