@@ -53,6 +53,7 @@ void RegisterModel::reset() {
   pending_from_ = 1;
   pending_until_ = 0;
   replay_from_ = 0;
+  write_hold_from_ = 1;
   write_hold_until_ = 0;
   shadows_applied_ = false;
 }
@@ -155,6 +156,7 @@ Response RegisterModel::table_command(uint32_t command, uint64_t write_cycle, bo
     staged_.push_back({table, index, data_, write_cycle, 0});
     // The reciprocal of a scaling row with Up > Lo is computed while the write channels wait.
     if (table == kTableGroupScaling && data_.get(21, 21) > data_.get(0, 21)) {
+      write_hold_from_ = write_cycle + 1;
       write_hold_until_ = write_cycle + kScalingStageHold;
     }
     return Response::Okay;

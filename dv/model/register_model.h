@@ -65,7 +65,9 @@ class RegisterModel {
   // First cycle of the apply after the pass-read rows, and the end of the pending window.
   uint64_t armed_pending_end() const { return pending_until_; }
   // A write handshake in this cycle would break the hold after a staged scaling row.
-  bool write_held(uint64_t write_cycle) const { return write_cycle <= write_hold_until_; }
+  bool write_held(uint64_t write_cycle) const {
+    return write_cycle >= write_hold_from_ && write_cycle <= write_hold_until_;
+  }
   uint32_t commit_status(uint64_t cycle) const;
 
  private:
@@ -106,7 +108,8 @@ class RegisterModel {
   uint64_t pending_from_ = 1;   // W + 1 of the latest COMMIT
   uint64_t pending_until_ = 0;  // P of the latest COMMIT
   uint64_t replay_from_ = 0;    // F - 1 of the latest apply with rows
-  uint64_t write_hold_until_ = 0;
+  uint64_t write_hold_from_ = 1;   // W + 1 of the latest staged scaling row
+  uint64_t write_hold_until_ = 0;  // W + 33
   bool shadows_applied_ = false;
 
   std::vector<RowListener> row_listeners_;
