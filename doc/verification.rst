@@ -959,8 +959,8 @@ Every test above passed on the design before the replay was reordered into
 and ``top-modes-random-1`` fail, because the model and these tests still
 expect the earlier slots, and they are listed as known failures.
 ``top-commit-stage``, ``top-commit-queue-full``, ``top-commit-table-read``,
-``top-commit-busy`` and ``top-commit-shadow-effect`` pass, and the rest were
-not run on it. Before the change ``top-commit-pass-start``
+``top-commit-busy``, ``top-commit-shadow-effect``, ``top-commit-uplink-rate``
+and ``top-layout-commit`` pass, and the rest were not run on it. Before the change ``top-commit-pass-start``
 saw three of the four ports fall back after the 4,288-cycle apply, and
 ``top-modes-random-1`` made 11 commits (3 in ``F - 3``, 2 in ``F - 2``, one
 left for a later frame and one empty) with 48 rows replayed and 72 maps
