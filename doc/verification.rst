@@ -955,9 +955,10 @@ Every test above passed on the design before the replay was reordered into
 4-cycle slots with the policer rows beside the pass. On the reordered design
 ``top-commit-pass-start``, ``top-commit-policer``,
 ``top-commit-scaling-error``, ``top-commit-pending``,
-``top-commit-status-depth``, ``top-commit-frame-edge``, ``top-commit-reset``
-and ``top-modes-random-1`` fail, because the model and these tests still
-expect the earlier slots, and they are listed as known failures.
+``top-commit-status-depth``, ``top-commit-frame-edge``, ``top-commit-reset``,
+``top-commit-rate``, ``top-modes-random-1`` and ``top-modes-random-2`` fail,
+because the model and these tests still expect the earlier slots or the
+earlier monitoring probe, and they are listed as known failures.
 ``top-commit-stage``, ``top-commit-queue-full``, ``top-commit-table-read``,
 ``top-commit-busy``, ``top-commit-shadow-effect``, ``top-commit-uplink-rate``
 and ``top-layout-commit`` pass, and the rest were not run on it. Before the change ``top-commit-pass-start``

@@ -151,7 +151,7 @@ Control:
 |---|---|
 | Setup timing of the full build | `make synth` misses the clock by 46 ps on the demand read path (slot select and forwarding into `dem_map_demand`) after two repair runs; the layout build meets it by 13 ps. The path did not change in the last run and had 290 ps of slack in the run before, so the tool's result moves between runs. Hold timing and the fast corner are not run |
 | Review cases C1, C5, C8, C13, C14 and C15 (see the design review note) | not fixed: a clipped poll holds its terminal's overhead, used words are counted by each Ethernet frame's first word, the fill after a failed non-assured step is not in class order, the extension stops at the ID's maximum, the charged total wraps after about 14 s without a report, and the rotating index barely moves when few low indices are used |
-| Top-level tests behind the commit and probe rules | `top-grant-monitor`, `top-commit-pass-start`, `top-commit-policer`, `top-commit-scaling-error`, `top-commit-pending`, `top-commit-status-depth`, `top-commit-frame-edge`, `top-commit-reset` and `top-modes-random-1` fail because the transaction model and these tests still follow the earlier rules (the monitoring probe as a guaranteed poll, the replay in 16- and 48-cycle slots before the pass); listed in `dv/known_failures.txt`. Of the other top-level tests only `top-commit-queue-full`, `top-commit-stage`, `top-commit-table-read`, `top-commit-busy`, `top-commit-shadow-effect`, `top-commit-uplink-rate`, `top-layout-commit`, `top-grant-classes` and `top-grant-congestion` were run against the change, and they pass. Other tests that commit staged rows or use monitoring IDs may fail for the same reason |
+| Top-level tests behind the commit and probe rules | `top-grant-monitor`, `top-commit-pass-start`, `top-commit-policer`, `top-commit-scaling-error`, `top-commit-pending`, `top-commit-status-depth`, `top-commit-frame-edge`, `top-commit-reset`, `top-commit-rate`, `top-modes-random-1` and `top-modes-random-2` fail because the transaction model and these tests still follow the earlier rules (the monitoring probe as a guaranteed poll, the replay in 16- and 48-cycle slots before the pass); listed in `dv/known_failures.txt`. Of the other top-level tests only `top-commit-queue-full`, `top-commit-stage`, `top-commit-table-read`, `top-commit-busy`, `top-commit-shadow-effect`, `top-commit-uplink-rate`, `top-layout-commit`, `top-grant-classes` and `top-grant-congestion` were run against the change, and they pass. Other tests that commit staged rows or use monitoring IDs may fail for the same reason |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
 | Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
