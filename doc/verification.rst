@@ -358,8 +358,6 @@ Reading of the specification
 * A pending poll follows the guaranteed grant that the pass computed, which
   the full and the fallback map share, whether or not the map is selected at
   the deadline, in the same way as the budgets.
-* The monitoring demand ``d = E + monitor_step`` is taken at full width. The
-  estimate saturates at 2^32 - 1, and the tests keep it far below that.
 * The used words of a frame are counted at its end word, under the
   allocation index and tag of its first word. The tests send the frames
   tagged ``f`` wholly inside frame ``f``, well before the limit of cycle
@@ -546,10 +544,14 @@ test                                result  note
 ``top-grant-event-overflow``        PASS
 ``top-grant-ranging-queue``         PASS
 ``top-grant-handover-cut``          PASS    four maps cut, the 4-record map handed over whole
-``top-grant-classes``               PASS    no word unallocated in the 40 maps over capacity
+``top-grant-classes``               FAIL    until the fixes of C8 and C15 land: the model serves
+                                            the last sweeps, the fill and the last open grant in the
+                                            new serving order; no word unallocated in the 40 maps
+                                            over capacity when it passed before
 ``top-grant-congestion``            PASS    72 group maps below, 28 between and 8 above the
                                             thresholds
-``top-grant-monitor``               PASS
+``top-grant-monitor``               FAIL    until the fix of C6 lands: the model adds the probe to
+                                            the demand
 top-grant-report-collision-classes  PASS
 ``top-grant-unallocated``           PASS    no word unallocated in the 71 maps over capacity, fill
                                             words in 6 maps and an extension in 3
@@ -566,12 +568,27 @@ top-grant-report-collision-classes  PASS
                                             indices is cut short in every map
 ``top-grant-poll-carry``            FAIL    until the fix of C2 lands: no poll of the unreported
                                             IDs in any interval whose first frame clipped it
-``top-grant-congestion-probe``      FAIL    until the fix of C6 lands
+``top-grant-congestion-probe``      FAIL    until the fix of C6 lands: each probe of a monitoring ID
+                                            gets 600 words (probe and fixed) where 250 plus its
+                                            scaled 250 are expected
 =================================== ======= ==========================================================
 
-The five FAIL results are from the design as of this note, with the grant
-model following the fixes. Each new test fails there as the review case
-predicts, in the maps and hand checks named above.
+The FAIL results are from the design as of this note, with the grant model
+following the fixes of review cases C1, C2, C6, C8 and C15. Each new test
+fails there as its review case predicts, in the maps and hand checks named
+above. ``top-grant-classes`` and ``top-grant-monitor`` fail for the same
+reason, and the other grant tests whose maps are clipped, share a class in
+the last sweep, fill, or carry monitoring IDs were not run against the
+design as of this note with the new model.
+
+The new tests were also run against a copy of the design with these fixes
+applied. All five pass there: ``top-grant-overhead-order`` with every fixed
+word in all eight maps and 24 random maps clipped, ``top-grant-fill-order``
+with all 24 hand-checked maps, ``top-grant-clip-rotation`` over ten runs of
+frames, ``top-grant-poll-carry`` with 25 intervals polled and 13 polls
+carried over, and ``top-grant-congestion-probe`` with 4 probes at zero scale
+and 76 above it. ``top-grant-classes`` and ``top-grant-intervals`` pass there
+too.
 
 Top-level verification of statistics and the uplink
 ===================================================

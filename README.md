@@ -150,7 +150,7 @@ Control:
 | Setup timing of the full build | `make synth` misses the clock by 46 ps on the demand read path (slot select and forwarding into `dem_map_demand`) after two repair runs; the layout build meets it by 13 ps. The path did not change in the last run and had 290 ps of slack in the run before, so the tool's result moves between runs. Hold timing and the fast corner are not run |
 | Pass time after a large apply | the pass of a frame with a commit starts after the replay, 16 cycles per staged row and 48 per group scaling row, and the pass time target counts from frame start. A 4,288-cycle apply ends the pass 4,288 cycles later (`top-commit-pass-start`). A full queue of 256 group scaling rows (12,288 cycles) before the longest pass of `unit-dba-worst` (20,517 cycles) would end near cycle 32,800, past the 30,000-cycle target and close to the default `DEADLINE`; this case is not run. Firmware that keeps each apply under 4,000 cycles, as the grant tests do, stays within the target |
 | Review cases C1, C2, C5, C6, C8, C13, C14 and C15 (see the design review note) | not fixed: a clipped poll holds its terminal's overhead and is not carried over, used words are counted by each Ethernet frame's first word, the monitoring probe is never scaled, the fill after a failed non-assured step is not in class order, the extension stops at the ID's maximum, the charged total wraps after about 14 s without a report, and the rotating index barely moves when few low indices are used |
-| Allocation fixes of review cases C1, C2, C6, C8 and C15 | the grant model follows the specification of these fixes, which the design does not have yet. Their tests fail until the fixes land: `top-grant-overhead-order` (C1, a one-frame ID with 38,000 fixed words gets 37,864 beside 127 polled terminals), `top-grant-fill-order` (C8), `top-grant-clip-rotation` (C15), `top-grant-poll-carry` (C2) and `top-grant-congestion-probe` (C6), each listed in `dv/known_failures.txt` |
+| Allocation fixes of review cases C1, C2, C6, C8 and C15 | the grant model follows the specification of these fixes, which the design does not have yet. Their tests fail until the fixes land: `top-grant-overhead-order` (C1, a one-frame ID with 38,000 fixed words gets 37,864 beside 127 polled terminals), `top-grant-fill-order` (C8), `top-grant-clip-rotation` (C15), `top-grant-poll-carry` (C2) and `top-grant-congestion-probe` (C6). `top-grant-classes` and `top-grant-monitor` fail for the same reason, and other grant tests with clipped maps, last sweeps, fills or monitoring IDs may too; they were not run against the design without the fixes. Each failure seen is listed in `dv/known_failures.txt` |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker is never hit, because no test makes the drift outcomes of two maps meet in one cycle; listed as `coverage-target` in `dv/known_failures.txt` |
 | Cover points on every checker instance | apart from the point above, each point is hit when summed over instances, but the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 miss some of theirs, because no test sends delimiter faults on those ports or runs long enough at the layout size |
