@@ -111,9 +111,10 @@ point                                what it is
 ==================================== ========================================================
 
 One of the 58 cover properties, ``cover_drift_two_events`` in the timeline
-checker, was never hit: no test makes the drift outcomes of two maps meet in
-one cycle. It is listed as ``coverage-target`` in ``dv/known_failures.txt``,
-so the target reports it as a known issue.
+checker, was never hit in that run: no test then made the drift outcomes of
+two maps meet in one cycle. ``top-grant-drift-corners`` now does, and its
+coverage build run alone hits the point once, on port 0, so it is no longer
+listed as ``coverage-target`` in ``dv/known_failures.txt``.
 
 Exclusions
 ----------
@@ -239,9 +240,17 @@ What was not run
   fill and overflow both event queues of every port with reads meeting a
   push, move ports 2 and 3 and the layout build's port to the low rate with
   bursts of the old map due, and make two drift events arrive in one cycle
-  on port 0. They have not yet been run with coverage, so the figures above
-  are still those of the earlier run, and ``cover_drift_two_events`` stays
-  listed as ``coverage-target`` until a coverage run shows it hit.
+  on port 0. ``top-grant-drift-corners`` and ``top-grant-event-wrap`` were
+  run alone with the coverage build of the full size and counted per
+  instance from their data files. Between them every timeline checker of
+  ports 0 to 3 hits the on-time, out-of-window, missing and window-edge
+  points, the dropped and pop-meets-push points of both queues, and ports 2
+  and 3 hit the rate switch. ``cover_drift_two_events`` is hit on port 0
+  only, and ``cover_fallback_handed`` and ``cover_handover_cut`` are left to
+  the other tests. That coverage build was made from the test sources
+  before the register model took the new replay order, so both tests
+  passed on the design in it. ``top-layout-event-wrap`` was not run with
+  coverage. The figures above are still those of the earlier full run.
 - Three layout-size points of ``ask_pol`` cannot be reached at the top
   level. Their reasons are kept as comments in
   ``dv/coverage/exclusions.txt``, because the report adds up every instance

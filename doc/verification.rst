@@ -925,8 +925,10 @@ and window-edge points, and those of ports 2 and 3 for the rate switch.
 ``top-grant-drift-corners``, ``top-grant-event-wrap`` and
 ``top-layout-event-wrap`` now drive these timeline cases on every port and on
 the layout build, and the first makes two drift events arrive in one cycle.
-They have not been run with coverage yet. ``doc/coverage.rst`` lists the
-instances and the layout-size points that no top-level test can reach.
+Run alone with coverage, the first two hit these points on every port and
+``cover_drift_two_events`` on port 0. ``doc/coverage.rst`` gives the counts
+per instance that were taken and the layout-size points that no top-level
+test can reach.
 
 Top-level verification of the commit
 ====================================

@@ -138,7 +138,7 @@ Control:
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | -46 ps full build, +13 ps layout build | `make synth` |
-| line and branch coverage | 90% each, every cover point | 99.9% of lines, 99.3% of branches; 57 of 58 cover points hit (`cover_drift_two_events` is a known issue) | `make coverage` |
+| line and branch coverage | 90% each, every cover point | 99.9% of lines, 99.3% of branches; 57 of 58 cover points hit in the last full run; the 58th, `cover_drift_two_events`, is hit by `top-grant-drift-corners` in its coverage build run alone | `make coverage` |
 | mutation table | every row killed, at most two waived | 38 rows: 36 killed, M19 and M39 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | bounded to depth 20 at 8 cells | `make formal` (`formal-cells`) |
 | map invariant proof | proved at small size | undecided within 480 s | `make formal` (`formal-grant-map`) |
@@ -151,8 +151,7 @@ Control:
 | Pass time after a large apply | the design starts the pass of a frame with a commit after the whole replay, 16 cycles per staged row and 48 per group scaling row, and the pass time target counts from frame start. A full queue of 256 group scaling rows (12,288 cycles) before the longest mix of steps ends the pass past the 30,000-cycle target: `top-commit-apply-worst` runs this case and fails. The interface note now replays the profile, group scaling and terminal rows first in 4-cycle slots (the pass starts at most 1,024 cycles after the frame start) and the policer rows beside the pass. The register model and the tests follow the note, so every test that stages a profile, group scaling or terminal row fails on the design until that change reaches it; these tests are listed in `dv/known_failures.txt` |
 | Review cases C1, C2, C5, C6, C8, C13, C14 and C15 (see the design review note) | not fixed: a clipped poll holds its terminal's overhead and is not carried over, used words are counted by each Ethernet frame's first word, the monitoring probe is never scaled, the fill after a failed non-assured step is not in class order, the extension stops at the ID's maximum, the charged total wraps after about 14 s without a report, and the rotating index barely moves when few low indices are used. The grant model already counts used words per grant and ages reports as the interface note now specifies, so `top-grant-monitor-jumbo` (C5) fails and is listed in `dv/known_failures.txt` |
 | Formal proof of the map invariants (`formal-grant-map`) | undecided: the bounded check does not finish the first step at which a map completes (step 171) within its 480 s limit; its harness offers guaranteed requests only, so the weighted classes are not in it; listed in `dv/known_failures.txt` |
-| Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker was never hit in the last coverage run. `top-grant-drift-corners` now makes the drift outcomes of two maps meet in one cycle, but it has not been run with coverage, so the point stays listed as `coverage-target` in `dv/known_failures.txt` |
-| Cover points on every checker instance | each point is hit when summed over instances, but in the last coverage run the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 missed some of theirs. `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` now drive the timeline cases on every port and at the layout size, not yet measured with coverage. Three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`), and the layout-size points of the allocation engine and demand tracker have no test |
+| Cover points on every checker instance | each point is hit when summed over instances, but in the last coverage run the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 missed some of theirs. `top-grant-drift-corners` and `top-grant-event-wrap` now hit the delimiter, drift-queue and ranging-queue points on all four timeline checkers and the rate switch on ports 2 and 3 (their coverage builds run alone), and `top-grant-drift-corners` hits `cover_drift_two_events` on port 0; `top-layout-event-wrap` drives the same cases at the layout size but was not run with coverage. Two drift events in one cycle are not made on ports 1 to 3. Three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`), and the layout-size points of the allocation engine and demand tracker have no test |
 | Cell conservation proof | bounded at depth 20 on the buffer alone, with the queue manager and decision path as stand-ins; no unbounded proof |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is not tested: a port queues at most 128 drift events a frame, so the wrap takes 512 frames, about 20 million cycles, beyond a top-level run, and no unit test covers it yet. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested (`top-grant-event-wrap`, `top-grant-drift-corners`) |
