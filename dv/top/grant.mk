@@ -1,4 +1,4 @@
-GRANT_BUILD := $(BUILD)/top-grant
+GRANT_BUILD := $(TOP_BUILD)
 GRANT_RUN = dv/run_test.sh $(RESULTS) $@ $<
 
 GRANT_TESTS := top-grant-maps top-grant-intervals top-grant-all-ids top-grant-report-collision
@@ -13,9 +13,6 @@ GRANT_TESTS += top-commit-rate top-commit-pass-start
 TOP_TESTS += $(GRANT_TESTS)
 
 .PHONY: grant-build grant-test
-
-$(GRANT_BUILD)/Vtop: $(TOP_DEPENDS)
-	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(GRANT_BUILD) -o Vtop --top-module ask_top -f $(FULL_F) -f $(CHECK_F) $(TOP_SOURCES) -CFLAGS "$(TOP_CFLAGS)"
 
 grant-build: $(GRANT_BUILD)/Vtop
 
