@@ -6,6 +6,7 @@ FULL_F := rtl/ask_full.f
 LAYOUT_F := rtl/ask_layout.f
 CHECK_F := rtl/ask_check.f
 RESULTS := $(BUILD)/results
+TEST_SECONDS := dv/test_seconds.txt
 
 LINT_VERILATOR := verilator --lint-only -Wall --top-module ask_top rtl/lint_waivers.vlt
 LINT_SLANG := slang --top ask_top
@@ -27,7 +28,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/mutants/mutants.mk
 -include tools/synth.mk
 
-.PHONY: all lint test elab clean lint-full lint-layout test-run
+.PHONY: all lint test elab clean lint-full lint-layout test-run test-seconds
 
 all: lint test elab
 
@@ -43,12 +44,28 @@ lint-layout:
 	$(LINT_SLANG) -f $(LAYOUT_F) -f $(CHECK_F)
 
 # TESTS
+# Make starts the prerequisites of test-run in the order given, so the longest recorded tests go
+# first. A test not yet in the seconds file is placed as if it took five minutes.
+longest_first = $(shell echo $(1) | tr ' ' '\n' | awk -v assumed=300 \
+	'FILENAME == ARGV[1] { if ($$1 !~ /^#/) seconds[$$1] = $$2; next } \
+	NF { print (($$1 in seconds) ? seconds[$$1] : assumed), FNR, $$1 }' \
+	$(or $(wildcard $(TEST_SECONDS)),/dev/null) - | sort -k1,1nr -k2,2n | awk '{ print $$3 }')
+TESTS_BY_LENGTH := $(call longest_first,$(UNIT_TESTS) $(TOP_TESTS))
+ifneq ($(words $(TESTS_BY_LENGTH)),$(words $(UNIT_TESTS) $(TOP_TESTS)))
+$(error the tests could not be put in order of length)
+endif
+
 test:
 	rm -rf $(RESULTS)
 	-$(MAKE) -k -j$(JOBS) test-run
 	dv/summary.sh $(RESULTS) dv/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
 
-test-run: $(UNIT_TESTS) $(TOP_TESTS)
+test-run: $(TESTS_BY_LENGTH)
+
+# Rewrites the seconds file from the wall times of the last make test.
+test-seconds:
+	dv/summary.sh --seconds $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS) >$(TEST_SECONDS).tmp
+	mv $(TEST_SECONDS).tmp $(TEST_SECONDS)
 
 # SYNTHESIS FRONT END
 elab: elab-full elab-layout

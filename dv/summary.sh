@@ -1,17 +1,35 @@
 #!/usr/bin/env bash
 # Prints every test's result and fails on a missing result or an unexpected failure.
 set -u
+
+# SECONDS FILE
+if [ "${1:-}" = --seconds ]; then
+  results=$2
+  shift 2
+  echo "# Wall seconds of each test in one make test run, longest first, written by make test-seconds."
+  for name in "$@"; do
+    if [ -f "$results/$name.seconds" ]; then
+      echo "$name $(cat "$results/$name.seconds")"
+    fi
+  done | sort -k2,2nr -s
+  exit 0
+fi
+
 results=$1
 known=$2
 shift 2
 passed=0
 failed=0
 unexpected=0
+seconds=0
 for name in "$@"; do
   if [ -f "$results/$name.result" ]; then
     result=$(cat "$results/$name.result")
   else
     result="FAIL (no result)"
+  fi
+  if [ -f "$results/$name.seconds" ]; then
+    seconds=$((seconds + $(cat "$results/$name.seconds")))
   fi
   listed=no
   if grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$known"); then
@@ -37,5 +55,6 @@ if [ $((passed + failed)) -eq 0 ]; then
   echo "no test ran"
   exit 1
 fi
+echo "run time: $seconds s summed over the tests ($((seconds / 60)) core-minutes)"
 echo "tests: $passed passed, $failed failed"
 [ "$unexpected" -eq 0 ]
