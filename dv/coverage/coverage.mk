@@ -14,14 +14,11 @@ COVERAGE_SKIP := top-grant-intervals top-grant-maps top-grant-all-ids top-grant-
 COVERAGE_SKIP += top-grant-intervals-assured
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
 
-# Every testbench is built and run by its own rule, pointed at the coverage build folder
-COVERAGE_MAKE = $(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) RESULTS=$(COVERAGE_RESULTS) \
-	SIM_VERILATE=dv/coverage/verilate.sh 'SIM_FLAGS=$(COVERAGE_FLAGS)' \
-	'SIM_RANDOM_INIT=$(COVERAGE_RANDOM_INIT)'
-
-# The grant tests run on the top-level binary, which grant.mk would build a second time
-COVERAGE_TOP_BINARY := $(COVERAGE_BUILD)/$(notdir $(TOP_BUILD))/Vtop
-COVERAGE_GRANT_BINARY := $(COVERAGE_BUILD)/$(notdir $(GRANT_BUILD))/Vtop
+# Every testbench is built and run by its own rule, pointed at the coverage build folder. The
+# data file name reaches each run through run_test.sh.
+COVERAGE_MAKE = COVERAGE_RUN_DATA=$(CURDIR)/$(COVERAGE_DATA) $(MAKE) --no-print-directory \
+	BUILD=$(COVERAGE_BUILD) RESULTS=$(COVERAGE_RESULTS) SIM_VERILATE=dv/coverage/verilate.sh \
+	'SIM_FLAGS=$(COVERAGE_FLAGS)' 'SIM_RANDOM_INIT=$(COVERAGE_RANDOM_INIT)'
 
 .PHONY: coverage coverage-run coverage-report
 
@@ -31,27 +28,19 @@ coverage: coverage-run
 coverage-report:
 	python3 dv/coverage/report.py --data $(COVERAGE_DATA) --results $(COVERAGE_RESULTS) \
 		--exclusions dv/coverage/exclusions.txt --known dv/known_failures.txt \
-		--write $(COVERAGE_BUILD)/merged.dat --since $(COVERAGE_BUILD)/dry-run.txt \
-		$$(awk '{print $$3}' $(COVERAGE_BUILD)/runs.txt)
+		--write $(COVERAGE_BUILD)/merged.dat --since $(COVERAGE_BUILD)/started $(COVERAGE_TESTS)
 
 coverage-run:
 	rm -rf $(COVERAGE_DATA) $(COVERAGE_RESULTS)
 	mkdir -p $(COVERAGE_DATA)
+	touch $(COVERAGE_BUILD)/started
 
-# run lines, with the grant tests moved onto the top-level binary
-	$(COVERAGE_MAKE) -n $(COVERAGE_TESTS) >$(COVERAGE_BUILD)/dry-run.txt
-	awk '/^dv\/run_test.sh /{print $$0 " +verilator+coverage+file+$(COVERAGE_DATA)/" $$3 ".dat"}' \
-		$(COVERAGE_BUILD)/dry-run.txt | sed 's| $(COVERAGE_GRANT_BINARY) | $(COVERAGE_TOP_BINARY) |' \
-		| tac >$(COVERAGE_BUILD)/runs.txt
+# every test must run through run_test.sh, which names its data file
+	$(COVERAGE_MAKE) -n $(COVERAGE_TESTS) | grep '^dv/run_test.sh ' >$(COVERAGE_BUILD)/runs.txt
 	test "$$(wc -l <$(COVERAGE_BUILD)/runs.txt)" -eq $(words $(COVERAGE_TESTS))
-	$(COVERAGE_MAKE) -n -B $(COVERAGE_TOP_BINARY) $(COVERAGE_GRANT_BINARY) \
-		| sed -E 's/ -j [0-9]+//; s/ -Mdir [^ ]+//' | uniq >$(COVERAGE_BUILD)/top-builds.txt
-	test "$$(wc -l <$(COVERAGE_BUILD)/top-builds.txt)" -eq 1
+	mkdir -p $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | xargs -n 1 dirname | sort -u)
 
-# builds
-	mkdir -p $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | xargs -n 1 dirname)
-	$(COVERAGE_MAKE) -j$(JOBS) $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | sort -u) \
-		>$(COVERAGE_BUILD)/build.log 2>&1 || (tail -n 40 $(COVERAGE_BUILD)/build.log; false)
-
-# runs, longest first
-	xargs -d '\n' -P $(JOBS) -I COMMAND sh -c COMMAND <$(COVERAGE_BUILD)/runs.txt
+# builds and runs, longest test first
+	$(COVERAGE_MAKE) -k -j$(JOBS) $(call longest_first,$(COVERAGE_TESTS)) >$(COVERAGE_BUILD)/run.log 2>&1 \
+		|| (tail -n 40 $(COVERAGE_BUILD)/run.log; false)
+	dv/summary.sh $(COVERAGE_RESULTS) dv/known_failures.txt $(COVERAGE_TESTS) | tail -n 2 | sed "s/^tests:/coverage runs:/"
