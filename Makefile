@@ -62,7 +62,7 @@ test:
 
 test-run: $(TESTS_BY_LENGTH)
 
-# Rewrites the seconds file from the wall times of the last make test.
+# Rewrites the seconds file from the processor times of the last make test.
 test-seconds:
 	dv/summary.sh --seconds $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS) >$(TEST_SECONDS).tmp
 	mv $(TEST_SECONDS).tmp $(TEST_SECONDS)

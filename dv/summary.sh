@@ -6,10 +6,10 @@ set -u
 if [ "${1:-}" = --seconds ]; then
   results=$2
   shift 2
-  echo "# Wall seconds of each test in one make test run, longest first, written by make test-seconds."
+  echo "# Processor seconds of each test in make test, longest first, written by make test-seconds."
   for name in "$@"; do
-    if [ -f "$results/$name.seconds" ]; then
-      echo "$name $(cat "$results/$name.seconds")"
+    if [ -f "$results/$name.cpu" ]; then
+      echo "$name $(cat "$results/$name.cpu")"
     fi
   done | sort -k2,2nr -s
   exit 0
@@ -21,15 +21,17 @@ shift 2
 passed=0
 failed=0
 unexpected=0
-seconds=0
+wall=0
+processor=0
 for name in "$@"; do
   if [ -f "$results/$name.result" ]; then
     result=$(cat "$results/$name.result")
   else
     result="FAIL (no result)"
   fi
-  if [ -f "$results/$name.seconds" ]; then
-    seconds=$((seconds + $(cat "$results/$name.seconds")))
+  if [ -f "$results/$name.seconds" ] && [ -f "$results/$name.cpu" ]; then
+    wall=$((wall + $(cat "$results/$name.seconds")))
+    processor=$((processor + $(cat "$results/$name.cpu")))
   fi
   listed=no
   if grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$known"); then
@@ -55,6 +57,6 @@ if [ $((passed + failed)) -eq 0 ]; then
   echo "no test ran"
   exit 1
 fi
-echo "run time: $seconds s summed over the tests ($((seconds / 60)) core-minutes)"
+echo "summed over the tests: $wall s wall, $processor s processor ($((processor / 60)) core-minutes)"
 echo "tests: $passed passed, $failed failed"
 [ "$unexpected" -eq 0 ]
