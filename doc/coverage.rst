@@ -18,11 +18,21 @@ testbench's own build and test rules with the build folder set to
 ``dv/coverage/verilate.sh``. That script calls Verilator and binds a small
 writer module into the top module of the build. The writer saves the counters
 from a ``final`` block. A testbench must therefore call ``final()`` on its
-model before it returns. The run lines are taken from a dry run of the test rules, and
-``+verilator+coverage+file+`` is added to each one. The grant tests run on
-the top-level binary, because ``grant.mk`` builds the same sources with the
-same options a second time. The target checks that the two build commands
-still agree.
+model before it returns.
+
+The builds and runs go through one ``make -k -j$(JOBS)`` call, so a unit's
+tests start as soon as its own binary is built, and the tests are started in
+the order of ``dv/test_seconds.txt``, longest first, as in ``make test``.
+``dv/run_test.sh`` adds ``+verilator+coverage+file+`` with the test's own data
+file to each run when the coverage make file sets ``COVERAGE_RUN_DATA``. A dry
+run first checks that every test in the target runs through
+``dv/run_test.sh``, because a test that did not would write no data file.
+
+The simulator of ``make test`` writes no coverage counts, so the tests run a
+second time here, and ``make coverage`` never reads the results of
+``make test``. It clears its own data and results before every run and fails on
+an RTL file changed after its builds started, so it cannot report the counts of
+an older tree. ``tools/README.rst`` gives the experiment behind this.
 
 Verilator places its points as follows, and the script counts them so:
 

@@ -68,7 +68,26 @@ The binary takes ``+test=NAME`` and ``+seed=N``. Appending
 initial state, and the targets ending in ``-rinit`` and ``top-reset`` do so.
 The layout-size targets use a second binary built with ``-f $(LAYOUT_F)``
 and the sizes of that build (one port, 256 allocation IDs, 512 policers and
-1,024 cells).
+1,024 cells). The grant tests of ``dv/top/grant.mk`` run on the same
+full-size binary as the others.
+
+``make test`` runs every test in ``UNIT_TESTS`` and ``TOP_TESTS`` with ``make
+-k -j$(JOBS)``, and ``JOBS`` defaults to the number of cores. Make starts the
+tests in the order of ``dv/test_seconds.txt``, longest first, so that a long
+test never starts last and holds up the end of the run. A test that is not in
+that file yet is placed as if it took 300 s. ``dv/run_test.sh`` writes the
+wall seconds and the processor seconds (user and system time) of every test
+beside its result and log, and the summary prints both sums before its closing
+line. ``make test-seconds`` rewrites the order file from the processor seconds
+of the last run. We order by processor time because it moves far less than
+wall time when the machine is shared.
+
+``top-grant-intervals-assured`` is the longest test, at 2.8 million cycles. It
+stays one run. Its 64-frame intervals need 64 frames of the whole block
+whatever the other intervals do, and a profile of its first 90 s put under 2%
+of the processor time in the testbench and model, so runs split by interval
+length would each simulate the same design per cycle and the 64-frame run
+would take as long as the whole test does now.
 
 Reading of the specification
 ----------------------------

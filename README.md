@@ -47,8 +47,14 @@ The test command is:
 make lint test elab
 ```
 
-CI runs it through `.ci/run`, then `make coverage`, `make formal` and
-`make mutants`.
+CI runs it through `.ci/run` together with `make coverage`, `make formal` and
+`make mutants`. The script starts `make formal` first, in the background,
+because its map proof runs to a 480 s limit on one core. It then runs lint,
+the synthesis front end and `make test`, then `make coverage` and
+`make mutants` side by side, and counts each step's result on its own. Every
+make target uses `JOBS` parallel jobs, which defaults to the number of cores.
+`make test` and `make coverage` start the longest tests first, in the order
+of `dv/test_seconds.txt` (`make test-seconds` rewrites it from the last run).
 
 | target | what it does |
 |---|---|
@@ -158,5 +164,5 @@ Control:
 | Drift and ranging corners | the wrap of the dropped-event counts at 2^16, two drift events in one cycle, a terminal row clear in the cycle of an outcome, and a delimiter report in the last cycle before its outcome are not tested at the top level |
 | Unallocated-word and service checks | the random loads of `top-grant-unallocated` leave no released reservation, so they never need the fill or its extension: with either one disabled in a copy of the design, that test still passes. The directed R10 check in `top-grant-classes` does fail on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
-| Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load |
+| Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load. It starts first in `make test`. It is not split into shorter runs: each 64-frame interval needs 64 frames of the whole block, and nearly all of its time is spent simulating the design, not in the testbench |
 | Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 330,504 cells after synthesis, so it will be laid out unit by unit |
