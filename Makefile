@@ -55,8 +55,15 @@ ifneq ($(words $(TESTS_BY_LENGTH)),$(words $(UNIT_TESTS) $(TOP_TESTS)))
 $(error the tests could not be put in order of length)
 endif
 
+# The binaries named on the run lines of a dry run
+test_binaries = $$($(MAKE) --no-print-directory -n -k $(1) 2>/dev/null \
+	| awk '$$1 == "dv/run_test.sh" { print $$4 }' | sort -u)
+
+# Every binary is built before the first test starts. While a test waits for its binary, make
+# starts the tests after it in the list and returns to it only at the end.
 test:
 	rm -rf $(RESULTS)
+	-$(MAKE) -k -j$(JOBS) $(call test_binaries,test-run)
 	-$(MAKE) -k -j$(JOBS) test-run
 	dv/summary.sh $(RESULTS) dv/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
 
