@@ -20,13 +20,13 @@ writer module into the top module of the build. The writer saves the counters
 from a ``final`` block. A testbench must therefore call ``final()`` on its
 model before it returns.
 
-The builds and runs go through one ``make -k -j$(JOBS)`` call, so a unit's
-tests start as soon as its own binary is built, and the tests are started in
-the order of ``dv/test_seconds.txt``, longest first, as in ``make test``.
-``dv/run_test.sh`` adds ``+verilator+coverage+file+`` with the test's own data
-file to each run when the coverage make file sets ``COVERAGE_RUN_DATA``. A dry
-run first checks that every test in the target runs through
-``dv/run_test.sh``, because a test that did not would write no data file.
+Every binary is built first, with ``make -k -j$(JOBS)``, and the tests then
+start in the order of ``dv/test_seconds.txt``, longest first, as in ``make
+test``. ``dv/run_test.sh`` adds ``+verilator+coverage+file+`` with the test's
+own data file to each run when the coverage make file sets
+``COVERAGE_RUN_DATA``. A dry run first checks that every test in the target
+runs through ``dv/run_test.sh``, because a test that did not would write no
+data file.
 
 The simulator of ``make test`` writes no coverage counts, so the tests run a
 second time here, and ``make coverage`` never reads the results of

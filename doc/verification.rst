@@ -75,12 +75,15 @@ full-size binary as the others.
 -k -j$(JOBS)``, and ``JOBS`` defaults to the number of cores. Make starts the
 tests in the order of ``dv/test_seconds.txt``, longest first, so that a long
 test never starts last and holds up the end of the run. A test that is not in
-that file yet is placed as if it took 300 s. ``dv/run_test.sh`` writes the
-wall seconds and the processor seconds (user and system time) of every test
-beside its result and log, and the summary prints both sums before its closing
-line. ``make test-seconds`` rewrites the order file from the processor seconds
-of the last run. We order by processor time because it moves far less than
-wall time when the machine is shared.
+that file yet is placed as if it took 300 s. Every test binary is built before
+the first test starts, because make would otherwise start the tests further
+down the list while a long test waits for its binary, and come back to it only
+at the end. ``dv/run_test.sh`` writes the wall seconds and the processor
+seconds (user and system time) of every test beside its result and log, and
+the summary prints both sums before its closing line. ``make test-seconds``
+rewrites the order file from the processor seconds of the last run. We order
+by processor time because it moves far less than wall time when the machine is
+shared.
 
 ``top-grant-intervals-assured`` is the longest test, at 2.8 million cycles. It
 stays one run. Its 64-frame intervals need 64 frames of the whole block
