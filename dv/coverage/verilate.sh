@@ -2,10 +2,18 @@
 set -eu
 top=""
 previous=""
+arguments=()
 for argument in "$@"; do
   if [ "$previous" = --top-module ]; then
     top=$argument
   fi
+
+  # The generated slow code (constructors and the coverage tables) takes most of the compile
+  # time at -O2 and runs once, so the optimization level moves from -CFLAGS to the fast code.
+  if [ "$previous" = -CFLAGS ]; then
+    argument=$(echo " $argument " | sed -E 's/ -O[0-3s]( -O[0-3s])*/ /g; s/^ +//; s/ +$//')
+  fi
+  arguments+=("$argument")
   previous=$argument
 done
 if [ -z "$top" ]; then
@@ -13,4 +21,5 @@ if [ -z "$top" ]; then
   exit 1
 fi
 here=$(dirname "$0")
-exec verilator "$@" +define+COVERAGE_TOP="$top" "$here/coverage_writer.sv" "$here/coverage_writer.cpp"
+exec verilator "${arguments[@]}" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" +define+COVERAGE_TOP="$top" \
+  "$here/coverage_writer.sv" "$here/coverage_writer.cpp"
