@@ -71,7 +71,7 @@ test-run: $(TESTS_BY_LENGTH)
 
 # Rewrites the seconds file from the processor times of the last make test.
 test-seconds:
-	dv/summary.sh --seconds $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS) >$(TEST_SECONDS).tmp
+	dv/summary.sh --seconds $(RESULTS) $(TEST_SECONDS) $(UNIT_TESTS) $(TOP_TESTS) >$(TEST_SECONDS).tmp
 	mv $(TEST_SECONDS).tmp $(TEST_SECONDS)
 
 # SYNTHESIS FRONT END

@@ -81,9 +81,9 @@ down the list while a long test waits for its binary, and come back to it only
 at the end. ``dv/run_test.sh`` writes the wall seconds and the processor
 seconds (user and system time) of every test beside its result and log, and
 the summary prints both sums before its closing line. ``make test-seconds``
-rewrites the order file from the processor seconds of the last run. We order
-by processor time because it moves far less than wall time when the machine is
-shared.
+rewrites the order file from the processor seconds of the last run, and a test
+that did not run keeps its earlier figure. We order by processor time because
+it moves far less than wall time when the machine is shared.
 
 ``top-grant-intervals-assured`` is the longest test, at 2.8 million cycles. It
 stays one run. Its 64-frame intervals need 64 frames of the whole block

@@ -3,13 +3,17 @@
 set -u
 
 # SECONDS FILE
+# A test without a time in the results keeps the figure of the previous file.
 if [ "${1:-}" = --seconds ]; then
   results=$2
-  shift 2
+  previous=$3
+  shift 3
   echo "# Processor seconds of each test in make test, longest first, written by make test-seconds."
   for name in "$@"; do
     if [ -f "$results/$name.cpu" ]; then
       echo "$name $(cat "$results/$name.cpu")"
+    elif [ -f "$previous" ]; then
+      awk -v name="$name" '$1 == name { print; exit }' "$previous"
     fi
   done | sort -k2,2nr -s
   exit 0
