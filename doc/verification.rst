@@ -92,6 +92,43 @@ of the processor time in the testbench and model, so runs split by interval
 length would each simulate the same design per cycle and the 64-frame run
 would take as long as the whole test does now.
 
+Run time
+--------
+
+We measured the pieces of CI on the shared 8-core machine while seven other
+sessions ran builds and tests beside them, with the load average between 8
+and 36. Wall times on that machine stretch with the load by up to four times,
+so the processor seconds below are the better guide. They still include the
+slowdown of sharing the cores.
+
+======================================= ================================== ======================================================
+step                                    measured by                        result
+======================================= ================================== ======================================================
+unit tests, all of them                 ``make test JOBS=4``               189 processor-seconds in all
+top-level tests that finished           ``make test JOBS=4``               about 2,418 simulated cycles per processor-second
+                                                                           (median of 12 full-size tests)
+whole test run, estimated               ``make test JOBS=4``               about 146 core-minutes, from the finished tests and
+                                                                           the cycle counts of the others
+top-level binary for the tests          ``make top-build JOBS=2``          2.0 core-minutes, 82 s wall
+top-level binary with coverage          its coverage rule, ``JOBS=2``      13.0 core-minutes, 16 minutes wall
+lint and synthesis front end            ``make lint elab``                 0.3 core-minutes, 57 s wall
+mutation table                          ``make mutants JOBS=2``            4.9 core-minutes, 10.5 minutes wall, 36 killed and
+                                                                           2 waived
+======================================= ================================== ======================================================
+
+The top-level tests use nearly all of the processor time. Coverage runs them a
+second time, less the seven tests it skips, on a build that took 0.68 times
+the processor time per cycle (31 s against 46 s on ``top-line-rate``), which
+comes to about 90 core-minutes with its builds. The proofs were not measured
+here, and the map proof alone runs to its 480 s limit on one core. CI
+therefore needs at least 250 core-minutes, about 125 minutes on two cores,
+which does not fit the 120-minute limit of a 2-core CI machine. On eight cores
+the test run needs about 18 minutes of every core, and ``top-grant-intervals-
+assured`` alone about 19 processor-minutes at the rate above, so it starts
+first. The ``make test`` run above did not finish before this note was
+written, and ``top-grant-monitor`` ran into the 1,200 s limit of
+``dv/run_test.sh`` under the load, after 374 processor-seconds.
+
 Reading of the specification
 ----------------------------
 
