@@ -105,10 +105,12 @@ slowdown of sharing the cores.
 step                                    measured by                        result
 ======================================= ================================== ======================================================
 unit tests, all of them                 ``make test JOBS=4``               189 processor-seconds in all
-top-level tests that finished           ``make test JOBS=4``               about 2,418 simulated cycles per processor-second
-                                                                           (median of 12 full-size tests)
-whole test run, estimated               ``make test JOBS=4``               about 146 core-minutes, from the finished tests and
-                                                                           the cycle counts of the others
+top-level tests that finished           ``make test JOBS=4``               about 2,537 simulated cycles per processor-second
+                                                                           (median of 26 full-size tests)
+``top-grant-intervals-assured``         ``make test JOBS=4``               1,103 processor-seconds, 2,259 s wall, 2,799,468
+                                                                           cycles
+whole test run, estimated               ``make test JOBS=4``               about 137 core-minutes, from the 114 of 148 tests
+                                                                           that finished and the cycle counts of the others
 top-level binary for the tests          ``make top-build JOBS=2``          2.0 core-minutes, 82 s wall
 top-level binary with coverage          its coverage rule, ``JOBS=2``      13.0 core-minutes, 16 minutes wall
 lint and synthesis front end            ``make lint elab``                 0.3 core-minutes, 57 s wall
@@ -121,13 +123,13 @@ second time, less the seven tests it skips, on a build that took 0.68 times
 the processor time per cycle (31 s against 46 s on ``top-line-rate``), which
 comes to about 90 core-minutes with its builds. The proofs were not measured
 here, and the map proof alone runs to its 480 s limit on one core. CI
-therefore needs at least 250 core-minutes, about 125 minutes on two cores,
-which does not fit the 120-minute limit of a 2-core CI machine. On eight cores
-the test run needs about 18 minutes of every core, and ``top-grant-intervals-
-assured`` alone about 19 processor-minutes at the rate above, so it starts
-first. The ``make test`` run above did not finish before this note was
-written, and ``top-grant-monitor`` ran into the 1,200 s limit of
-``dv/run_test.sh`` under the load, after 374 processor-seconds.
+therefore needs at least 240 core-minutes, about 120 minutes on two cores,
+which is the whole limit of a 2-core CI machine. On eight cores the test run
+needs about 17 minutes of every core, and ``top-grant-intervals-assured``
+alone 18 processor-minutes, so it starts first. The ``make test`` run above
+had not finished when this note was written, and ``top-grant-monitor`` ran
+into the 1,200 s limit of ``dv/run_test.sh`` under the load, after 374
+processor-seconds.
 
 Reading of the specification
 ----------------------------
