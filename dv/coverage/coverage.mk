@@ -12,7 +12,7 @@ COVERAGE_SKIP := top-grant-intervals top-grant-maps top-grant-all-ids top-grant-
 # The interval test alone runs 2.8 million cycles of the whole block, about half an hour with
 # coverage on, so it is left out to keep the target within its time and its lines are not counted
 COVERAGE_SKIP += top-grant-intervals-assured
-COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
+COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
 
 # Every testbench is built and run by its own rule, pointed at the coverage build folder. The
 # data file name reaches each run through run_test.sh.
