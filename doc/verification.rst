@@ -105,11 +105,11 @@ slowdown of sharing the cores.
 step                                    measured by                        result
 ======================================= ================================== ======================================================
 unit tests, all of them                 ``make test JOBS=4``               189 processor-seconds in all
-top-level tests that finished           ``make test JOBS=4``               about 2,537 simulated cycles per processor-second
-                                                                           (median of 26 full-size tests)
+top-level tests that finished           ``make test JOBS=4``               about 2,414 simulated cycles per processor-second
+                                                                           (median of 37 full-size tests)
 ``top-grant-intervals-assured``         ``make test JOBS=4``               1,103 processor-seconds, 2,259 s wall, 2,799,468
                                                                            cycles
-whole test run, estimated               ``make test JOBS=4``               about 137 core-minutes, from the 114 of 148 tests
+whole test run, estimated               ``make test JOBS=4``               about 150 core-minutes, from the 125 of 148 tests
                                                                            that finished and the cycle counts of the others
 top-level binary for the tests          ``make top-build JOBS=2``          2.0 core-minutes, 82 s wall
 top-level binary with coverage          its coverage rule, ``JOBS=2``      13.0 core-minutes, 16 minutes wall
@@ -121,15 +121,15 @@ mutation table                          ``make mutants JOBS=2``            4.9 c
 The top-level tests use nearly all of the processor time. Coverage runs them a
 second time, less the seven tests it skips, on a build that took 0.68 times
 the processor time per cycle (31 s against 46 s on ``top-line-rate``), which
-comes to about 90 core-minutes with its builds. The proofs were not measured
+comes to about 95 core-minutes with its builds. The proofs were not measured
 here, and the map proof alone runs to its 480 s limit on one core. CI
-therefore needs at least 240 core-minutes, about 120 minutes on two cores,
-which is the whole limit of a 2-core CI machine. On eight cores the test run
-needs about 17 minutes of every core, and ``top-grant-intervals-assured``
-alone 18 processor-minutes, so it starts first. The ``make test`` run above
-had not finished when this note was written, and ``top-grant-monitor`` ran
-into the 1,200 s limit of ``dv/run_test.sh`` under the load, after 374
-processor-seconds.
+therefore needs at least 260 core-minutes, about 130 minutes on two cores,
+which is over the 120-minute limit of a 2-core CI machine. On eight cores the
+test run needs about 19 minutes of every core, and ``top-grant-intervals-
+assured`` alone 18 processor-minutes, so it starts first. The ``make test``
+run above had not finished when this note was written, and ``top-grant-
+monitor`` ran into the 1,200 s limit of ``dv/run_test.sh`` under the load,
+after 374 processor-seconds.
 
 Reading of the specification
 ----------------------------

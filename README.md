@@ -148,7 +148,7 @@ Control:
 | mutation table | every row killed, at most two waived | 38 rows: 36 killed, M19 and M39 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | bounded to depth 20 at 8 cells | `make formal` (`formal-cells`) |
 | map invariant proof | proved at small size | undecided within 480 s | `make formal` (`formal-grant-map`) |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | about 137 core-minutes for `make test` and at least 240 for all six, so about 120 minutes on 2 cores; not run end to end | `make test JOBS=4` (partly), `make mutants JOBS=2` and `make lint elab` on a shared 8-core machine, see the run-time section of the verification note |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | about 150 core-minutes for `make test` and at least 260 for all six, so about 130 minutes on 2 cores; not run end to end | `make test JOBS=4` (partly), `make mutants JOBS=2` and `make lint elab` on a shared 8-core machine, see the run-time section of the verification note |
 
 ## Known issues
 
@@ -165,6 +165,6 @@ Control:
 | Drift and ranging corners | the wrap of the dropped-event counts at 2^16, two drift events in one cycle, a terminal row clear in the cycle of an outcome, and a delimiter report in the last cycle before its outcome are not tested at the top level |
 | Unallocated-word and service checks | the random loads of `top-grant-unallocated` leave no released reservation, so they never need the fill or its extension: with either one disabled in a copy of the design, that test still passes. The directed R10 check in `top-grant-classes` does fail on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
-| CI run time | the estimate above takes the whole 120 minutes that a 2-core CI machine allows, and more than half an hour on 8 cores. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). The figures were taken under heavy load from other jobs |
+| CI run time | the estimate above is over the 120 minutes that a 2-core CI machine allows, and over half an hour on 8 cores. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). The figures were taken under heavy load from other jobs |
 | Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load. It starts first in `make test`. It is not split into shorter runs: each 64-frame interval needs 64 frames of the whole block, and nearly all of its time is spent simulating the design, not in the testbench |
 | Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 330,504 cells after synthesis, so it will be laid out unit by unit |
