@@ -68,7 +68,68 @@ The binary takes ``+test=NAME`` and ``+seed=N``. Appending
 initial state, and the targets ending in ``-rinit`` and ``top-reset`` do so.
 The layout-size targets use a second binary built with ``-f $(LAYOUT_F)``
 and the sizes of that build (one port, 256 allocation IDs, 512 policers and
-1,024 cells).
+1,024 cells). The grant tests of ``dv/top/grant.mk`` run on the same
+full-size binary as the others.
+
+``make test`` runs every test in ``UNIT_TESTS`` and ``TOP_TESTS`` with ``make
+-k -j$(JOBS)``, and ``JOBS`` defaults to the number of cores. Make starts the
+tests in the order of ``dv/test_seconds.txt``, longest first, so that a long
+test never starts last and holds up the end of the run. A test that is not in
+that file yet is placed as if it took 300 s. Every test binary is built before
+the first test starts, because make would otherwise start the tests further
+down the list while a long test waits for its binary, and come back to it only
+at the end. ``dv/run_test.sh`` writes the wall seconds and the processor
+seconds (user and system time) of every test beside its result and log, and
+the summary prints both sums before its closing line. ``make test-seconds``
+rewrites the order file from the processor seconds of the last run, and a test
+that did not run keeps its earlier figure. We order by processor time because
+it moves far less than wall time when the machine is shared.
+
+``top-grant-intervals-assured`` is the longest test, at 2.8 million cycles. It
+stays one run. Its 64-frame intervals need 64 frames of the whole block
+whatever the other intervals do, and a profile of its first 90 s put under 2%
+of the processor time in the testbench and model, so runs split by interval
+length would each simulate the same design per cycle and the 64-frame run
+would take as long as the whole test does now.
+
+Run time
+--------
+
+We measured the pieces of CI on the shared 8-core machine while seven other
+sessions ran builds and tests beside them, with the load average between 8
+and 36. Wall times on that machine stretch with the load by up to four times,
+so the processor seconds below are the better guide. They still include the
+slowdown of sharing the cores.
+
+======================================= ================================== ======================================================
+step                                    measured by                        result
+======================================= ================================== ======================================================
+unit tests, all of them                 ``make test JOBS=4``               189 processor-seconds in all
+top-level tests that finished           ``make test JOBS=4``               about 2,414 simulated cycles per processor-second
+                                                                           (median of 37 full-size tests)
+``top-grant-intervals-assured``         ``make test JOBS=4``               1,103 processor-seconds, 2,259 s wall, 2,799,468
+                                                                           cycles
+whole test run, estimated               ``make test JOBS=4``               about 150 core-minutes, from the 125 of 148 tests
+                                                                           that finished and the cycle counts of the others
+top-level binary for the tests          ``make top-build JOBS=2``          2.0 core-minutes, 82 s wall
+top-level binary with coverage          its coverage rule, ``JOBS=2``      13.0 core-minutes, 16 minutes wall
+lint and synthesis front end            ``make lint elab``                 0.3 core-minutes, 57 s wall
+mutation table                          ``make mutants JOBS=2``            4.9 core-minutes, 10.5 minutes wall, 36 killed and
+                                                                           2 waived
+======================================= ================================== ======================================================
+
+The top-level tests use nearly all of the processor time. Coverage runs them a
+second time, less the seven tests it skips, on a build that took 0.68 times
+the processor time per cycle (31 s against 46 s on ``top-line-rate``), which
+comes to about 95 core-minutes with its builds. The proofs were not measured
+here, and the map proof alone runs to its 480 s limit on one core. CI
+therefore needs at least 260 core-minutes, about 130 minutes on two cores,
+which is over the 120-minute limit of a 2-core CI machine. On eight cores the
+test run needs about 19 minutes of every core, and ``top-grant-intervals-
+assured`` alone 18 processor-minutes, so it starts first. The ``make test``
+run above had not finished when this note was written, and ``top-grant-
+monitor`` ran into the 1,200 s limit of ``dv/run_test.sh`` under the load,
+after 374 processor-seconds.
 
 Reading of the specification
 ----------------------------

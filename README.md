@@ -47,8 +47,14 @@ The test command is:
 make lint test elab
 ```
 
-CI runs it through `.ci/run`, then `make coverage`, `make formal` and
-`make mutants`.
+CI runs it through `.ci/run` together with `make coverage`, `make formal` and
+`make mutants`. The script starts `make formal` first, in the background,
+because its map proof runs to a 480 s limit on one core. It then runs lint,
+the synthesis front end and `make test`, then `make coverage` and
+`make mutants` side by side, and counts each step's result on its own. Every
+make target uses `JOBS` parallel jobs, which defaults to the number of cores.
+`make test` and `make coverage` start the longest tests first, in the order
+of `dv/test_seconds.txt` (`make test-seconds` rewrites it from the last run).
 
 | target | what it does |
 |---|---|
@@ -147,6 +153,7 @@ Control:
 | mutation table | every row killed, at most two waived | 38 rows: 36 killed, M19 and M39 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | not proved: PDR undecided within 480 s; bounded to depth 19 at 4 cells and 2 queues with the queue manager's frame lists | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement part bounded to depth 23 (one full map) at 2 IDs and 2 terminals; room part, with every class, undecided within 480 s | `make formal` (`formal-grant-map-place`, `formal-grant-map`) |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | about 150 core-minutes for `make test` and at least 260 for all six, so about 130 minutes on 2 cores; not run end to end | `make test JOBS=4` (partly), `make mutants JOBS=2` and `make lint elab` on a shared 8-core machine, see the run-time section of the verification note |
 
 ## Known issues
 
@@ -162,5 +169,6 @@ Control:
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is not tested: a port queues at most 128 drift events a frame, so the wrap takes 512 frames, about 20 million cycles, beyond a top-level run, and no unit test covers it yet. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | `top-grant-unallocated` fails on a copy of the design without the fill and on one without the extension, but only through its released-reservation loads on ports 0 and 1: its random loads leave no released reservation and need neither. The directed R10 check in `top-grant-classes` also fails on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
-| Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load |
+| CI run time | the estimate above is over the 120 minutes that a 2-core CI machine allows, and over half an hour on 8 cores. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). The figures were taken under heavy load from other jobs |
+| Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load. It starts first in `make test`. It is not split into shorter runs: each 64-frame interval needs 64 frames of the whole block, and nearly all of its time is spent simulating the design, not in the testbench |
 | Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 330,504 cells after synthesis, so it will be laid out unit by unit |
