@@ -6,14 +6,16 @@ notice them. The faults are deliberate test bugs. They live only in
 ``dv/mutants/mutants.tsv`` and in copies under ``build/mutants/``, and the
 design itself never carries a switch for them.
 
-The table holds 38 live rows across the twelve units. Every row gives the line, the old and new text and the test
+The table holds 48 live rows across the twelve units. Every row gives the line, the old and new text and the test
 that should catch it. The table is committed before any mutant is run. A row
 leaves it only if its fault does not build or its line is gone, and later
 draws only add rows. The first draw gave M01 to M30. The timing and uplink-rate
 changes removed the lines of four rows, and a second draw added M31 to M34 in
 their place. When the allocation classes, statistics, drift handling and the
 gap-free uplink were built, two more lines were gone (M21, M25), and a third
-draw added M35 to M44 from the lines that work had added or changed.
+draw added M35 to M44 from the lines that work had added or changed. The
+fourth draw added M45 to M54 from the lines changed by the fixes of the
+allocation review cases and the shorter apply.
 
 Drawing the lines
 -----------------
@@ -77,6 +79,17 @@ changed throughout:
    dv/mutants/draw.py --seed 3 --changed-since 5f85a52 --control 5 --data 5
 
 Its rows keep the default test of their file.
+
+The fourth draw took five control and five data rows in the same way from
+the lines changed since ``0924aa2``, the commit before the fixes of the
+allocation review cases, the report age limit and the shorter apply. Its
+rows (M45 to M54) fall in the demand tracker, the mapper, the allocation
+engine and the commit block, and keep the default test of their file. They
+were committed before their first run:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --seed 4 --changed-since 0924aa2 --control 5 --data 5
 
 Fault operators
 ---------------
