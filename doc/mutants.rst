@@ -373,6 +373,14 @@ The first run of the third draw left three rows alive besides the waived M19:
 - M39 turns ``room < cap`` into ``room <= cap`` in the best-effort choice,
   which is waived below.
 
+The first run of the fourth draw left one row alive besides the waived M19
+and M39:
+
+- M47 keeps every report fresh at an epoch start instead of ageing the
+  reports of two epochs back. ``unit-mapdem-dem`` runs too few frames to
+  reach an epoch's end, so the row now names ``unit-mapdem-report-age``,
+  which drives frame starts past the limit and fails on the demands.
+
 Waived rows
 -----------
 
