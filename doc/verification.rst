@@ -1197,9 +1197,18 @@ is checked mostly by ``top-grant-congestion``.
 Status
 ------
 
-STATUS-PLACEHOLDER
-left for a later frame and one empty) with 48 rows replayed and 72 maps
-compared. While the grant tests were moved to the commit, the grant model
+The whole of ``make test`` was run on the tree with the allocation fixes,
+the report age limit, the shorter apply and the tests above. 156 of its 163
+tests passed. The seven others (``top-regs``, ``top-regs-rinit``,
+``top-layout-regs``, ``top-reset``, ``top-commit-busy``,
+``top-commit-reset`` and ``top-commit-table-read``) failed on two faults of
+the testbench, not of the design. The register model held writes from cycle
+0, before any group scaling row was staged, and the two read-back tests of
+the staged tables read them at ``P + 1``, while the policer rows now replay
+after ``P``. With both fixed, the seven passed when run again. In that run
+the random mode tests made 10 and 12 commits with 52 and 54 rows replayed.
+
+While the grant tests were moved to the commit, the grant model
 was found to take delimiter reports presented in the outcome's own cycle
 ``T``, one cycle later than the interface note allows. It now stops at
 ``T - 1``, and every grant test passes with it.

@@ -142,15 +142,15 @@ Control:
 | figure | target | result | measured by |
 |---|---|---|---|
 | 64-byte frames on four ports at 9.95328 Gb/s through classifier and policer | no loss | 77.76 Mframes/s decided, 0 lost of 8,000, spread over 64 contexts and on one context | `make test` (`top-line-rate`, `top-line-rate-one-context`) |
-| allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start | 20,521 cycles at both rates when every port runs one of the two longest mixes of steps, each at both rates; 1,024 + 20,521 = 21,545 after the longest apply (256 group scaling rows); 12,461 at both rates with maps clipped at the top level, measured before the fixes of review cases C1, C8 and C15 and not run since | `make test` (`unit-dba-worst`, `unit-csr-commit`, `top-grant-pass-time`) |
-| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 71 over-subscribed maps, at both rates, with and without quiet windows and with released reservations, measured before the grant model followed the fixes of review cases C1, C2, C6, C8 and C15 | `make test` (`top-grant-unallocated`) |
+| allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start, with any apply | 21,537 cycles at the top level after a full queue of 256 group scaling rows applied before the longest mix of steps (20,513 without the apply), every map full with `DEADLINE` at 30,000; 20,521 at both rates in the engine's own test of the two longest mixes; 13,383 at 9.95328 Gb/s and 12,473 at 2.48832 Gb/s with maps clipped at the top level | `make test` (`top-commit-apply-worst`, `unit-dba-worst`, `top-grant-pass-time`) |
+| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 71 over-subscribed maps, at both rates, with and without quiet windows and with released reservations (6 maps with fill words, 1 with an extension) | `make test` (`top-grant-unallocated`) |
 | fixed and assured words, up to demand, in every service interval | every interval | 1,201 intervals of 1 to 64 frames, none short, 148 of 288 maps clipped | `make test` (`top-grant-intervals-assured`) |
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | -142 ps full build (demand read), -13 ps layout build (mapper's best-effort choice); the allocation engine has 204 ps and 300 ps to spare | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.9% of lines, 99.3% of branches; 57 of 58 cover points hit (`cover_drift_two_events` is a known issue), measured before the fixes of review cases C1, C8 and C15, which change the allocation engine and add four cover points to its checker; not run since | `make coverage` |
-| mutation table | every row killed, at most two waived | 38 rows: 36 killed, M19 and M39 waived as equivalent | `make mutants` |
+| mutation table | every row killed, at most two waived | 48 rows: 46 killed, M19 and M39 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | not proved: PDR undecided within 480 s; bounded to depth 19 at 4 cells and 2 queues with the queue manager's frame lists | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement part bounded to depth 23 (one full map) at 2 IDs and 2 terminals; room part, with every class, undecided within 480 s | `make formal` (`formal-grant-map-place`, `formal-grant-map`) |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | about 150 core-minutes for `make test` and at least 260 for all six, so about 130 minutes on 2 cores; not run end to end | `make test JOBS=4` (partly), `make mutants JOBS=2` and `make lint elab` on a shared 8-core machine, see the run-time section of the verification note |
@@ -167,7 +167,7 @@ Control:
 | Cell conservation proof (`formal-cells-prove`) | undecided: PDR finds no result within its 480 s limit and the harness has no helper invariants for k-induction; the bounded check (`formal-cells`) reaches depth 19 with the buffer and the queue manager's frame lists, while the decision path and the scheduler stay stand-ins; listed in `dv/known_failures.txt` |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is not tested: a port queues at most 128 drift events a frame, so the wrap takes 512 frames, about 20 million cycles, beyond a top-level run, and no unit test covers it yet. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested (`top-grant-event-wrap`, `top-grant-drift-corners`) |
-| Unallocated-word and service checks | `top-grant-unallocated` fails on a copy of the design without the fill and on one without the extension, but only through its released-reservation loads on ports 0 and 1: its random loads leave no released reservation and need neither. The directed R10 check in `top-grant-classes` also fails on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
+| Unallocated-word and service checks | `top-grant-unallocated` failed on a copy of the design without the fill and on one without the extension, through its released-reservation loads on ports 0 and 1. Those copies were taken from the design before the fixes of review cases C1, C8 and C15 and run with the grant model of that time; on the current design the test sees fill words in 6 maps and an extension in only 1, and it was not run again against copies of the current fill. The directed R10 check in `top-grant-classes` also fails on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
 | CI run time | the estimate above is over the 120 minutes that a 2-core CI machine allows, and over half an hour on 8 cores. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). The figures were taken under heavy load from other jobs |
 | Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load. It starts first in `make test`. It is not split into shorter runs: each 64-frame interval needs 64 frames of the whole block, and nearly all of its time is spent simulating the design, not in the testbench |
