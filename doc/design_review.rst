@@ -214,9 +214,9 @@ fixed after it. C13 stays, with its reason in the table.
        keeps it beside them.
      - ``unit-mapdem-map`` (polls missed, asked for again and dropped when
        the ID drops out), ``unit-dba-clip`` and ``unit-dba-random``
-       (``poll_missed`` in every write-back). ``top-grant-poll-carry``, for
-       an unreported ID behind a large fixed ID at the top level, is not
-       written yet.
+       (``poll_missed`` in every write-back), ``top-grant-poll-carry`` (an
+       unreported ID behind a large fixed ID polled in every interval),
+       failing on the previous design.
    * - C3
      - At the cut level, one ID's late assured request of 100,000 words took
        another ID's 10,000 fixed words in index order.
@@ -243,8 +243,9 @@ fixed after it. C13 stays, with its reason in the table.
        frame after the one it names.
      - ``unit-ing-spanning`` (tags that move on within jumbo frames),
        ``unit-mapdem-dem`` (events at frame start for two frames back), both
-       failing on the previous RTL. ``top-grant-monitor-jumbo`` does not
-       exist yet.
+       failing on the previous RTL, and ``top-grant-monitor-jumbo``
+       (monitoring IDs whose jumbo frames span grants keep their estimate),
+       failing on the previous design.
    * - C6
      - The monitoring probe is guaranteed and never scaled, so probing IDs of
        a congested group still take fiber time.
@@ -256,8 +257,9 @@ fixed after it. C13 stays, with its reason in the table.
        threshold gives nothing beyond the budgets, and an idle ID of an
        uncongested group is still probed (S4).
      - ``unit-mapdem-map`` (probes beyond the budgets at scales of 0 and
-       between). The probe case of ``top-grant-congestion`` is not written
-       yet.
+       between), ``top-grant-congestion-probe`` (the congestion test's loads
+       with a monitoring ID per group, probes at zero scale and above),
+       failing on the previous design.
    * - C7
      - With an empty fallback map handed over, it was unclear whether budgets
        fall.
