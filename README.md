@@ -100,7 +100,8 @@ Grant path:
   9.95328 or 2.48832 Gb/s.
 - The allocation pass over all 2,048 IDs for four ports: fixed and assured
   budgets per service interval of 1 to 64 frames with phases and carry-over,
-  the report-word poll and the monitoring probe; clipping by frames left in
+  the report-word poll, kept pending until a grant serves it, and the
+  monitoring probe, scaled beyond the budgets; clipping by frames left in
   the interval, poll and fixed words before assured words, in a
   bit-reversed serving order that rotates every frame; guaranteed burst
   overhead reserved in serving order and the rest class by class;
@@ -110,7 +111,8 @@ Grant path:
   maps of the guaranteed grants and full maps of every class; the deadline
   per port.
 - Congestion scaling of non-assured and best-effort requests by each group's
-  yellow depth at frame start, with the slope from a serial divider.
+  yellow depth at frame start, with the slope computed by a serial divider
+  when the row is staged.
 - Demand per ID from queue reports tagged with their send frame, which age
   out after 1,024 to 2,047 frames, or from traffic-monitoring estimates built
   from grants and the used words of each grant, word by word.
