@@ -1185,6 +1185,164 @@ void Harness::tick() {
   context_->timeInc(1);
 }
 
+// DRIFT WRAP
+// Every frame maps all 128 terminals and each reports one word off its
+// delimiter, so each outcome is a drift event. Nothing is read, so after the
+// first 16 events every event is dropped, and the run goes on until the drop
+// count has wrapped.
+int drift_wrap(VerilatedContext* context, Vtb_tl* top, int frames) {
+  constexpr int kGuard = 4;
+  constexpr int kPreamble = 3;
+  constexpr int kDelimiter = 1;
+  constexpr int kSize = 20;
+  constexpr int kTolerance = 4;
+  constexpr int kReportLag = 64;
+  constexpr int kSpacing = kGuard + kPreamble + kDelimiter + kSize;
+  long checks = 0;
+  long failures = 0;
+  long cycle = 0;
+  auto check = [&](bool ok, const char* what, long expected, long seen) {
+    ++checks;
+    if (!ok && ++failures <= 50) std::printf("FAIL cycle %ld: %s expected %ld seen %ld\n", cycle, what, expected, seen);
+  };
+  auto tick = [&]() {
+    top->eval();
+    top->clk = 1;
+    top->eval();
+    context->timeInc(1);
+    top->clk = 0;
+    top->eval();
+    context->timeInc(1);
+  };
+
+  // delimiter word and outcome cycle of each burst, from the frame start
+  std::vector<int> delimiter(kTerminals);
+  std::vector<long> outcome(kTerminals);
+  for (int k = 0; k < kTerminals; ++k) delimiter[k] = k * kSpacing + kGuard + kPreamble;
+  for (int k = 0; k < kTerminals; ++k) {
+    int span_end = k + 1 < kTerminals ? (delimiter[k] + delimiter[k + 1]) / 2 : kFrameCycles - 1;
+    outcome[k] = span_end + kReportLag;
+  }
+
+  // reset
+  top->clk = 0;
+  top->rst_n = 1;
+  top->eval();
+  top->rst_n = 0;
+  top->grant_ready = 1;
+  top->drift_pop = 0;
+  top->ranging_pop = 0;
+  top->regs_rate_low = 0;
+  top->regs_tolerance = kTolerance;
+  top->regs_strobe_offset = 4;
+  top->regs_deadline = 34000;
+  top->regs_fault_limit = 3;
+  top->regs_report_lag = kReportLag;
+  top->regs_handover_cycle = 36000;
+  top->regs_drift_limit = 1;
+  top->eval();
+  for (int i = 0; i < 4; ++i) {
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+  }
+  top->rst_n = 1;
+  top->eval();
+
+  std::map<long, std::vector<uint32_t>> pushes;  // drift events by the cycle they reach the queue
+  std::deque<uint32_t> queue;
+  long events = 0;
+  long dropped = 0;
+  long drift_pulses = 0;
+  long expected_pulses = 0;
+  long wrapped_at = -1;
+  long end = (long)(frames + 2) * kFrameCycles;
+
+  for (cycle = 0; cycle < end; ++cycle) {
+    int fn = (int)(cycle / kFrameCycles);
+    int fc = (int)(cycle % kFrameCycles);
+    long base = cycle - fc;
+    if (fc == 0) check(top->frame_cycle == 0, "frame cycle", 0, top->frame_cycle);
+
+    // queue status before this cycle's pushes
+    uint32_t status = (uint32_t)(dropped & 0xffff) << 16 | (uint32_t)queue.size();
+    check(top->drift_status == status, "DRIFT_STATUS", status, top->drift_status);
+    if (fc == 0) {
+      uint32_t head = queue.empty() ? 0 : queue.front();
+      check(top->drift_event == head, "DRIFT_EVENT", head, top->drift_event);
+    }
+    if (top->drift) ++drift_pulses;
+
+    // map of frame fn + 2, one burst per terminal, written early in frame fn
+    top->write_valid = 0;
+    top->done_valid = 0;
+    if (fn < frames && fc >= 1000 && fc < 1000 + kTerminals) {
+      int k = fc - 1000;
+      top->write_valid = 1;
+      top->write_port = port_under_test;
+      top->write_fallback = 0;
+      top->write_slot = k;
+      top->write_burst_first = 1;
+      top->write_terminal = k;
+      top->write_alloc = 4 * k;
+      top->write_start = k * kSpacing + kGuard + kPreamble + kDelimiter;
+      top->write_size = kSize;
+      top->write_report_req = 0;
+    }
+    if (fn < frames && fc == 1200) {
+      top->done_valid = 1;
+      top->done_port = port_under_test;
+      top->done_fallback = 0;
+      top->done_count = kTerminals;
+      top->done_rate_low = 0;
+      top->done_quiet_length = 0;
+      top->done_overhead = kGuard + kPreamble + kDelimiter;
+      top->done_delimiter_words = kDelimiter;
+    }
+
+    // one report per burst of frames 2 on, one word early or late in turn
+    top->delim_valid = 0;
+    if (fn >= 2 && fn < frames + 2) {
+      int k = fc / kSpacing;
+      if (k < kTerminals && fc == delimiter[k] + 3) {
+        int offset = (k + fn) % 2 ? -1 : 1;
+        top->delim_valid = 1;
+        top->delim_frame_tag = fn % 4;
+        top->delim_word = delimiter[k] + offset;
+        long at = base + outcome[k] + kRowDelay;
+        uint32_t word = 0x80000000u | (uint32_t)k << 24 | (uint32_t)(fn & 0xff) << 16 | ((uint32_t)offset & 0xffff);
+        if (at < end) pushes[at].push_back(word);
+      }
+    }
+
+    // pushes of this cycle, and a pulse in the next
+    auto push = pushes.find(cycle);
+    if (push != pushes.end()) {
+      for (uint32_t word : push->second) {
+        ++events;
+        if (queue.size() < (size_t)kQueueDepth) {
+          queue.push_back(word);
+        } else if (++dropped == 65536) {
+          wrapped_at = cycle;
+        }
+      }
+      ++expected_pulses;
+      pushes.erase(push);
+    }
+
+    tick();
+  }
+
+  check(drift_pulses == expected_pulses, "drift pulses", expected_pulses, drift_pulses);
+  check(wrapped_at >= 0 && wrapped_at < end - 2 * kFrameCycles, "drop count wrapped a frame before the end", 1,
+        wrapped_at);
+  std::printf("drift events %ld, dropped %ld (field %ld), wrap at cycle %ld\n", events, dropped, dropped & 0xffff,
+              wrapped_at);
+  std::printf("%s: %ld checks, %ld failures\n", failures ? "FAILED" : "PASSED", checks, failures);
+  return (failures == 0 && checks > 0) ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1207,6 +1365,10 @@ int main(int argc, char** argv) {
     // reset during a handover with records queued, reports in flight and outcomes pending
     Harness first(context.get(), top.get(), seed, frames);
     rc |= first.run(4L * kFrameCycles + 36010);
+  } else if (test == "drift-wrap") {
+    int rc = drift_wrap(context.get(), top.get(), frames);
+    top->final();
+    return rc;
   } else if (test != "grant-path") {
     std::printf("unknown test %s\n", test.c_str());
     return 1;

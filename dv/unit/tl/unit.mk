@@ -1,5 +1,6 @@
 UNIT_TESTS += unit-tl-grant-path unit-tl-grant-path-random-init unit-tl-grant-path-seed2 unit-tl-reset
 UNIT_TESTS += unit-tl-port1 unit-tl-port2 unit-tl-port3
+UNIT_TESTS += unit-tl-drift-wrap
 TL_BUILD := $(BUILD)/unit-tl
 TL_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/tl/ask_tl_timer.sv rtl/tl/ask_tl_next.sv rtl/tl/ask_tl_step.sv \
 	rtl/tl/ask_tl_timeline.sv rtl/tl/ask_tl_delim.sv rtl/tl/ask_tl_terminal.sv rtl/tl/ask_tl.sv \
@@ -31,3 +32,6 @@ unit-tl-port$(1): $$(TL_BUILD)-port$(1)/Vtb
 endef
 
 $(foreach p,1 2 3,$(eval $(call TL_PORT_TEST,$(p))))
+
+unit-tl-drift-wrap: $(TL_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=drift-wrap +seed=1 +frames=516
