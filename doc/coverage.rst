@@ -264,6 +264,12 @@ What was not run
 - Three layout-size points of ``ask_pol`` cannot be reached at the top
   level. Their reasons are kept as comments in
   ``dv/coverage/exclusions.txt``, because the report adds up every instance
-  and build and reads no per-instance entry. The layout-size points of the
-  allocation engine (``cover_clipped_map``) and the demand tracker
-  (``cover_report_meets_read``) still need a layout-size test.
+  and build and reads no per-instance entry.
+- The layout-size points of the allocation engine (``cover_clipped_map``)
+  and the demand tracker (``cover_report_meets_read``) are reachable but have
+  no test. No layout-size test loads its port enough to clip a map, and a
+  report in the cycle the engine sweeps its ID needs a timing that the
+  top-level bench does not predict. Both are hit at full size, and their
+  reasons are kept with the policer's in ``dv/coverage/exclusions.txt``.
+- ``unit-tl-drift-wrap`` was added after the last coverage run and has not
+  been run with coverage.

@@ -625,7 +625,9 @@ the dropped drift count is not run at the top level: a port queues at most one
 drift event per burst and has at most 128 bursts a frame, so 2^16 events take
 512 frames, about 20 million cycles, far more than a top-level test can
 simulate. The model wraps both counts alike, and ``top-grant-event-wrap``
-checks the ranging count across its wrap. Drift
+checks the ranging count across its wrap. The drift count's wrap is checked
+on ``ask_tl`` alone by ``unit-tl-drift-wrap`` (Burst timeline note,
+Verification), which runs 516 frames in 87 s. Drift
 events, both event queues and the offset and drift flag of the terminal rows
 come from ``DelimEvents`` in ``dv/model/delim_events.*``, which follows the
 grant model's maps and the delimiter reports seen at the ports. A read is
@@ -1095,7 +1097,10 @@ the layout build, and the first makes two drift events arrive in one cycle.
 Run alone with coverage, the first two hit these points on every port and
 ``cover_drift_two_events`` on port 0. ``doc/coverage.rst`` gives the counts
 per instance that were taken and the layout-size points that no top-level
-test can reach.
+test can reach. No layout-size test clips a map or sends a queue report in the
+cycle its ID is swept, so the layout-size instances of ``cover_clipped_map``
+and ``cover_report_meets_read`` stay unhit, and their reasons are kept in
+``dv/coverage/exclusions.txt``.
 
 Top-level verification of the commit
 ====================================

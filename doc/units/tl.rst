@@ -335,9 +335,21 @@ test                                 run                                        
 ``unit-tl-port1``                    18 frames, seed 11, timeline of port 1           4,933,945
 ``unit-tl-port2``                    18 frames, seed 21, timeline of port 2           4,935,077
 ``unit-tl-port3``                    18 frames, seed 31, timeline of port 3           4,935,712
+``unit-tl-drift-wrap``               516 frames of drift events with no reads         20,140,878
 ==================================== ================================================ ==========
 
-All seven pass. The checker also asserts in every cycle that each walker's
+``unit-tl-drift-wrap`` has its own script. Every frame from frame 2 maps all
+128 terminals with ``DRIFT_LIMIT`` at 1, and each terminal reports one word
+before or after its delimiter in turn, so every outcome is a drift event.
+Nothing is read, so the queue holds the first 16 events and drops the rest.
+The testbench places each push five cycles after the burst's outcome cycle
+and checks ``DRIFT_STATUS`` in every cycle, the head at every frame start and
+the number of ``drift`` pulses at the end. Of 66,047 events, 66,031 are
+dropped, so the dropped field passes 0xffff in frame 514 and ends at 495. The
+run takes 87 s of processor time (``make unit-tl-drift-wrap``, with CI running
+on the other cores).
+
+All eight pass. The checker also asserts in every cycle that each walker's
 entries are neighbouring bursts of its table with the table's start words, and
 at the rotation that the head is the first burst of the handed-over map.
 
