@@ -455,7 +455,8 @@ Reading of the specification
 Tests
 -----
 
-All grant tests run on the full build with fixed seeds, and are listed in
+All grant tests run with fixed seeds on the full build, except
+``top-layout-pass-time`` on the layout build, and are listed in
 ``dv/top/grant.mk`` (``make grant-test`` runs them alone).
 
 ====================================== ============================================================== =================================
@@ -541,6 +542,7 @@ test                                   what it checks                           
 ``top-grant-pass-time``                all 2,048 IDs with random demand in every class, clipped       pass time in the worst case
                                        maps, quiet windows, ``PASS_CYCLES`` against 30,000 after
                                        every pass at both rates, ``DEADLINE`` at 30,000
+``top-layout-pass-time``               the same load on the layout build, its one port with 256 IDs   clipped maps at the layout size
 ``top-grant-overhead-order``           C1: an ID with 38,000 fixed words and a poll in every frame    overhead in serving order
                                        beside 127 terminals polled every other frame, which must
                                        leave it every word; random clipped loads of many small
@@ -675,6 +677,9 @@ top-grant-report-collision-classes  PASS
 ``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
 ``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
                                             clipped
+``top-layout-pass-time``            PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
+                                            2.48832 Gb/s, 12 maps compared and 5 of them clipped,
+                                            466,668 cycles (61 s of processor time)
 ``top-grant-overhead-order``        FAIL    until the fix of C1 lands: the one-frame ID gets 37,864
                                             of its 38,001 words in the four maps that poll the other
                                             terminals
@@ -1072,7 +1077,7 @@ named below hit each point in the coverage run, the one with most hits first.
    * - ``cover_clipped_map``
      - A map with its clipped bit raised.
      - ``ask_dba``
-     - ``unit-dba-random``, ``unit-dba-clip``, ``top-grant-rate-switch``
+     - ``unit-dba-random``, ``unit-dba-clip``, ``top-grant-rate-switch``, ``top-layout-pass-time``
    * - ``cover_report_meets_read``
      - A queue report for an ID in the cycle the mapper reads that ID.
      - ``ask_dem``
@@ -1097,10 +1102,11 @@ the layout build, and the first makes two drift events arrive in one cycle.
 Run alone with coverage, the first two hit these points on every port and
 ``cover_drift_two_events`` on port 0. ``doc/coverage.rst`` gives the counts
 per instance that were taken and the layout-size points that no top-level
-test can reach. No layout-size test clips a map or sends a queue report in the
-cycle its ID is swept, so the layout-size instances of ``cover_clipped_map``
-and ``cover_report_meets_read`` stay unhit, and their reasons are kept in
-``dv/coverage/exclusions.txt``.
+test can reach. ``top-layout-pass-time`` clips maps at the layout size and,
+run alone with coverage, hits the layout-size ``cover_clipped_map``. No test
+sends a queue report in the cycle its ID is swept at the layout size, so the
+layout-size ``cover_report_meets_read`` stays unhit, and its reason is kept
+in ``dv/coverage/exclusions.txt``.
 
 Top-level verification of the commit
 ====================================

@@ -8,7 +8,7 @@ GRANT_TESTS += top-grant-delimiter-late-short top-grant-delimiter-missing
 GRANT_TESTS += top-grant-delimiter-ranging top-grant-delimiter-suppress
 GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
 GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
-GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time
+GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time top-layout-pass-time
 GRANT_TESTS += top-commit-rate top-commit-pass-start
 GRANT_TESTS += top-grant-overhead-order top-grant-fill-order top-grant-clip-rotation
 GRANT_TESTS += top-grant-poll-carry top-grant-congestion-probe
@@ -67,6 +67,8 @@ top-grant-intervals-assured: export TEST_TIMEOUT = 2700
 top-grant-intervals-assured: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_intervals_assured +seed=5
 top-grant-pass-time: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_pass_time +seed=2
+top-layout-pass-time: $(TOP_LAYOUT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_pass_time +seed=2
 top-commit-rate: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=commit_rate +seed=1
