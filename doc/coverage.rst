@@ -265,14 +265,11 @@ What was not run
   level. Their reasons are kept as comments in
   ``dv/coverage/exclusions.txt``, because the report adds up every instance
   and build and reads no per-instance entry.
-- ``top-layout-pass-time`` was run alone with the coverage build of the
-  layout size (the rule of ``make coverage`` for that one target) and counted
-  from its data file. It hits ``cover_clipped_map`` of the layout-size
-  allocation engine 6 times. It does not hit ``cover_report_meets_read`` of
-  the layout-size demand tracker, which needs a queue report in the cycle the
-  engine sweeps the same ID. The top-level bench does not predict that
-  cycle, so no top-level test of either size hits the point. It is hit by
-  ``unit-mapdem-dem``, whose bench drives the sweep itself, and its reason is
-  kept with the policer's in ``dv/coverage/exclusions.txt``.
+- ``top-layout-pass-time`` and ``top-layout-report-sweep`` were each run
+  alone with the coverage build of the layout size (the rule of ``make
+  coverage`` for that one target) and counted from their data files. The
+  first hits ``cover_clipped_map`` of the layout-size allocation engine 6
+  times, and the second hits ``cover_report_meets_read`` of the layout-size
+  demand tracker 3 times. Neither was in the last full coverage run.
 - ``unit-tl-drift-wrap`` was added after the last coverage run and has not
   been run with coverage.

@@ -456,7 +456,8 @@ Tests
 -----
 
 All grant tests run with fixed seeds on the full build, except
-``top-layout-pass-time`` on the layout build, and are listed in
+``top-layout-pass-time`` and ``top-layout-report-sweep`` on the layout build,
+and are listed in
 ``dv/top/grant.mk`` (``make grant-test`` runs them alone).
 
 ====================================== ============================================================== =================================
@@ -543,6 +544,10 @@ test                                   what it checks                           
                                        maps, quiet windows, ``PASS_CYCLES`` against 30,000 after
                                        every pass at both rates, ``DEADLINE`` at 30,000
 ``top-layout-pass-time``               the same load on the layout build, its one port with 256 IDs   clipped maps at the layout size
+``top-layout-report-sweep``            on the layout build, 256 IDs with random demand in every       a report in the cycle its ID is
+                                       class, and a queue report of ID 128 in each of the first       swept, at the layout size
+                                       1,500 cycles of three frames, which span its request sweep
+                                       even after a late pass start, with every map compared
 ``top-grant-overhead-order``           C1: an ID with 38,000 fixed words and a poll in every frame    overhead in serving order
                                        beside 127 terminals polled every other frame, which must
                                        leave it every word; random clipped loads of many small
@@ -680,6 +685,8 @@ top-grant-report-collision-classes  PASS
 ``top-layout-pass-time``            PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
                                             2.48832 Gb/s, 12 maps compared and 5 of them clipped,
                                             466,668 cycles (61 s of processor time)
+``top-layout-report-sweep``         PASS    4,500 reports of ID 128, 6 maps with 1,024 grants
+                                            compared, 233,388 cycles (30 s of processor time)
 ``top-grant-overhead-order``        FAIL    until the fix of C1 lands: the one-frame ID gets 37,864
                                             of its 38,001 words in the four maps that poll the other
                                             terminals
@@ -1081,7 +1088,7 @@ named below hit each point in the coverage run, the one with most hits first.
    * - ``cover_report_meets_read``
      - A queue report for an ID in the cycle the mapper reads that ID.
      - ``ask_dem``
-     - ``unit-mapdem-dem``, ``unit-mapdem-dem-random``
+     - ``unit-mapdem-dem``, ``unit-mapdem-dem-random``, ``top-layout-report-sweep``
    * - ``cover_command_before_init``
      - A table command written before ``init_done``, held until the tables are ready.
      - ``ask_csr``
@@ -1102,11 +1109,9 @@ the layout build, and the first makes two drift events arrive in one cycle.
 Run alone with coverage, the first two hit these points on every port and
 ``cover_drift_two_events`` on port 0. ``doc/coverage.rst`` gives the counts
 per instance that were taken and the layout-size points that no top-level
-test can reach. ``top-layout-pass-time`` clips maps at the layout size and,
-run alone with coverage, hits the layout-size ``cover_clipped_map``. No test
-sends a queue report in the cycle its ID is swept at the layout size, so the
-layout-size ``cover_report_meets_read`` stays unhit, and its reason is kept
-in ``dv/coverage/exclusions.txt``.
+test can reach. Run alone with coverage, ``top-layout-pass-time`` hits the
+layout-size ``cover_clipped_map`` and ``top-layout-report-sweep`` the
+layout-size ``cover_report_meets_read``.
 
 Top-level verification of the commit
 ====================================

@@ -9,6 +9,7 @@ GRANT_TESTS += top-grant-delimiter-ranging top-grant-delimiter-suppress
 GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
 GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
 GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time top-layout-pass-time
+GRANT_TESTS += top-layout-report-sweep
 GRANT_TESTS += top-commit-rate top-commit-pass-start
 GRANT_TESTS += top-grant-overhead-order top-grant-fill-order top-grant-clip-rotation
 GRANT_TESTS += top-grant-poll-carry top-grant-congestion-probe
@@ -70,6 +71,8 @@ top-grant-pass-time: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_pass_time +seed=2
 top-layout-pass-time: $(TOP_LAYOUT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_pass_time +seed=2
+top-layout-report-sweep: $(TOP_LAYOUT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_report_sweep +seed=3
 top-commit-rate: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=commit_rate +seed=1
 top-commit-pass-start: $(GRANT_BUILD)/Vtop

@@ -653,6 +653,57 @@ int test_report_collision_classes(Harness& harness) {
 
 }  // namespace
 
+// REPORTS DURING THE SWEEP
+// One ID is reported in every cycle of the first 1,500 of each frame, which spans its
+// request sweep even when the pass starts late, so some report meets the read of that ID.
+int test_report_sweep(Harness& harness) {
+  GrantBench bench(harness);
+  bench.reset();
+  harness.set_watchdog(40 * kFrameCycles);
+  std::mt19937& random = harness.random();
+  int allocs = harness.sizes().allocs_per_port;
+  int per_terminal = std::max(1, allocs / kTerminalsPerPort);
+  int target = allocs / 2;
+
+  for (int p = 0; p < bench.ports(); p++) bench.write_port(p, kPortDeadline, kPassTarget);
+  for (int p = 0; p < bench.ports(); p++) {
+    for (int i = 0; i < allocs; i++) {
+      ClassRequest request;
+      request.terminal = i / per_terminal;
+      request.fixed = 20 + random() % 100;
+      request.assured = random() % 200;
+      request.non_assured = random() % 400;
+      request.maximum = random() % 1200;
+      request.weight = int(random() % 4 == 0 ? 0 : random() % 256);
+      request.group = int(random() % kNumGroups);
+      Profile profile = class_profile(request, int(random() % 2), 0, 0);
+      profile.monitor_step = 1 + random() % 100;
+      bench.write_profile(p, i, profile);
+    }
+  }
+  bench.commit();
+
+  long sent = 0;
+  uint64_t first = bench.frame() + 1;
+  for (uint64_t frame = first; frame < first + 3; frame++) {
+    for (int p = 0; p < bench.ports(); p++) {
+      for (uint64_t c = 0; c < 1500; c++) {
+        bench.framer(p).schedule(frame * kFrameCycles + c,
+                                 queue_report_word(target / per_terminal, target, int(frame & 3),
+                                                   random() % 20000));
+        sent++;
+      }
+    }
+    bench.run_to(frame, kAfterPass);
+  }
+  bench.run_to(bench.frame() + 2, 100);
+  harness.check(sent > 0, "no report was sent");
+
+  char note[64];
+  snprintf(note, sizeof(note), "%ld reports of ID %d in sweep windows, ", sent, target);
+  return harness.finish("grant_report_sweep", note + compared_note(bench));
+}
+
 bool run_grant_class_test(const std::string& name, Harness& harness, int* status) {
   struct Entry {
     const char* name;
@@ -663,6 +714,7 @@ bool run_grant_class_test(const std::string& name, Harness& harness, int* status
       {"grant_unallocated", test_unallocated},
       {"grant_intervals_assured", test_intervals_assured},
       {"grant_pass_time", test_pass_time},
+      {"grant_report_sweep", test_report_sweep},
       {"grant_report_collision_classes", test_report_collision_classes},
   };
   for (const Entry& entry : kTests) {

@@ -163,7 +163,7 @@ Control:
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the room part, which runs the whole engine with requests in every class, is undecided: the bounded check stops near the first grant handed to placement, far short of the 190 steps of a full pass, within its 480 s limit; listed in `dv/known_failures.txt`. The placement part passes only as a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants. Both parts' assertions pass in their twin runs in the simulator and in Verilator |
 | Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker was never hit in the last coverage run. `top-grant-drift-corners` now makes the drift outcomes of two maps meet in one cycle, but it has not been run with coverage, so the point stays listed as `coverage-target` in `dv/known_failures.txt` |
-| Cover points on every checker instance | each point is hit when summed over instances, but in the last coverage run the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 missed some of theirs. `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` now drive the timeline cases on every port and at the layout size, not yet measured with coverage. Three layout-size policer points cannot be reached at the top level. `top-layout-pass-time` hits the layout-size `cover_clipped_map` of the allocation engine (run alone with coverage). The layout-size `cover_report_meets_read` of the demand tracker can be reached but no test hits it, because no top-level test times a queue report to the cycle its ID is swept. The reasons for these four points are in `dv/coverage/exclusions.txt` |
+| Cover points on every checker instance | each point is hit when summed over instances, but in the last coverage run the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 missed some of theirs. `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` now drive the timeline cases on every port and at the layout size, not yet measured with coverage. Three layout-size policer points cannot be reached at the top level. Run alone with coverage, `top-layout-pass-time` hits the layout-size `cover_clipped_map` of the allocation engine and `top-layout-report-sweep` the layout-size `cover_report_meets_read` of the demand tracker. The reasons for the three policer points are in `dv/coverage/exclusions.txt`. Neither has been in a full coverage run |
 | Cell conservation proof (`formal-cells-prove`) | undecided: PDR finds no result within its 480 s limit and the harness has no helper invariants for k-induction; the bounded check (`formal-cells`) reaches depth 19 with the buffer and the queue manager's frame lists, while the decision path and the scheduler stay stand-ins; listed in `dv/known_failures.txt` |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 87 s), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
