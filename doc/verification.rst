@@ -684,7 +684,7 @@ top-grant-report-collision-classes  PASS
                                             clipped
 ``top-layout-pass-time``            PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
                                             2.48832 Gb/s, 12 maps compared and 5 of them clipped,
-                                            466,668 cycles (61 s of processor time)
+                                            466,668 cycles (76 s of processor time)
 ``top-layout-report-sweep``         PASS    4,500 reports of ID 128, 6 maps with 1,024 grants
                                             compared, 233,388 cycles (30 s of processor time)
 ``top-grant-overhead-order``        FAIL    until the fix of C1 lands: the one-frame ID gets 37,864
