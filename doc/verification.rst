@@ -634,7 +634,7 @@ drift event per burst and has at most 128 bursts a frame, so 2^16 events take
 simulate. The model wraps both counts alike, and ``top-grant-event-wrap``
 checks the ranging count across its wrap. The drift count's wrap is checked
 on ``ask_tl`` alone by ``unit-tl-drift-wrap`` (Burst timeline note,
-Verification), which runs 516 frames in 87 s. Drift
+Verification), which runs 516 frames in 90 s. Drift
 events, both event queues and the offset and drift flag of the terminal rows
 come from ``DelimEvents`` in ``dv/model/delim_events.*``, which follows the
 grant model's maps and the delimiter reports seen at the ports. A read is

@@ -346,7 +346,7 @@ The testbench places each push five cycles after the burst's outcome cycle
 and checks ``DRIFT_STATUS`` in every cycle, the head at every frame start and
 the number of ``drift`` pulses at the end. Of 66,047 events, 66,031 are
 dropped, so the dropped field passes 0xffff in frame 514 and ends at 495. The
-run takes 87 s of processor time (``make unit-tl-drift-wrap``, with CI running
+run takes 90 s of processor time (``make unit-tl-drift-wrap``, with CI running
 on the other cores).
 
 All eight pass. The checker also asserts in every cycle that each walker's

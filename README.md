@@ -166,7 +166,7 @@ Control:
 | Cover points on every checker instance | each point is hit when summed over instances, but in the last coverage run the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 missed some of theirs. `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` now drive the timeline cases on every port and at the layout size, not yet measured with coverage. Three layout-size policer points cannot be reached at the top level. Run alone with coverage, `top-layout-pass-time` hits the layout-size `cover_clipped_map` of the allocation engine and `top-layout-report-sweep` the layout-size `cover_report_meets_read` of the demand tracker. The reasons for the three policer points are in `dv/coverage/exclusions.txt`. Neither has been in a full coverage run |
 | Cell conservation proof (`formal-cells-prove`) | undecided: PDR finds no result within its 480 s limit and the harness has no helper invariants for k-induction; the bounded check (`formal-cells`) reaches depth 19 with the buffer and the queue manager's frame lists, while the decision path and the scheduler stay stand-ins; listed in `dv/known_failures.txt` |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
-| Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 87 s), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
+| Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 90 s of processor time in `make unit-tl-drift-wrap`), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | `top-grant-unallocated` failed on a copy of the design without the fill and on one without the extension, through its released-reservation loads on ports 0 and 1. Those copies were taken from the design before the fixes of review cases C1, C8 and C15 and run with the grant model of that time; on the current design the test sees fill words in 6 maps and an extension in only 1, and it was not run again against copies of the current fill. The directed R10 check in `top-grant-classes` also fails on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
 | CI run time | the estimate above is over the 120 minutes that a 2-core CI machine allows, and over half an hour on 8 cores. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). The figures were taken under heavy load from other jobs |
