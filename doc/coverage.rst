@@ -264,6 +264,12 @@ What was not run
 - Three layout-size points of ``ask_pol`` cannot be reached at the top
   level. Their reasons are kept as comments in
   ``dv/coverage/exclusions.txt``, because the report adds up every instance
-  and build and reads no per-instance entry. The layout-size points of the
-  allocation engine (``cover_clipped_map``) and the demand tracker
-  (``cover_report_meets_read``) still need a layout-size test.
+  and build and reads no per-instance entry.
+- ``top-layout-pass-time`` and ``top-layout-report-sweep`` were each run
+  alone with the coverage build of the layout size (the rule of ``make
+  coverage`` for that one target) and counted from their data files. The
+  first hits ``cover_clipped_map`` of the layout-size allocation engine 6
+  times, and the second hits ``cover_report_meets_read`` of the layout-size
+  demand tracker 3 times. Neither was in the last full coverage run.
+- ``unit-tl-drift-wrap`` was added after the last coverage run and has not
+  been run with coverage.

@@ -455,7 +455,9 @@ Reading of the specification
 Tests
 -----
 
-All grant tests run on the full build with fixed seeds, and are listed in
+All grant tests run with fixed seeds on the full build, except
+``top-layout-pass-time`` and ``top-layout-report-sweep`` on the layout build,
+and are listed in
 ``dv/top/grant.mk`` (``make grant-test`` runs them alone).
 
 ====================================== ============================================================== =================================
@@ -541,6 +543,11 @@ test                                   what it checks                           
 ``top-grant-pass-time``                all 2,048 IDs with random demand in every class, clipped       pass time in the worst case
                                        maps, quiet windows, ``PASS_CYCLES`` against 30,000 after
                                        every pass at both rates, ``DEADLINE`` at 30,000
+``top-layout-pass-time``               the same load on the layout build, its one port with 256 IDs   clipped maps at the layout size
+``top-layout-report-sweep``            on the layout build, 256 IDs with random demand in every       a report in the cycle its ID is
+                                       class, and a queue report of ID 128 in each of the first       swept, at the layout size
+                                       1,500 cycles of three frames, which span its request sweep
+                                       even after a late pass start, with every map compared
 ``top-grant-overhead-order``           C1: an ID with 38,000 fixed words and a poll in every frame    overhead in serving order
                                        beside 127 terminals polled every other frame, which must
                                        leave it every word; random clipped loads of many small
@@ -625,7 +632,9 @@ the dropped drift count is not run at the top level: a port queues at most one
 drift event per burst and has at most 128 bursts a frame, so 2^16 events take
 512 frames, about 20 million cycles, far more than a top-level test can
 simulate. The model wraps both counts alike, and ``top-grant-event-wrap``
-checks the ranging count across its wrap. Drift
+checks the ranging count across its wrap. The drift count's wrap is checked
+on ``ask_tl`` alone by ``unit-tl-drift-wrap`` (Burst timeline note,
+Verification), which runs 516 frames in 90 s. Drift
 events, both event queues and the offset and drift flag of the terminal rows
 come from ``DelimEvents`` in ``dv/model/delim_events.*``, which follows the
 grant model's maps and the delimiter reports seen at the ports. A read is
@@ -673,6 +682,11 @@ top-grant-report-collision-classes  PASS
 ``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
 ``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
                                             clipped
+``top-layout-pass-time``            PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
+                                            2.48832 Gb/s, 12 maps compared and 5 of them clipped,
+                                            466,668 cycles (76 s of processor time)
+``top-layout-report-sweep``         PASS    4,500 reports of ID 128, 6 maps with 1,024 grants
+                                            compared, 233,388 cycles (30 s of processor time)
 ``top-grant-overhead-order``        FAIL    until the fix of C1 lands: the one-frame ID gets 37,864
                                             of its 38,001 words in the four maps that poll the other
                                             terminals
@@ -1070,11 +1084,11 @@ named below hit each point in the coverage run, the one with most hits first.
    * - ``cover_clipped_map``
      - A map with its clipped bit raised.
      - ``ask_dba``
-     - ``unit-dba-random``, ``unit-dba-clip``, ``top-grant-rate-switch``
+     - ``unit-dba-random``, ``unit-dba-clip``, ``top-grant-rate-switch``, ``top-layout-pass-time``
    * - ``cover_report_meets_read``
      - A queue report for an ID in the cycle the mapper reads that ID.
      - ``ask_dem``
-     - ``unit-mapdem-dem``, ``unit-mapdem-dem-random``
+     - ``unit-mapdem-dem``, ``unit-mapdem-dem-random``, ``top-layout-report-sweep``
    * - ``cover_command_before_init``
      - A table command written before ``init_done``, held until the tables are ready.
      - ``ask_csr``
@@ -1095,7 +1109,9 @@ the layout build, and the first makes two drift events arrive in one cycle.
 Run alone with coverage, the first two hit these points on every port and
 ``cover_drift_two_events`` on port 0. ``doc/coverage.rst`` gives the counts
 per instance that were taken and the layout-size points that no top-level
-test can reach.
+test can reach. Run alone with coverage, ``top-layout-pass-time`` hits the
+layout-size ``cover_clipped_map`` and ``top-layout-report-sweep`` the
+layout-size ``cover_report_meets_read``.
 
 Top-level verification of the commit
 ====================================
