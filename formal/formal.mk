@@ -37,11 +37,11 @@ formal-run: $(FORMAL_PROOFS) $(FORMAL_TWINS)
 # copy cut down to four cells and two queues.
 $(FORMAL_CELLS_PKG): rtl/pkg/ask_pkg.sv
 	mkdir -p $(dir $@)
-	sed -e 's/CELL_W = 13;/CELL_W = 2;/' -e 's/CELL_COUNT_W = 8;/CELL_COUNT_W = 3;/' \
-		-e 's/LEN_W = 14;/LEN_W = 10;/' -e 's/NUM_QUEUES = 256;/NUM_QUEUES = 2;/' \
-		-e 's/QUEUE_W = 8;/QUEUE_W = 1;/' $< >$@.tmp
-	test $$(grep -c -e 'CELL_W = 2;' -e 'CELL_COUNT_W = 3;' -e 'LEN_W = 10;' \
-		-e 'NUM_QUEUES = 2;' -e 'QUEUE_W = 1;' $@.tmp) -eq 5
+	sed -e 's/ CELL_W = 13;/ CELL_W = 2;/' -e 's/ CELL_COUNT_W = 8;/ CELL_COUNT_W = 3;/' \
+		-e 's/ LEN_W = 14;/ LEN_W = 10;/' -e 's/ NUM_QUEUES = 256;/ NUM_QUEUES = 2;/' \
+		-e 's/ QUEUE_W = 8;/ QUEUE_W = 1;/' $< >$@.tmp
+	test $$(grep -c -e ' CELL_W = 2;' -e ' CELL_COUNT_W = 3;' -e ' LEN_W = 10;' \
+		-e ' NUM_QUEUES = 2;' -e ' QUEUE_W = 1;' $@.tmp) -eq 5
 	mv $@.tmp $@
 
 # PROOFS
