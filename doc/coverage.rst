@@ -73,31 +73,32 @@ Results
 -------
 
 These figures come from the ``make coverage`` step of one ``.ci/run`` in a
-clean clone of the current tree, with the checkers' cover properties in place,
-read again with ``make coverage-report``. Each unit was measured from its own
-unit tests (named below) together with every top-level test that was run.
-``top-grant-intervals-assured`` is left out of the target, because it alone
-runs 2.8 million cycles of the whole block, so its lines are not counted. The
-whole step took about 20 minutes on an 8-core machine.
+clean clone of the tree with the allocation fixes, the report age limit and
+the shorter apply, with the checkers' cover properties in place. Each unit was
+measured from its own unit tests (named below) together with every top-level
+test that was run. ``top-grant-intervals-assured`` is left out of the target,
+because it alone runs 2.8 million cycles of the whole block, so its lines are
+not counted. The coverage and mutation steps together took about 20 minutes
+on an 8-core machine, side by side.
 
 ======== ============================== ================= =================
 unit     unit tests                     lines             branches
 ======== ============================== ================= =================
 buf      ``unit-buf*``                  247/247 (100%)    120/120 (100%)
 cls      ``unit-cls*``                  109/109 (100%)    36/36 (100%)
-csr      ``unit-csr*``                  468/468 (100%)    204/204 (100%)
-dba      ``unit-dba-*``                 799/801 (99.8%)   333/337 (98.8%)
-dem      ``unit-mapdem-dem*``           370/370 (100%)    127/128 (99.2%)
-ing      ``unit-ing-*``                 360/360 (100%)    111/112 (99.1%)
-map      ``unit-mapdem-map*``           281/282 (99.6%)   80/81 (98.8%)
+csr      ``unit-csr*``                  506/506 (100%)    218/218 (100%)
+dba      ``unit-dba-*``                 896/898 (99.8%)   384/388 (99.0%)
+dem      ``unit-mapdem-dem*``           391/391 (100%)    135/136 (99.3%)
+ing      ``unit-ing-*``                 340/340 (100%)    111/112 (99.1%)
+map      ``unit-mapdem-map*``           259/259 (100%)    83/83 (100%)
 pol      ``unit-pol-*``                 231/231 (100%)    106/107 (99.1%)
 qm       ``unit-qmsch-*``               285/285 (100%)    125/125 (100%)
 ram      all                            12/12 (100%)      8/8 (100%)
 sch      ``unit-qmsch-*``               232/232 (100%)    109/109 (100%)
 stat     ``unit-stat-*``                227/229 (99.1%)   84/85 (98.8%)
-tl       ``unit-tl-*``                  600/600 (100%)    205/207 (99%)
+tl       ``unit-tl-*``                  600/600 (100%)    206/207 (99.5%)
 top      ``top-*``                      25/25 (100%)      none
-total                                   4246/4251 (99.9%) 1648/1659 (99.3%)
+total                                   4360/4364 (99.9%) 1725/1734 (99.5%)
 ======== ============================== ================= =================
 
 Note that a Verilator line point covers a whole block of statements and that
@@ -108,23 +109,20 @@ these:
 ==================================== ========================================================
 point                                what it is
 ==================================== ========================================================
-``ask_dba_fill.sv:231``              the extension limited by the ID's maximum headroom
-``ask_dba_share.sv:263``             the default arm of the share step's case
-``ask_dba_tally.sv:119``, ``:120``   saturation of the per-port request sums
-``ask_dem_estimate.sv:274``          the estimate saturating at 2^32 - 1
-``ask_ing.sv:164``                   the saturating arm of the frame word count
-``ask_map_scale.sv:150``             the default arm of the scale sequencer's case
+``ask_dba_fill.sv:239``              the extension limited by the ID's maximum headroom
+``ask_dba_share.sv:303``             the default arm of the share step's case
+``ask_dba_tally.sv:125``, ``:126``   saturation of the per-port request sums
+``ask_dem_estimate.sv:281``          the estimate saturating at 2^32 - 1
+``ask_ing.sv:163``                   the saturating arm of the frame word count
 ``ask_pol_mul.sv:87``                the saturating arm of the refill product
 ``ask_stat_grant.sv:96``             a counter command held while its own ID is charged
 ``ask_tl.sv:223``                    the clamp of ``REPORT_LAG`` to 1,024 words
-``ask_tl_terminal.sv:103``           a fault count held at 255
 ==================================== ========================================================
 
-One of the 58 cover properties, ``cover_drift_two_events`` in the timeline
-checker, was never hit in that run: no test then made the drift outcomes of
-two maps meet in one cycle. ``top-grant-drift-corners`` now does, and its
-coverage build run alone hits the point once, on port 0, so it is no longer
-listed as ``coverage-target`` in ``dv/known_failures.txt``.
+Every one of the 64 cover properties was hit in that run, among them
+``cover_drift_two_events`` of the timeline checker, which
+``top-grant-drift-corners`` hits. ``coverage-target`` is no longer listed in
+``dv/known_failures.txt``.
 
 Exclusions
 ----------
@@ -152,11 +150,12 @@ lines                        reason
 Cover points
 ------------
 
-The checkers hold 58 cover properties, one or more per case of the test plan.
+The checkers hold 64 cover properties, one or more per case of the test plan.
 They are listed with the tests that hit them in ``doc/verification.rst``. A
 point counts the cycles in which its expression held, so a frame event counts
 once and a state such as empty free lists counts every cycle it lasts. These
-are the counts of the run above, added up over every instance and build:
+are the counts of an earlier full run, added up over every instance and build
+(the points added since then are not in the table):
 
 ==================== ==================================== =========
 checker              point                                hits
@@ -220,9 +219,8 @@ checker              point                                hits
 ``ask_tl``           ``cover_rate_switch_due``            49
 ==================== ==================================== =========
 
-Every point but ``cover_drift_two_events`` is hit. Like lines and branches, a
-cover point counts once per source line, added up over every instance and
-build. Some instances of the checkers never hit their points. In the earlier
+Like lines and branches, a cover point counts once per source line, added up
+over every instance and build. Some instances of the checkers never hit their points. In the earlier
 run with 22 points a count per instance reported 22 misses, and we have not
 counted them again:
 
@@ -259,8 +257,8 @@ What was not run
   only, and ``cover_fallback_handed`` and ``cover_handover_cut`` are left to
   the other tests. That coverage build was made from the test sources
   before the register model took the new replay order, so both tests
-  passed on the design in it. ``top-layout-event-wrap`` was not run with
-  coverage. The figures above are still those of the earlier full run.
+  passed on the design in it. All three were in the full coverage run
+  above, which counts points over instances, not per instance.
 - Three layout-size points of ``ask_pol`` cannot be reached at the top
   level. Their reasons are kept as comments in
   ``dv/coverage/exclusions.txt``, because the report adds up every instance
@@ -270,6 +268,6 @@ What was not run
   coverage`` for that one target) and counted from their data files. The
   first hits ``cover_clipped_map`` of the layout-size allocation engine 6
   times, and the second hits ``cover_report_meets_read`` of the layout-size
-  demand tracker 3 times. Neither was in the last full coverage run.
+  demand tracker 3 times. Neither was in the full coverage run above.
 - ``unit-tl-drift-wrap`` was added after the last coverage run and has not
   been run with coverage.

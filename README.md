@@ -151,11 +151,11 @@ Control:
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | -142 ps full build (demand read), -13 ps layout build (mapper's best-effort choice); the allocation engine has 204 ps and 300 ps to spare | `make synth` |
-| line and branch coverage | 90% each, every cover point | 99.9% of lines, 99.3% of branches; 57 of 58 cover points hit (`cover_drift_two_events` is a known issue), measured before the fixes of review cases C1, C8 and C15, which change the allocation engine and add four cover points to its checker; not run since | `make coverage` |
+| line and branch coverage | 90% each, every cover point | 99.9% of lines (4,360 of 4,364), 99.5% of branches (1,725 of 1,734); all 64 cover points hit, counted over every instance | `make coverage` |
 | mutation table | every row killed, at most two waived | 48 rows: 46 killed, M19 and M39 waived as equivalent | `make mutants` |
 | cell conservation proof | proved at small size | not proved: PDR undecided within 480 s; bounded to depth 19 at 4 cells and 2 queues with the queue manager's frame lists | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement part bounded to depth 23 (one full map) at 2 IDs and 2 terminals; room part, with every class, undecided within 480 s | `make formal` (`formal-grant-map-place`, `formal-grant-map`) |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | about 150 core-minutes for `make test` and at least 260 for all six, so about 130 minutes on 2 cores; not run end to end | `make test JOBS=4` (partly), `make mutants JOBS=2` and `make lint elab` on a shared 8-core machine, see the run-time section of the verification note |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 42 minutes for `.ci/run` on an 8-core machine, 315 core-minutes in all; `make test` alone about 30 minutes (163 tests, 169 core-minutes), `make coverage` 93 core-minutes of runs; on 2 cores this would take about 160 minutes | `.ci/run` in a clean clone, 8 cores, with one other job on the machine for part of the run |
 
 ## Known issues
 
@@ -164,13 +164,12 @@ Control:
 | Setup timing | `make synth` misses the clock by 142 ps in the full build on the demand read path (slot select and forwarding into `dem_map_demand`), -46 ps in the run before, and by 13 ps in the layout build on the mapper's best-effort choice, +13 ps in the run before. The demand unit did not change since a run in which its path had 290 ps of slack, so the tool's result moves between runs. Hold timing and the fast corner are not run |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the room part, which runs the whole engine with requests in every class, is undecided: the bounded check stops near the first grant handed to placement, far short of the 190 steps of a full pass, within its 480 s limit; listed in `dv/known_failures.txt`. The placement part passes only as a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants. Both parts' assertions pass in their twin runs in the simulator and in Verilator |
-| Cover point of two drift events in one cycle | `cover_drift_two_events` in the timeline checker was never hit in the last coverage run. `top-grant-drift-corners` now makes the drift outcomes of two maps meet in one cycle, but it has not been run with coverage, so the point stays listed as `coverage-target` in `dv/known_failures.txt` |
-| Cover points on every checker instance | each point is hit when summed over instances, but in the last coverage run the layout-size checkers of the policer, timeline, allocation engine and demand tracker and the timeline checkers of ports 1 to 3 missed some of theirs. `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` now drive the timeline cases on every port and at the layout size, not yet measured with coverage. Three layout-size policer points cannot be reached at the top level. Run alone with coverage, `top-layout-pass-time` hits the layout-size `cover_clipped_map` of the allocation engine and `top-layout-report-sweep` the layout-size `cover_report_meets_read` of the demand tracker. The reasons for the three policer points are in `dv/coverage/exclusions.txt`. Neither has been in a full coverage run |
+| Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
 | Cell conservation proof (`formal-cells-prove`) | undecided: PDR finds no result within its 480 s limit and the harness has no helper invariants for k-induction; the bounded check (`formal-cells`) reaches depth 19 with the buffer and the queue manager's frame lists, while the decision path and the scheduler stay stand-ins; listed in `dv/known_failures.txt` |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 90 s of processor time in `make unit-tl-drift-wrap`), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | `top-grant-unallocated` failed on a copy of the design without the fill and on one without the extension, through its released-reservation loads on ports 0 and 1. Those copies were taken from the design before the fixes of review cases C1, C8 and C15 and run with the grant model of that time; on the current design the test sees fill words in 6 maps and an extension in only 1, and it was not run again against copies of the current fill. The directed R10 check in `top-grant-classes` also fails on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
 | Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
-| CI run time | the estimate above is over the 120 minutes that a 2-core CI machine allows, and over half an hour on 8 cores. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). The figures were taken under heavy load from other jobs |
+| CI run time | `.ci/run` takes 42 minutes on 8 cores, over the half hour aimed at, and its 315 core-minutes would take about 160 minutes on a 2-core machine, over the 120 that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and `top-grant-intervals-assured` alone takes about 19 processor-minutes |
 | Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load. It starts first in `make test`. It is not split into shorter runs: each 64-frame interval needs 64 frames of the whole block, and nearly all of its time is spent simulating the design, not in the testbench |
 | Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 330,504 cells after synthesis, so it will be laid out unit by unit |
