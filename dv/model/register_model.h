@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -62,8 +63,10 @@ class RegisterModel {
   uint64_t armed_pass_start() const { return pass_start_; }
   int staged_rows() const { return int(staged_.size()); }
   bool commit_pending(uint64_t cycle) const;
-  // First cycle of the apply after the pass-read rows, and the end of the pending window.
+  // W_n, the last cycle of the pending window.
   uint64_t armed_pending_end() const { return pending_until_; }
+  // Last cycle of the apply, whichever of the pass start and W_n comes later.
+  uint64_t armed_apply_end() const { return std::max(pass_start_, pending_until_); }
   // A write handshake in this cycle would break the hold after a staged scaling row.
   bool write_held(uint64_t write_cycle) const {
     return write_cycle >= write_hold_from_ && write_cycle <= write_hold_until_;
@@ -106,7 +109,7 @@ class RegisterModel {
   uint64_t frame_start_ = 0;    // F
   uint64_t pass_start_ = 0;     // P
   uint64_t pending_from_ = 1;   // W + 1 of the latest COMMIT
-  uint64_t pending_until_ = 0;  // P of the latest COMMIT
+  uint64_t pending_until_ = 0;  // W_n of the latest COMMIT
   uint64_t replay_from_ = 0;    // F - 1 of the latest apply with rows
   uint64_t write_hold_from_ = 1;   // W + 1 of the latest staged scaling row
   uint64_t write_hold_until_ = 0;  // W + 33

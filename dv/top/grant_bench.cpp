@@ -483,7 +483,7 @@ uint64_t GrantBench::commit(uint64_t cycle, bool wait) {
   const RegisterModel& registers = harness_.registers();
   if (!registers.commit_armed()) return frame();
   uint64_t frame_start = registers.armed_frame_start();
-  uint64_t until = std::max(registers.armed_pass_start(), registers.armed_pending_end());
+  uint64_t until = registers.armed_apply_end();
   if (wait) {
     harness_.run(until + 1 - std::min(harness_.cycle(), until + 1));
     uint32_t status = harness_.read(kRegCommitStatus);

@@ -269,7 +269,7 @@ void Harness::commit_and_wait() {
   uint32_t response = commit();
   check(response == 0, "COMMIT refused with response %u", response);
   if (response != 0 || !registers_.commit_armed()) return;
-  uint64_t until = std::max(registers_.armed_pass_start(), registers_.armed_pending_end());
+  uint64_t until = registers_.armed_apply_end();
   run(until + 1 - std::min(cycle_, until + 1));
   uint32_t status = read(kRegCommitStatus);
   check(status == 0, "COMMIT_STATUS reads 0x%08x after the apply's replay ended in %llu", status,

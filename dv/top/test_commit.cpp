@@ -1,4 +1,3 @@
-#include <algorithm>
 #include <cstdio>
 #include <map>
 #include <string>
@@ -486,9 +485,7 @@ int test_busy(Harness& harness) {
     harness.wait_table_idle();
     harness.commit_and_wait();
   } else {
-    harness.run(std::max(harness.registers().armed_pass_start(),
-                         harness.registers().armed_pending_end()) +
-                1 - harness.cycle());
+    harness.run(harness.registers().armed_apply_end() + 1 - harness.cycle());
   }
   printf("COMMIT behind a VLAN write: table_busy %d in its cycle\n", int(busy));
   check_row(harness, row.table, row.index, stored(row.table, row.row), "after the apply");
@@ -533,9 +530,7 @@ int test_table_read(Harness& harness) {
   Row data;
   for (int i = 0; i < 4; i++) data.word[i] = harness.read(kRegTableData0 + 4 * i);
   harness.check(data == last_read, "data registers changed by a refused read command");
-  harness.run(std::max(harness.registers().armed_pass_start(),
-                       harness.registers().armed_pending_end()) +
-                1 - harness.cycle());
+  harness.run(harness.registers().armed_apply_end() + 1 - harness.cycle());
 
   for (const Staged& row : second) {
     check_row(harness, row.table, row.index, stored(row.table, row.row), "after the second apply");
