@@ -341,6 +341,76 @@ void release_load(GrantBench& bench, int port, std::vector<Reporter>* reporters)
   }
 }
 
+// Equal requests of u words on more terminals than the room can open, beside one fixed ID at
+// its maximum and two polled terminals with no demand. The class step has no room, because its
+// reservations exceed what the fixed ID leaves, so the fill opens exactly 20 of the terminals
+// and stops with one overhead left. Only the extension of a polled ID, whose maximum is its
+// poll word plus one overhead, can take it. Non-assured requests are met by the first fill
+// sweep, best-effort ones by the second. The port's rate, quiet window and overhead must be
+// staged before the call and the quiet window must open in every frame.
+void overhead_left_load(GrantBench& bench, int port, bool non_assured,
+                        std::vector<Reporter>* reporters) {
+  PortConfig config = PortConfig::read(bench.harness().registers(), port, true);
+  const uint32_t overhead = config.overhead();
+  const uint32_t request = non_assured ? 10 : 7;
+  const uint32_t opened = 20;
+  const uint32_t polled = 2;
+  const uint32_t waiting = 60;
+  uint32_t left = opened * (overhead + request) + overhead;
+  uint32_t fixed = config.words() - config.quiet_length - left - (1 + polled) * overhead - polled;
+  bench.harness().check(waiting * overhead > left && config.quiet_period_log == 0,
+                        "port %d: the overhead-left load does not fit its port", port);
+  bench.write_profile(port, 2, fixed_only(0, fixed, fixed));
+  for (uint32_t k = 0; k < polled; k++) {
+    ClassRequest poll;
+    poll.terminal = 1 + int(k);
+    poll.maximum = 1 + overhead;
+    poll.weight = 7;
+    bench.write_profile(port, 200 * int(k) + 100, class_profile(poll, 0, 0, 0));
+  }
+  for (uint32_t k = 0; k < waiting; k++) {
+    ClassRequest item;
+    item.terminal = 3 + int(k);
+    item.non_assured = non_assured ? request : 0;
+    item.maximum = request;
+    item.weight = int(k % 5) * 60;
+    int index = 8 * int(k) + 5;
+    bench.write_profile(port, index, class_profile(item));
+    reporters->push_back({port, index, item.terminal, kLargeDemand, 9000 + 200 * k});
+  }
+}
+
+// Maps of the model in which the fill and the extension gave words
+struct FillCounts {
+  int fill = 0;
+  int first_sweep = 0;
+  int extension = 0;
+  int extension_overhead = 0;  // the extension took exactly one overhead
+};
+
+void count_fill(GrantBench& bench, uint64_t frame, FillCounts* counts) {
+  for (int p = 0; p < bench.ports(); p++) {
+    const PortMap* map = bench.model().map(p, frame);
+    if (map == nullptr || !map->built || map->exposed || map->selection != Selection::Full) {
+      continue;
+    }
+    bool fill = false;
+    bool first_sweep = false;
+    uint64_t extension = 0;
+    for (const AllocPass& id : map->ids) {
+      fill = fill || id.fill > 0;
+      // An ID short of G + N after the class steps gets fill words from the first sweep only.
+      uint64_t class_words = id.granted_guaranteed + id.granted_non_assured;
+      first_sweep = first_sweep || (id.fill > 0 && id.guaranteed + id.non_assured > class_words);
+      extension += id.extension;
+    }
+    counts->fill += fill ? 1 : 0;
+    counts->first_sweep += first_sweep ? 1 : 0;
+    counts->extension += extension > 0 ? 1 : 0;
+    counts->extension_overhead += extension == map->config.overhead() ? 1 : 0;
+  }
+}
+
 int test_unallocated(Harness& harness) {
   GrantBench bench(harness);
   bench.reset();
@@ -354,20 +424,19 @@ int test_unallocated(Harness& harness) {
   bench.write_port(2, kPortOverhead, overhead_value(2, 2, 1));
 
   std::vector<Reporter> reporters;
-  std::vector<int> port0;
-  std::vector<int> port1;
+  std::vector<std::vector<int>> random_ids;
   for (int p = 0; p < bench.ports(); p++) {
     LoadShape shape;
     shape.maximum_max = p % 2 == 0 ? 3000 : 1500;
-    std::vector<int> indices = random_load(bench, p, shape, &reporters);
-    if (p == 0) port0 = indices;
-    if (p == 1) port1 = indices;
+    random_ids.push_back(random_load(bench, p, shape, &reporters));
   }
 
   // A report two cycles after the commit's wait has passed the pass start of the apply. The
   // ID is enabled by then, so the report counts.
   int fresh = 0;
-  while (std::find(port0.begin(), port0.end(), fresh) != port0.end()) fresh++;
+  while (std::find(random_ids[0].begin(), random_ids[0].end(), fresh) != random_ids[0].end()) {
+    fresh++;
+  }
   ClassRequest request;
   request.terminal = 100;
   request.maximum = 900;
@@ -387,10 +456,12 @@ int test_unallocated(Harness& harness) {
   printf("report right after the apply of alloc %d: REPORTS_IGNORED %u, expected %u\n",
          fresh, ignored, bench.model().reports_ignored(0));
 
+  FillCounts counts;
   uint64_t first = bench.frame() + 3;
   for (uint64_t frame = first; frame < first + 5; frame++) {
     check_irq_after_pass(bench, frame);
     check_unallocated(bench, frame);
+    count_fill(bench, frame, &counts);
   }
 
   // Swap the rates and the quiet windows.
@@ -406,51 +477,44 @@ int test_unallocated(Harness& harness) {
   for (uint64_t frame = second; frame < second + 4; frame++) {
     check_irq_after_pass(bench, frame);
     check_unallocated(bench, frame);
+    count_fill(bench, frame, &counts);
   }
 
-  // Released reservations on ports 0 and 1, which replace their random loads.
-  // Their reports start after the pass start of the apply, so the maps from two frames after
-  // the first one carry the best-effort demand.
-  port0.push_back(fresh);
-  std::vector<int> released_ports = {0, 1};
-  std::vector<Reporter> released;
-  for (int p : released_ports) {
-    const std::vector<int>& old = p == 0 ? port0 : port1;
-    for (int index : old) bench.write_profile(p, index, Profile());
-    release_load(bench, p, &released);
+  // Released reservations on ports 0 and 1, and one overhead left after the fill on ports 2
+  // and 3, all replacing the random loads. Their reports start after the pass start of the
+  // apply, so the maps from two frames after the first one carry the demand.
+  random_ids[0].push_back(fresh);
+  for (int p = 0; p < bench.ports(); p++) {
+    for (int index : random_ids[p]) bench.write_profile(p, index, Profile());
   }
+  std::vector<Reporter> released;
+  release_load(bench, 0, &released);
+  release_load(bench, 1, &released);
   bench.write_port(0, kPortQuiet, quiet_value(1, 0, 60));
   bench.write_port(1, kPortQuiet, quiet_value(1, 1, 150));
+  bench.write_port(3, kPortQuiet, quiet_value(0, 0, 300));
+  overhead_left_load(bench, 2, false, &released);
+  overhead_left_load(bench, 3, true, &released);
   uint64_t third = bench.commit();
   for (const Reporter& reporter : released) {
     report_each_frame(bench, reporter.port, reporter.alloc, reporter.terminal, reporter.words,
                       third, third + 6, reporter.offset);
   }
-  int fill_maps = 0;
-  int extension_maps = 0;
   for (uint64_t frame = third + 3; frame < third + 6; frame++) {
     check_irq_after_pass(bench, frame);
     check_unallocated(bench, frame);
-    for (int p : released_ports) {
-      const PortMap* map = bench.model().map(p, frame);
-      if (map == nullptr || !map->built || map->exposed) continue;
-      bool fill = false;
-      bool extension = false;
-      for (const AllocPass& id : map->ids) {
-        fill = fill || id.fill > 0;
-        extension = extension || id.extension > 0;
-      }
-      fill_maps += fill ? 1 : 0;
-      extension_maps += extension ? 1 : 0;
-    }
+    count_fill(bench, frame, &counts);
   }
   bench.run_to(third + 6, 100);
-  harness.check(fill_maps > 0 && extension_maps > 0,
-                "released reservations gave %d maps with fill words and %d with an extension, "
-                "wanted at least one of each", fill_maps, extension_maps);
-  char note[96];
-  snprintf(note, sizeof(note), ", %d maps with fill words and %d with an extension",
-           fill_maps, extension_maps);
+  harness.check(counts.fill > 0 && counts.first_sweep > 0 && counts.extension > 0 &&
+                    counts.extension_overhead > 0,
+                "the model gave fill words in %d maps (first sweep in %d) and an extension in %d "
+                "(exactly one overhead in %d), wanted at least one of each",
+                counts.fill, counts.first_sweep, counts.extension, counts.extension_overhead);
+  char note[160];
+  snprintf(note, sizeof(note),
+           ", fill words in %d maps (first sweep in %d), an extension in %d (one overhead in %d)",
+           counts.fill, counts.first_sweep, counts.extension, counts.extension_overhead);
   int status = harness.finish("grant_unallocated", compared_note(bench) + note);
   printf("grant_unallocated: %s\n", worst_note(bench).c_str());
   return status;
