@@ -531,12 +531,14 @@ test                                   what it checks                           
 ``top-grant-report-collision-classes`` ``top-grant-report-collision`` with fixed, assured,            report met by the pass, every
                                        non-assured and best-effort words all taken from demand        class on demand
 ``top-grant-unallocated``              random over-subscribed loads on every port at both rates,      unallocated words per map,
-                                       with and without quiet windows, then released reservations     fill and extension
-                                       on ports 0 and 1 (one fixed ID, four polled terminals with
+                                       with and without quiet windows, then released reservations     fill in both sweeps,
+                                       on ports 0 and 1 (one fixed ID, four polled terminals with     extension of one overhead
                                        no demand, 40 best-effort terminals with maxima below their
-                                       shares), fewer unallocated words than one overhead in every
-                                       map, fill words and an extension each in at least one map of
-                                       the model, worst map printed
+                                       shares) and one overhead left after the fill on ports 2 and
+                                       3 (below), fewer unallocated words than one overhead in
+                                       every map, and in the model's maps fill words, fill words
+                                       of the first sweep, an extension and an extension of exactly
+                                       one overhead each at least once, worst map printed
 ``top-grant-intervals-assured``        random loads with intervals of 1 to 64 frames, random phases,  fixed and assured service
                                        long intervals that clip where they open, the fixed and
                                        assured words of every whole interval
@@ -612,16 +614,37 @@ test                                   what it checks                           
                                        low rate
 ====================================== ============================================================== =================================
 
-``top-grant-unallocated`` was run against two copies of the design, each
-with one line of the fill changed: one whose fill sweep takes no item, so only
-the extension gives out the released words, and one that never extends the
-last open grant. Both fail, in the maps of the released reservations only: 27
-failures without the fill (maps differ from the model on ports 0 and 1 from
-the first such map on) and 13 without the extension (maps differ, and port 0
-leaves 14 words, one overhead, unallocated in one map). The unchanged design
-passes, with fill words in 6 of those maps and an extension in 3. These runs
-used the grant model as it was before it followed the fixes of review cases
-C1, C2, C6, C8 and C15.
+The one-overhead loads of ``top-grant-unallocated`` put a fixed ID at its
+maximum beside two polled terminals with no demand, whose maximum is the poll
+word plus one overhead, and 60 terminals with equal requests. These are
+best-effort requests of 7 words on port 2 (2.48832 Gb/s, 5-word overhead, no
+quiet window) and non-assured requests of 10 words on port 3 (9.95328 Gb/s,
+8-word overhead, a 300-word quiet window in every frame). The fixed words are
+set so that the guaranteed step leaves ``20 * (OH + u) + OH`` words, fewer
+than the reservations of the 60 terminals, so their class step has no room.
+The fill then opens exactly 20 of them, by the second sweep on port 2 and by
+the first on port 3, and stops with one overhead left, which only the
+extension of a polled ID can take. Without the fill or without the extension
+these maps leave at least one overhead unallocated, whatever the serving
+order.
+
+On the design as of this note, the test sees fill words in 12 maps, of which 3
+are from the first sweep, and an extension in 9, of which 6 take exactly one
+overhead (``make top-grant-unallocated``). It was run against two copies of
+that design, each made in the build folder as a deliberate test bug with one
+assignment of ``ask_dba_fill`` changed: one whose fill takes no item, so only
+the extension gives out the released words, and one whose extension is always
+zero words. Both fail. The copy without the fill has 56 failed checks. Its
+maps differ from the model on every port in 14 maps, and ports 2 and 3 leave
+240 and 360 words unallocated in every map printed before the harness reached
+its limit of 40 printed failures. The copy without the extension has 42 failed
+checks. Its maps differ from the model on ports 0, 2 and 3 in 12 maps, and
+ports 2 and 3 leave exactly one overhead (5 and 8 words) unallocated in all
+six maps measured there. Before the one-overhead loads were added, the test
+failed on the same two copies only through the comparison with the model: 26
+failures in the maps of ports 0 and 1 without the fill and 6 in two maps of
+port 0 without the extension, while the worst map left 0 and 12 words, both
+below the overhead. The target alone would not have caught either copy then.
 
 The last four tests are listed in ``dv/top/delim.mk`` with
 ``top-layout-policer-index`` (``make delim-test`` runs the five). Drift
@@ -677,8 +700,9 @@ test                                result  note
 ``top-grant-monitor``               FAIL    until the fix of C6 lands: the model adds the probe to
                                             the demand
 top-grant-report-collision-classes  PASS
-``top-grant-unallocated``           PASS    no word unallocated in the 71 maps over capacity, fill
-                                            words in 6 maps and an extension in 3
+``top-grant-unallocated``           PASS    no word unallocated in the 70 maps over capacity, fill
+                                            words in 12 maps (3 from the first sweep) and an
+                                            extension in 9 (6 of exactly one overhead)
 ``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
 ``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
                                             clipped
