@@ -646,6 +646,13 @@ failures in the maps of ports 0 and 1 without the fill and 6 in two maps of
 port 0 without the extension, while the worst map left 0 and 12 words, both
 below the overhead. The target alone would not have caught either copy then.
 
+``top-grant-classes`` fails on the same two copies (``make top-grant-classes``
+in each). Without the fill, its maps of ports 2 and 3 differ from the model in
+every frame from 4 to 13 (20 failed checks). Without the extension, the maps
+of port 3 differ from the model in the same frames, and the port leaves the 12
+words of the R10 case unallocated in all nine maps checked by hand (22 failed
+checks).
+
 The last four tests are listed in ``dv/top/delim.mk`` with
 ``top-layout-policer-index`` (``make delim-test`` runs the five). Drift
 
