@@ -487,6 +487,586 @@ module ask_cells_proof
   assign proof_release = pick_release;
   assign proof_pop_pick = qm_sch_pop_valid && pop_holds_pick_q;
 
+  // RTL STATE FOR THE INVARIANTS
+  // Every place that can hold a cell is read here by hierarchical reference, so that a change of
+  // storage inside the buffer or the frame lists touches only this section.
+  localparam int unsigned BANK_CELLS = NUM_CELLS / 2;
+  localparam int unsigned BANK_CELL_W = CELL_IDX_W - 1;
+  localparam int unsigned FREE_W = BANK_CELL_W + 1;
+  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned SOURCE_DEPTH = 4;
+  localparam int unsigned COMMAND_DEPTH = 2;
+  localparam int unsigned NUM_SOURCES = 2;
+  localparam int unsigned FRAME_ROW_W = LEN_W - 4;
+  localparam int unsigned PLACE_W = 6;
+  localparam int unsigned SIZE_W = 8;  // cell counts worked out from lengths and rows
+
+  typedef struct packed {
+    logic [CELL_IDX_W-1:0]   first_cell;
+    logic [CELL_COUNT_W-1:0] cell_count;
+  } chain_t;
+
+  typedef struct packed {
+    logic [CELL_IDX_W-1:0]  first_cell;
+    logic [FRAME_ROW_W-1:0] rows;
+  } command_t;
+
+  logic [NUM_CELLS-1:0][CELL_IDX_W-1:0] buf_link;
+  logic [NUM_CELLS-1:0][CELL_IDX_W-1:0] list_link;
+  logic [NUM_CELLS-1:0][CELL_COUNT_W-1:0] list_desc_count;
+  logic [NUM_CELLS-1:0][LEN_W-1:0] list_desc_length;
+  chain_t [NUM_CELLS-1:0] chain_row;
+
+  for (genvar c = 0; c < NUM_CELLS; c++) begin : g_rows
+    assign buf_link[c] = u_buf.u_link.g_flops.mem[c];
+    assign list_link[c] = CELL_IDX_W'(u_list.u_link_ram.g_flops.mem[c]);
+    assign list_desc_count[c] = u_list.u_desc_ram.g_flops.mem[c][CELL_COUNT_W-1:0];
+    assign list_desc_length[c] = u_list.u_desc_ram.g_flops.mem[c][CELL_COUNT_W+:LEN_W];
+    assign chain_row[c] = u_buf.u_reclaim.u_list_ram.g_flops.mem[c];
+  end
+
+  // Free lists
+  logic [1:0][FREE_W-1:0] never_used;
+  logic [1:0][FREE_W-1:0] ram_count;
+  logic [1:0][BANK_CELL_W-1:0] ram_read_ptr;
+  logic [1:0][BANK_CELL_W-1:0] ram_write_ptr;
+  logic [1:0][BANK_CELLS-1:0][BANK_CELL_W-1:0] ram_row;
+  logic [1:0] fill_valid;
+  logic [1:0][BANK_CELL_W-1:0] fill_cell;
+  logic [1:0][2:0] prefetch_count;
+  logic [1:0][1:0] prefetch_read_ptr;
+  logic [1:0][1:0] prefetch_write_ptr;
+  logic [1:0][PREFETCH_DEPTH-1:0][BANK_CELL_W-1:0] prefetch_entry;
+  logic [1:0][FREE_W-1:0] free_count;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank_state
+    assign never_used[b] = u_buf.g_free[b].u_free.never_used;
+    assign ram_count[b] = u_buf.g_free[b].u_free.free_ram_count;
+    assign ram_read_ptr[b] = u_buf.g_free[b].u_free.ram_read_ptr;
+    assign ram_write_ptr[b] = u_buf.g_free[b].u_free.ram_write_ptr;
+    assign fill_valid[b] = u_buf.g_free[b].u_free.fill_valid_s1;
+    assign fill_cell[b] = u_buf.g_free[b].u_free.fill_from_ram_s1 ?
+        u_buf.g_free[b].u_free.ram_rdata : u_buf.g_free[b].u_free.fill_cell_s1;
+    assign prefetch_count[b] = u_buf.g_free[b].u_free.free_prefetch_count;
+    assign prefetch_read_ptr[b] = u_buf.g_free[b].u_free.u_prefetch.read_ptr;
+    assign prefetch_write_ptr[b] = u_buf.g_free[b].u_free.u_prefetch.write_ptr;
+    assign free_count[b] = u_buf.g_free[b].u_free.free_count;
+    for (genvar r = 0; r < BANK_CELLS; r++) begin : g_ram
+      assign ram_row[b][r] = u_buf.g_free[b].u_free.u_returned.g_flops.mem[r];
+    end
+    for (genvar e = 0; e < PREFETCH_DEPTH; e++) begin : g_prefetch
+      assign prefetch_entry[b][e] = u_buf.g_free[b].u_free.u_prefetch.entry[e];
+    end
+  end
+
+  // Allocation
+  logic answer_valid;
+  logic [CELL_IDX_W-1:0] answer_cell;
+  logic link_write_valid;
+  logic [CELL_IDX_W-1:0] link_write_cell;
+  logic [CELL_IDX_W-1:0] link_write_next;
+
+  assign answer_valid = cell_taken;
+  assign answer_cell = buf_ing_cell_rsp.cell_index[CELL_IDX_W-1:0];
+  assign link_write_valid = u_buf.alloc_link_write_valid;
+  assign link_write_cell = u_buf.alloc_link_write_cell;
+  assign link_write_next = u_buf.alloc_link_write_next;
+
+  // Reclaim
+  logic [NUM_SOURCES-1:0][2:0] source_count;
+  logic [NUM_SOURCES-1:0][1:0] source_read_ptr;
+  logic [NUM_SOURCES-1:0][1:0] source_write_ptr;
+  reclaim_req_t [NUM_SOURCES-1:0][SOURCE_DEPTH-1:0] source_entry;
+  logic [CELL_IDX_W:0] chain_count;
+  logic chain_head_valid;
+  logic chain_head_read;
+  chain_t chain_head;
+  logic [CELL_IDX_W-1:0] chain_tail;
+  logic walk_active;
+  logic walk_link_wait;
+  logic [CELL_IDX_W-1:0] walk_cell;
+  logic [CELL_COUNT_W-1:0] walk_remaining;
+  logic [CELL_IDX_W-1:0] buf_link_read;
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_state
+    assign source_count[s] = u_buf.u_reclaim.g_source[s].u_queue.count;
+    assign source_read_ptr[s] = u_buf.u_reclaim.g_source[s].u_queue.read_ptr;
+    assign source_write_ptr[s] = u_buf.u_reclaim.g_source[s].u_queue.write_ptr;
+    for (genvar e = 0; e < SOURCE_DEPTH; e++) begin : g_entry
+      assign source_entry[s][e] = u_buf.u_reclaim.g_source[s].u_queue.entry[e];
+    end
+  end
+
+  assign chain_count = u_buf.u_reclaim.list_count;
+  assign chain_head_valid = u_buf.u_reclaim.head_valid;
+  assign chain_head_read = u_buf.u_reclaim.head_read_s1;
+  assign chain_head = u_buf.u_reclaim.head;
+  assign chain_tail = u_buf.u_reclaim.tail_cell;
+  assign walk_active = u_buf.u_reclaim.walk_active;
+  assign walk_link_wait = u_buf.u_reclaim.walk_link_wait;
+  assign walk_cell = u_buf.u_reclaim.walk_cell;
+  assign walk_remaining = u_buf.u_reclaim.walk_remaining;
+  assign buf_link_read = u_buf.link_next;
+
+  // Reader
+  logic [1:0] command_count;
+  logic command_read_ptr;
+  logic command_write_ptr;
+  command_t [COMMAND_DEPTH-1:0] command_entry;
+  logic frame_active;
+  logic [CELL_IDX_W-1:0] frame_cell;
+  logic [ROW_IN_CELL_W-1:0] frame_row;
+  logic [FRAME_ROW_W-1:0] frame_rows_left;
+  logic frame_next_valid;
+  logic [CELL_IDX_W-1:0] frame_next_cell;
+  logic frame_link_wait;
+
+  assign command_count = u_buf.u_reader.u_cmd.count;
+  assign command_read_ptr = u_buf.u_reader.u_cmd.read_ptr;
+  assign command_write_ptr = u_buf.u_reader.u_cmd.write_ptr;
+  for (genvar e = 0; e < COMMAND_DEPTH; e++) begin : g_command
+    assign command_entry[e] = u_buf.u_reader.u_cmd.entry[e];
+  end
+  assign frame_active = u_buf.u_reader.frame_active;
+  assign frame_cell = u_buf.u_reader.cur_cell;
+  assign frame_row = u_buf.u_reader.cur_row;
+  assign frame_rows_left = u_buf.u_reader.rows_left;
+  assign frame_next_valid = u_buf.u_reader.next_valid;
+  assign frame_next_cell = u_buf.u_reader.next_cell;
+  assign frame_link_wait = u_buf.u_reader.link_wait;
+
+  // Frame lists
+  logic [NUM_QUEUES-1:0][CELL_IDX_W-1:0] list_head;
+  logic [NUM_QUEUES-1:0][CELL_IDX_W-1:0] list_tail;
+  logic [NUM_QUEUES-1:0] list_nonempty;
+  logic pop_valid;
+  logic [QUEUE_W-1:0] pop_queue;
+  logic [CELL_IDX_W-1:0] pop_cell;
+  logic pop_last;
+  logic [CELL_IDX_W-1:0] pop_next;
+  logic [CELL_COUNT_W-1:0] pop_count;
+  logic [LEN_W-1:0] pop_length;
+  logic held_write;
+  logic held_link;
+  logic [CELL_IDX_W-1:0] held_cell;
+  logic [CELL_IDX_W-1:0] held_link_cell;
+  logic [CELL_COUNT_W-1:0] held_count;
+  logic [LEN_W-1:0] held_length;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_state
+    assign list_head[q] = CELL_IDX_W'(u_list.head_cell_q[q]);
+    assign list_tail[q] = CELL_IDX_W'(u_list.tail_cell_q[q]);
+  end
+  assign list_nonempty = u_list.nonempty_q;
+  assign pop_valid = u_list.pop_valid_p1;
+  assign pop_queue = u_list.pop_queue_p1;
+  assign pop_cell = CELL_IDX_W'(u_list.pop_cell_p1);
+  assign pop_last = u_list.pop_last_p1;
+  assign pop_next = CELL_IDX_W'(u_list.link_rdata);
+  assign pop_count = u_list.desc_rdata.cell_count;
+  assign pop_length = u_list.desc_rdata.length;
+  assign held_write = u_list.write_hold_q;
+  assign held_link = u_list.write_link_hold_q;
+  assign held_cell = CELL_IDX_W'(u_list.write_cell_hold_q);
+  assign held_link_cell = CELL_IDX_W'(u_list.write_link_cell_hold_q);
+  assign held_count = u_list.write_desc_hold_q.cell_count;
+  assign held_length = u_list.write_desc_hold_q.length;
+
+  // PLACES OF EVERY CELL
+  function automatic logic [SIZE_W-1:0] cells_of_length(input logic [LEN_W-1:0] length);
+    return SIZE_W'(((LEN_W + 1)'(length) + (LEN_W + 1)'(CELL_BYTES - 1)) >> CELL_SHIFT);
+  endfunction
+
+  function automatic logic [SIZE_W-1:0] cells_of_rows(input logic [FRAME_ROW_W-1:0] rows);
+    return SIZE_W'(((FRAME_ROW_W + 1)'(rows) + (FRAME_ROW_W + 1)'(ROWS_PER_CELL - 1)) >>
+                         ROW_IN_CELL_W);
+  endfunction
+
+  // Hits of one target in a chain of count cells whose second target is given
+  function automatic logic [PLACE_W-1:0] chain_hits(
+      input logic [CELL_IDX_W-1:0] first, input logic [CELL_IDX_W-1:0] second,
+      input logic [SIZE_W-1:0] count, input logic [CELL_IDX_W-1:0] target);
+    logic [CELL_IDX_W-1:0] at;
+    chain_hits = '0;
+    at = first;
+    for (int k = 0; k < MAX_FRAME_CELLS; k++) begin
+      if ((SIZE_W'(k) < count) && (at == target)) begin
+        chain_hits = chain_hits + 1'b1;
+      end
+      at = (k == 0) ? second : buf_link[at];
+    end
+  endfunction
+
+  function automatic logic [PLACE_W-1:0] frame_hits(input logic [CELL_IDX_W-1:0] first,
+                                                    input logic [SIZE_W-1:0] count,
+                                                    input logic [CELL_IDX_W-1:0] target);
+    return chain_hits(first, buf_link[first], count, target);
+  endfunction
+
+  function automatic logic [CELL_IDX_W-1:0] list_next(input logic [CELL_IDX_W-1:0] frame);
+    return (held_write && held_link && (held_link_cell == frame)) ? held_cell : list_link[frame];
+  endfunction
+
+  function automatic logic [CELL_COUNT_W-1:0] list_count(input logic [CELL_IDX_W-1:0] frame);
+    return (held_write && (held_cell == frame)) ? held_count : list_desc_count[frame];
+  endfunction
+
+  function automatic logic [LEN_W-1:0] list_length(input logic [CELL_IDX_W-1:0] frame);
+    return (held_write && (held_cell == frame)) ? held_length : list_desc_length[frame];
+  endfunction
+
+  // Frames of each queue, head first. In the cycle after a pop the head register still names the
+  // popped frame, and the new head is the link just read.
+  logic [NUM_QUEUES-1:0][NUM_CELLS-1:0][CELL_IDX_W-1:0] queue_frame;
+  logic [NUM_QUEUES-1:0][CELL_IDX_W-1:0] queue_head;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_head[q] = (pop_valid && (pop_queue == QUEUE_W'(q)) && !pop_last) ? pop_next :
+          list_head[q];
+      queue_frame[q][0] = queue_head[q];
+      for (int j = 1; j < NUM_CELLS; j++) begin
+        queue_frame[q][j] = list_next(queue_frame[q][j-1]);
+      end
+    end
+  end
+
+  // Chains waiting for the walker, head first
+  chain_t [NUM_CELLS-1:0] waiting_chain;
+
+  always_comb begin
+    waiting_chain[0] = chain_head;
+    for (int j = 1; j < NUM_CELLS; j++) begin
+      waiting_chain[j] = chain_row[waiting_chain[j-1].first_cell];
+    end
+  end
+
+  // Cells left to the reader's current frame, the current one included
+  logic [FRAME_ROW_W-1:0] frame_rows_beyond;
+  logic [SIZE_W-1:0] frame_cells;
+  logic [CELL_IDX_W-1:0] frame_second;
+
+  assign frame_rows_beyond = (frame_rows_left > FRAME_ROW_W'(ROWS_PER_CELL - 32'(frame_row))) ?
+      frame_rows_left - FRAME_ROW_W'(ROWS_PER_CELL - 32'(frame_row)) : '0;
+  assign frame_cells = SIZE_W'(1) + cells_of_rows(frame_rows_beyond);
+  assign frame_second = frame_next_valid ? frame_next_cell :
+      (frame_link_wait ? buf_link_read : buf_link[frame_cell]);
+
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_free;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_answer;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_building;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_decision;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_push;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_lists;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_pop;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_read;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_reclaim;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_reader;
+  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_total;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      logic [CELL_IDX_W-1:0] target;
+      logic [BANK_CELL_W-1:0] bank_cell;
+      int bank;
+      target = CELL_IDX_W'(c);
+      bank = c % 2;
+      bank_cell = BANK_CELL_W'(c / 2);
+
+      // Never-used range, returned-target FIFO, fill stage and prefetch queue of its bank
+      held_free[c] = PLACE_W'(FREE_W'(bank_cell) >= never_used[bank]);
+      for (int k = 0; k < BANK_CELLS; k++) begin
+        if ((FREE_W'(k) < ram_count[bank]) &&
+            (ram_row[bank][BANK_CELL_W'(ram_read_ptr[bank] + BANK_CELL_W'(k))] == bank_cell)) begin
+          held_free[c] = held_free[c] + 1'b1;
+        end
+      end
+      if (fill_valid[bank] && (fill_cell[bank] == bank_cell)) begin
+        held_free[c] = held_free[c] + 1'b1;
+      end
+      for (int k = 0; k < PREFETCH_DEPTH; k++) begin
+        if ((3'(k) < prefetch_count[bank]) &&
+            (prefetch_entry[bank][2'(prefetch_read_ptr[bank] + 2'(k))] == bank_cell)) begin
+          held_free[c] = held_free[c] + 1'b1;
+        end
+      end
+
+      held_answer[c] = PLACE_W'(answer_valid && (answer_cell == target));
+
+      held_building[c] = build_active_q ?
+          frame_hits(build_first_q, CELL_COUNT_W'(build_count_q), target) : '0;
+
+      held_decision[c] = decision_valid_q ?
+          frame_hits(decision_frame_q.first, CELL_COUNT_W'(decision_frame_q.count), target) : '0;
+
+      held_push[c] = adm_list_push_valid ?
+          frame_hits(CELL_IDX_W'(adm_list_push.first_cell), adm_list_push.cell_count, target) : '0;
+
+      held_lists[c] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int j = 0; j < NUM_CELLS; j++) begin
+          if (FRAMES_W'(j) < queue_frames_q[q]) begin
+            held_lists[c] = held_lists[c] +
+                frame_hits(queue_frame[q][j], list_count(queue_frame[q][j]), target);
+          end
+        end
+      end
+
+      held_pop[c] = pop_valid ? frame_hits(pop_cell, pop_count, target) : '0;
+
+      held_read[c] = sch_buf_read_valid ? frame_hits(
+          CELL_IDX_W'(sch_buf_read.first_cell), cells_of_length(sch_buf_read.length), target) : '0;
+
+      // Reclaim pulses, source queues, waiting chains and the walker
+      held_reclaim[c] = '0;
+      if (ing_buf_reclaim_valid) begin
+        held_reclaim[c] = held_reclaim[c] +
+            frame_hits(CELL_IDX_W'(ing_buf_reclaim.first_cell), ing_buf_reclaim.cell_count, target);
+      end
+      if (qm_buf_reclaim_valid) begin
+        held_reclaim[c] = held_reclaim[c] +
+            frame_hits(CELL_IDX_W'(qm_buf_reclaim.first_cell), qm_buf_reclaim.cell_count, target);
+      end
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        for (int k = 0; k < SOURCE_DEPTH; k++) begin
+          if (3'(k) < source_count[s]) begin
+            held_reclaim[c] = held_reclaim[c] + frame_hits(
+              CELL_IDX_W'(source_entry[s][2'(source_read_ptr[s]+2'(k))].first_cell),
+              source_entry[s][2'(source_read_ptr[s]+2'(k))].cell_count,
+              target
+            );
+          end
+        end
+      end
+      for (int j = 0; j < NUM_CELLS; j++) begin
+        if ((CELL_IDX_W + 1)'(j) < chain_count) begin
+          held_reclaim[c] = held_reclaim[c] +
+              frame_hits(waiting_chain[j].first_cell, waiting_chain[j].cell_count, target);
+        end
+      end
+      if (walk_active) begin
+        held_reclaim[c] = held_reclaim[c] +
+            frame_hits(walk_link_wait ? buf_link_read : walk_cell, walk_remaining, target);
+      end
+
+      // Reader's command queue and current frame
+      held_reader[c] = '0;
+      for (int k = 0; k < COMMAND_DEPTH; k++) begin
+        if (2'(k) < command_count) begin
+          held_reader[c] = held_reader[c] + frame_hits(
+            command_entry[1'(command_read_ptr+1'(k))].first_cell,
+            cells_of_rows(
+              command_entry[1'(command_read_ptr+1'(k))].rows
+            ),
+            target
+          );
+        end
+      end
+      if (frame_active) begin
+        held_reader[c] = held_reader[c] + chain_hits(frame_cell, frame_second, frame_cells, target);
+      end
+
+      held_total[c] = held_free[c] + held_answer[c] + held_building[c] + held_decision[c] +
+          held_push[c] + held_lists[c] + held_pop[c] + held_read[c] + held_reclaim[c] +
+          held_reader[c];
+    end
+  end
+
+  // Cell at position k of a chain
+  function automatic logic [CELL_IDX_W-1:0] chain_cell(input logic [CELL_IDX_W-1:0] first,
+                                                       input logic [CELL_COUNT_W-1:0] k);
+    logic [CELL_IDX_W-1:0] at;
+    at = first;
+    for (int i = 1; i < MAX_FRAME_CELLS; i++) begin
+      if (CELL_COUNT_W'(i) <= k) begin
+        at = buf_link[at];
+      end
+    end
+    return at;
+  endfunction
+
+  function automatic logic frame_size_ok(input logic [SIZE_W-1:0] count);
+    return (count != '0) && (count <= SIZE_W'(MAX_FRAME_CELLS));
+  endfunction
+
+  // INVARIANTS
+  logic [NUM_CELLS-1:0] cell_once;
+  logic [1:0] free_tally;
+  logic [1:0] free_pointers;
+  logic [NUM_SOURCES-1:0] source_pointers;
+  logic [NUM_SOURCES-1:0] source_sizes;
+  logic command_pointers;
+  logic command_sizes;
+  logic build_chain;
+  logic request_state;
+  logic answer_state;
+  logic decision_size;
+  logic push_size;
+  logic pop_size;
+  logic read_size;
+  logic reclaim_sizes;
+  logic [NUM_QUEUES-1:0] queue_state;
+  logic [NUM_QUEUES-1:0] queue_sizes;
+  logic ingress_order;
+  logic decision_order;
+  logic scheduler_order;
+  logic chain_list_state;
+  logic chain_list_sizes;
+  logic walker_state;
+  logic reader_state;
+  logic pick_state_valid;
+  logic pick_free_place;
+  logic pick_released_place;
+  logic pick_building;
+  logic pick_decision;
+  logic pick_push;
+  logic pick_listed;
+  logic pick_position;
+  logic pick_pop;
+  logic pick_read;
+  logic pick_first_building;
+  logic pick_first_queued;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      cell_once[c] = (held_total[c] == PLACE_W'(1));
+    end
+    for (int b = 0; b < 2; b++) begin
+      free_tally[b] = (never_used[b] <= FREE_W'(BANK_CELLS)) && (ram_count[b] <= FREE_W'(BANK_CELLS)) &&
+          (prefetch_count[b] <= 3'(PREFETCH_DEPTH)) && ((FREE_W + 2)'(free_count[b]) ==
+          (FREE_W + 2)'(BANK_CELLS) - (FREE_W + 2)'(never_used[b]) + (FREE_W + 2)'(ram_count[b]) +
+          (FREE_W + 2)'(fill_valid[b]) + (FREE_W + 2)'(prefetch_count[b]));
+      free_pointers[b] = (ram_write_ptr[b] == BANK_CELL_W'(ram_read_ptr[b] + ram_count[b])) &&
+          (prefetch_write_ptr[b] == 2'(prefetch_read_ptr[b] + prefetch_count[b]));
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      source_pointers[s] = (source_count[s] <= 3'(SOURCE_DEPTH)) &&
+          (source_write_ptr[s] == 2'(source_read_ptr[s] + source_count[s]));
+      source_sizes[s] = 1'b1;
+      for (int k = 0; k < SOURCE_DEPTH; k++) begin
+        if (3'(k) < source_count[s]) begin
+          source_sizes[s] = source_sizes[s] &&
+              frame_size_ok(source_entry[s][2'(source_read_ptr[s]+2'(k))].cell_count);
+        end
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_state[q] = (list_nonempty[q] == (queue_frames_q[q] != '0)) &&
+          (queue_frames_q[q] <= FRAMES_W'(NUM_CELLS)) && ((queue_frames_q[q] == '0) ||
+          (queue_frame[q][queue_frames_q[q] - 1'b1] == list_tail[q]));
+      queue_sizes[q] = 1'b1;
+      for (int j = 0; j < NUM_CELLS; j++) begin
+        if (FRAMES_W'(j) < queue_frames_q[q]) begin
+          queue_sizes[q] = queue_sizes[q] && frame_size_ok(list_count(queue_frame[q][j])) &&
+              (list_length(queue_frame[q][j]) != '0) &&
+              (cells_of_length(list_length(queue_frame[q][j])) == list_count(queue_frame[q][j]));
+        end
+      end
+    end
+  end
+
+  assign command_pointers = (command_count <= 2'(COMMAND_DEPTH)) &&
+      (command_write_ptr == 1'(command_read_ptr + command_count));
+  always_comb begin
+    command_sizes = 1'b1;
+    for (int k = 0; k < COMMAND_DEPTH; k++) begin
+      if (2'(k) < command_count) begin
+        command_sizes = command_sizes &&
+            (command_entry[1'(command_read_ptr + 1'(k))].rows != '0) &&
+            frame_size_ok(cells_of_rows(command_entry[1'(command_read_ptr+1'(k))].rows));
+      end
+    end
+  end
+
+  always_comb begin
+    chain_list_sizes = 1'b1;
+    for (int j = 0; j < NUM_CELLS; j++) begin
+      if ((CELL_IDX_W + 1)'(j) < chain_count) begin
+        chain_list_sizes = chain_list_sizes && frame_size_ok(waiting_chain[j].cell_count);
+      end
+    end
+  end
+
+  assign ingress_order = !ing_buf_reclaim_valid || (ing_reclaim_wait_q == 2'd3);
+  assign decision_order = (!(adm_list_push_valid || qm_buf_reclaim_valid) ||
+      (decision_wait_q == 2'd3)) && (!held_write || (decision_wait_q == 2'd2));
+  assign scheduler_order = (!pop_valid || (!sch_buf_read_valid && (pop_wait_q == 2'd3))) &&
+      (!held_write || (pop_wait_q == 2'd3));
+
+  assign build_chain = (build_active_q == (build_count_q != '0)) &&
+      (build_count_q <= COUNT_W'(MAX_FRAME_CELLS)) && (!build_active_q ||
+      (chain_cell(
+      build_first_q, CELL_COUNT_W'(build_count_q - 1'b1)
+  ) == build_last_q));
+  assign request_state = !ing_buf_cell_req_valid || ((ing_buf_cell_req.first == !build_active_q) &&
+      (!build_active_q || (CELL_IDX_W'(ing_buf_cell_req.prev_cell) == build_last_q)) &&
+      (build_count_q < COUNT_W'(MAX_FRAME_CELLS)));
+  assign answer_state = (!buf_ing_cell_rsp_valid || ing_buf_cell_req_valid) &&
+      (link_write_valid == (answer_valid && build_active_q)) && (!link_write_valid ||
+      ((link_write_cell == build_last_q) && (link_write_next == answer_cell)));
+  assign decision_size = !decision_valid_q || (frame_size_ok(
+      CELL_COUNT_W'(decision_frame_q.count)
+  ) && (decision_frame_q.length != '0) && (cells_of_length(
+      decision_frame_q.length
+  ) == CELL_COUNT_W'(decision_frame_q.count)));
+  assign push_size = !adm_list_push_valid || (frame_size_ok(
+      adm_list_push.cell_count
+  ) && (adm_list_push.length != '0) && (cells_of_length(
+      adm_list_push.length
+  ) == adm_list_push.cell_count));
+  assign pop_size = !pop_valid || (frame_size_ok(
+      pop_count
+  ) && (pop_length != '0) && (cells_of_length(
+      pop_length
+  ) == pop_count));
+  assign read_size = !sch_buf_read_valid || ((sch_buf_read.length != '0) && frame_size_ok(
+      cells_of_length(sch_buf_read.length)
+  ));
+  assign reclaim_sizes = (!ing_buf_reclaim_valid || frame_size_ok(
+      ing_buf_reclaim.cell_count
+  )) && (!qm_buf_reclaim_valid || frame_size_ok(
+      qm_buf_reclaim.cell_count
+  ));
+  assign chain_list_state = (chain_count <= (CELL_IDX_W + 1)'(NUM_CELLS)) &&
+      ((chain_count != '0) == (chain_head_valid || chain_head_read)) &&
+      !(chain_head_valid && chain_head_read) && ((chain_count == '0) ||
+      (waiting_chain[chain_count - 1'b1].first_cell == chain_tail));
+  assign walker_state = (!walk_link_wait || walk_active) && (!walk_active || frame_size_ok(
+      walk_remaining
+  ));
+  assign reader_state = (!frame_active || ((frame_rows_left != '0) && frame_size_ok(
+      frame_cells
+  ))) && (!(frame_next_valid || frame_link_wait) || (frame_active && (frame_rows_beyond != '0))) &&
+      !(frame_next_valid && frame_link_wait);
+
+  // The picked target's tracking state agrees with the place that holds it
+  logic [CELL_IDX_W-1:0] pick_frame;
+
+  assign pick_frame = queue_frame[pick_queue_q][pick_ahead_q[CELL_IDX_W-1:0]];
+  assign pick_state_valid = pick_state_q != sym_state_e'(2'd3);
+  assign pick_free_place = (pick_state_q == SYM_FREE) ==
+      ((held_free[pick_cell] + held_answer[pick_cell]) != '0);
+  assign pick_released_place = (pick_state_q == SYM_RELEASED) ==
+      ((held_reclaim[pick_cell] + held_reader[pick_cell]) != '0);
+  assign pick_building = build_holds_pick_q == (held_building[pick_cell] != '0);
+  assign pick_decision = !decision_valid_q ||
+      (decision_frame_q.holds_pick == (held_decision[pick_cell] != '0));
+  assign pick_push = push_holds_pick_q == (held_push[pick_cell] != '0);
+  assign pick_listed = pick_listed_q == (held_lists[pick_cell] != '0);
+  assign pick_position = !pick_listed_q || ((pick_ahead_q < queue_frames_q[pick_queue_q]) &&
+      (frame_hits(
+      pick_frame, list_count(pick_frame), pick_cell
+  ) != '0));
+  assign pick_pop = pop_holds_pick_q == (held_pop[pick_cell] != '0);
+  assign pick_read = read_holds_pick_q == (held_read[pick_cell] != '0);
+  assign pick_first_building = (!build_holds_pick_q || (pick_first_q == build_first_q)) &&
+      (!(decision_valid_q && decision_frame_q.holds_pick) ||
+      (pick_first_q == decision_frame_q.first)) && (!push_holds_pick_q ||
+      (pick_first_q == CELL_IDX_W'(adm_list_push.first_cell)));
+  assign pick_first_queued = (!pick_listed_q || (pick_first_q == pick_frame)) &&
+      (!pop_holds_pick_q || (pick_first_q == pop_cell)) && (!read_holds_pick_q ||
+      (pick_first_q == CELL_IDX_W'(sch_buf_read.first_cell)));
+
 `ifdef FORMAL
   // PROOF SETUP
   logic formal_started = 1'b0;
@@ -512,9 +1092,61 @@ module ask_cells_proof
     if (rst_n) begin
       assert (!handout_twice);
       assert (!return_early);
+`ifndef NO_RETURN_BOUND
       assert (!return_late);
+`endif
       assert (!list_lost);
       assert (!list_wrong_frame);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        assert (cell_once[c]);
+      end
+      for (int b = 0; b < 2; b++) begin
+        assert (free_tally[b]);
+        assert (free_pointers[b]);
+      end
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        assert (source_pointers[s]);
+        assert (source_sizes[s]);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        assert (queue_state[q]);
+        assert (queue_sizes[q]);
+      end
+      assert (command_pointers);
+      assert (command_sizes);
+      assert (build_chain);
+      assert (request_state);
+      assert (answer_state);
+      assert (decision_size);
+      assert (push_size);
+      assert (pop_size);
+      assert (read_size);
+      assert (reclaim_sizes);
+      assert (ingress_order);
+      assert (decision_order);
+      assert (scheduler_order);
+      assert (chain_list_state);
+      assert (chain_list_sizes);
+      assert (walker_state);
+      assert (reader_state);
+      assert (pick_state_valid);
+      assert (pick_free_place);
+      assert (pick_released_place);
+      assert (pick_building);
+      assert (pick_decision);
+      assert (pick_push);
+      assert (pick_listed);
+      assert (pick_position);
+      assert (pick_pop);
+      assert (pick_read);
+      assert (pick_first_building);
+      assert (pick_first_queued);
     end
   end
 
