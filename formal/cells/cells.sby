@@ -5,6 +5,7 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 1
 bmc: mode bmc
 bmc: depth 19
 cover: mode cover
@@ -12,13 +13,17 @@ cover: depth 40
 multiclock off
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_buf_arb.sv ask_buf_fifo.sv ask_buf_free.sv ask_buf_alloc.sv ask_buf_reclaim.sv ask_buf_reader.sv ask_buf.sv ask_qm_list.sv ask_cells_proof.sv --top ask_cells_proof
+prove: read_slang -D FORMAL -D INDUCTION ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_buf_arb.sv ask_buf_fifo.sv ask_buf_free.sv ask_buf_alloc.sv ask_buf_reclaim.sv ask_buf_reader.sv ask_buf.sv ask_qm_list.sv ask_cells_proof.sv --top ask_cells_proof
+bmc: read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_buf_arb.sv ask_buf_fifo.sv ask_buf_free.sv ask_buf_alloc.sv ask_buf_reclaim.sv ask_buf_reader.sv ask_buf.sv ask_qm_list.sv ask_cells_proof.sv --top ask_cells_proof
+cover: read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_buf_arb.sv ask_buf_fifo.sv ask_buf_free.sv ask_buf_alloc.sv ask_buf_reclaim.sv ask_buf_reader.sv ask_buf.sv ask_qm_list.sv ask_cells_proof.sv --top ask_cells_proof
 prep -top ask_cells_proof
+prove: memory_map
+prove: opt -fast
 
 [files]
 build/formal/cells_pkg/ask_pkg.sv
