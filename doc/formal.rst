@@ -19,7 +19,7 @@ prints ``formal: N passed, N failed``. It fails on any failed, undecided or
 timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``). Results, logs and run times go
 to ``build/formal/results``. Every ``.sby`` file also holds a ``prove`` task
-(PDR) for an unbounded attempt. ``make formal`` runs the cell proof's
+for an unbounded attempt. ``make formal`` runs the cell proof's
 (``formal-cells-prove``), not those of the map proofs.
 
 Map invariants
@@ -212,12 +212,104 @@ Four cells work since the prefetch room in ``ask_buf_free`` is counted in four
 bits. The twins bind ``ask_buf_check``, whose six-cycle answer to every cell
 request holds at this size.
 
+Invariants
+~~~~~~~~~~
+
+The unbounded proof is a 1-induction. The properties alone are not inductive,
+because a state that breaks none of them can still hold a cell twice or not
+at all. The harness therefore states where every cell is. It counts, for each
+of the four cells, the places that hold it, reading the RTL state by
+hierarchical reference, and asserts that the count is one. A frame or chain
+holds its first cell and the cells linked from it in the link RAM, as many as
+its cell count, length or rows give. The places are:
+
+- the never-used range, the returned-cell FIFO, the fill stage and the
+  prefetch queue of the cell's bank,
+- the allocator's answer, the frame in building, the frame waiting for its
+  decision and the push to the frame lists,
+- every frame on a queue's list, found from the head through the list's link
+  RAM, the pop in flight and the read command,
+- the two reclaim pulses, both source queues, the chain list, found from its
+  head through the chain RAM, and the walker,
+- the reader's command queue and its current frame, whose next cell is the
+  fetched link, the link being read or the link RAM row.
+
+The other invariants make the count meaningful and tie the picked cell's
+tracking state to the place that holds it. Each is a one-expression immediate
+assertion in the ``prove`` task only, and a concurrent twin in the checker:
+
+=============================== ==============================================================
+invariant                       holds that
+=============================== ==============================================================
+``cell_once``                   every cell is in exactly one of the places above
+``free_tally``                  a bank's free count is its never-used cells plus its
+                                returned-cell FIFO, fill stage and prefetch queue, each within
+                                its depth
+``free_pointers``,              every FIFO's write pointer is its read pointer plus its count
+``source_pointers``,
+``command_pointers``
+``*_sizes``, ``*_size``         every frame and chain in a list, queue, register or pulse has
+                                one or two cells, and a length or row count that needs exactly
+                                that many
+``build_chain``                 the frame in building is open exactly when it has cells, and
+                                its chain ends at its last cell
+``request_state``               a cell request in flight links from the open frame's last
+                                cell, and is marked first exactly when no frame is open
+``answer_state``                an answer comes only for a request, and the link write beside
+                                it names the open frame's last cell and the answered cell
+``queue_state``                 a queue is non-empty exactly when its frame tally is, and its
+                                last frame is its tail. In the cycle after a pop the head is
+                                the link just read, and a held write counts as written.
+``chain_list_state``            the chain list has a head in the register or on the RAM port
+                                exactly when it has chains, and its last chain is the tail
+``walker_state``                an active walker has one or two cells left, and waits for a
+                                link only while active
+``reader_state``                the current frame has rows and at most two cells, and the next
+                                cell is fetched or awaited only when the frame goes on past
+                                the current cell
+``ingress_order``,              each reclaim pulse, push, drop, held list write and pop in
+``decision_order``,             flight shows the wait count that follows it, and no pop is in
+``scheduler_order``             flight beside a read command
+``pick_state_valid``,           the picked cell is free exactly when it is on a free list or in
+``pick_free_place``,            the answer, and released exactly when it is in a reclaim pulse,
+``pick_released_place``         a source queue, the chain list, the walker or the reader
+``pick_building`` and five      each flag that marks the frame holding the picked cell is set
+more flags                      exactly when that frame holds it
+``pick_position``               a listed picked cell is in the frame at its counted position of
+                                its queue
+``pick_first_building``,        the first cell recorded for the picked cell is that of the
+``pick_first_queued``           frame that holds it
+=============================== ==============================================================
+
+The return bound is not inductive, because no invariant ties the age of the
+picked cell to its place, so the ``prove`` task leaves it out and it stays in
+the bounded check. The unbounded proof still shows that a released cell is
+never lost, because it is always in a reclaim pulse, a source queue, the chain
+list, the walker or the reader until it reaches a free list.
+
+The invariants read these internal names, which a change of storage in the
+buffer or the frame lists must keep or rename in the harness: the free lists'
+``never_used``, ``free_ram_count``, ``ram_read_ptr``, ``ram_write_ptr``,
+``fill_valid_s1``, ``fill_from_ram_s1``, ``fill_cell_s1``, ``ram_rdata`` and
+the rows of ``u_returned`` and ``u_prefetch``; the link RAM ``u_link`` and its
+read data ``link_next``; the allocator's link write; the reclaim unit's source
+queues, ``list_count``, ``head``, ``head_valid``, ``head_read_s1``,
+``tail_cell``, the rows of ``u_list_ram`` and the walker's ``walk_*``
+registers; the reader's command queue, ``frame_active``, ``cur_cell``,
+``cur_row``, ``rows_left``, ``next_valid``, ``next_cell`` and ``link_wait``;
+and in ``ask_qm_list`` the head, tail and non-empty registers, the pop stage
+and the held write. Every such read is in one section of the harness.
+
+Methods
+~~~~~~~
+
 We run the properties three ways:
 
-- ``formal-cells-prove`` runs the ``prove`` task, PDR (abc pdr) for an
-  unbounded proof. It has no helper invariants and does not finish (see Known issues).
+- ``formal-cells-prove`` runs the ``prove`` task, k-induction at depth 1
+  (smtbmc with bitwuzla) on the model with its memories mapped to registers,
+  of every property but the return bound and of every invariant above.
 - ``formal-cells`` runs the ``bmc`` task, BMC (abc bmc3) from reset to
-  depth 19.
+  depth 19, of the five properties.
 - ``formal-cells-cover`` runs the ``cover`` task (smtbmc with yices) and fails
   unless every reachability point below is reached.
 
@@ -235,14 +327,24 @@ Depth 19 therefore holds a full round of a cell through a queue, the reader
 and back to a free list, and a second handout after a reclaim. It does not
 hold the longest lifetime of a cell, which has no bound here, because the
 stand-ins may keep a frame in the building, in the decision or on a list for
-as long as they like. The bounded check is not a proof of conservation, which
-is why ``formal-cells-prove`` stays in and fails.
+as long as they like. Nor does it hold the longest wait from release to
+return, so the 64-cycle bound rests on the bounded check and the twin runs.
 
-Two faults, each planted once by hand in a copy of the RTL in the build
-folder, fail the bounded check and the Verilator twin: a walker that returns
-one cell more than its chain holds (never returned twice or early, step 11)
-and frame lists that link a push onto a list that a pop empties in the same
-cycle (kept by its queue, step 12).
+Four faults, each planted once by hand in a copy of the RTL in the build
+folder, make ``formal-cells-prove`` fail. Each breaks the induction step, and
+the first two also fail the bounded check and the Verilator twin:
+
+- a walker that returns one cell more than its chain holds (``cell_once`` and
+  ``walker_state``, bounded check at step 11 on never returned twice or early),
+- frame lists that link a push onto a list that a pop empties in the same
+  cycle (``cell_once`` and ``queue_state``, bounded check at step 12 on kept
+  by its queue),
+- a free list that writes a returned cell to its FIFO also when it passes it
+  straight to the prefetch queue, a duplicate (``cell_once`` and
+  ``free_tally``, and the same two at step 10 in a bounded check with the
+  invariants asserted),
+- a reader that does not return the last cell of a frame when the frame ends
+  on the cell's last row, a loss (``cell_once``).
 
 Results
 -------
@@ -256,7 +358,8 @@ check                                        method and size                    
                                              placement, 2 IDs, 2 terminals
 ``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   19 s
                                                                                         step 22
-``formal-cells-prove``                       PDR (abc pdr), 4 cells, 2 queues           undecided, time-out            480 s
+``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property but the   33 s
+                                             4 cells, 2 queues                          return bound
 ``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           71 s
                                              2 queues
 ``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            26 s
@@ -309,21 +412,23 @@ Known issues
   did not finish step 28, the first such step at that size, within ten
   minutes. PDR at two IDs, two terminals and 4-bit grants ran for a minute
   and a half without a result.
-- The cell proof has no unbounded result. PDR (``formal-cells-prove``) ran for
-  about 12 minutes at four cells without a result, as it did for 13 minutes
-  at 8 and 16 cells on the buffer alone. k-induction (smtbmc) needs helper
-  invariants that place the picked cell in exactly one of the never-used
-  counter, the returned-cell FIFO, the prefetch queue, the allocator's answer,
-  a source queue, the chain list, the walker, the reader's command queue or
-  current frame and the frame lists, and that follow each chain through the
-  link RAMs. These have not been written, so the harness holds none, and
-  ``formal-cells-prove`` stays listed in ``dv/known_failures.txt``. Without them,
-  k-induction at depth 8 fails within 10 s, from a state in which the walker
-  holds a chain of three cells that returns the picked cell twice.
+- The return bound of the cell proof is not proved unbounded. An inductive
+  proof needs the age of the picked cell bounded by the work ahead of it in
+  the reclaim path or the reader, including the stalls from bank sharing,
+  the scheduler's held rows and the walker's link reads, and no such
+  invariant has been written. A bounded check of 66 steps from any state that
+  the invariants allow, with the picked cell just released, took 51 s to
+  reach step 2 with bitwuzla, and abc bmc3 had not finished step 1 after two
+  minutes.
 - The bounded check stops at depth 19, because each further step about
   doubles the solver time. Depth 20 took 193 s, and 337 s on a loaded
   machine, too close to the time limit. The 64-cycle return bound cannot be
   reached within it and rests on the twin simulations.
+- The unbounded cell proof is a 1-induction over four cells, frames of at
+  most two cells and two queues. Its invariants follow a chain for at most
+  two cells and are written for that size. With yices instead of bitwuzla the
+  same step ran for more than ten minutes without a result, and PDR (abc pdr)
+  with the invariants had not finished after 12 minutes.
 - The decision path (``ask_qm_adm``) and the scheduler are stand-ins in the
   cell proof. They hold no cell, and the rules they keep are checked in the
   real units only by ``ask_qm_check`` and by simulation.
