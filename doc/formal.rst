@@ -335,7 +335,8 @@ folder, make ``formal-cells-prove`` fail. Each breaks the induction step, and
 the first two also fail the bounded check and the Verilator twin:
 
 - a walker that returns one cell more than its chain holds (``cell_once`` and
-  ``walker_state``, bounded check at step 11 on never returned twice or early),
+  ``pick_released_place``, bounded check at step 11 on never returned twice or
+  early),
 - frame lists that link a push onto a list that a pop empties in the same
   cycle (``cell_once`` and ``queue_state``, bounded check at step 12 on kept
   by its queue),
@@ -344,7 +345,11 @@ the first two also fail the bounded check and the Verilator twin:
   ``free_tally``, and the same two at step 10 in a bounded check with the
   invariants asserted),
 - a reader that does not return the last cell of a frame when the frame ends
-  on the cell's last row, a loss (``cell_once``).
+  on the cell's last row, a loss (``cell_once``, and the same with
+  ``pick_released_place`` at step 14 in a bounded check with the invariants
+  asserted). The bounded check of the five properties alone cannot see this
+  loss within its depth, because only the return bound would fail, 64 cycles
+  after the release.
 
 Results
 -------

@@ -682,7 +682,7 @@ module ask_cells_proof
                          ROW_IN_CELL_W);
   endfunction
 
-  // Hits of one target in a chain of count cells whose second target is given
+  // Hits of one cell in a chain whose second cell is given
   function automatic logic [PLACE_W-1:0] chain_hits(
       input logic [CELL_IDX_W-1:0] first, input logic [CELL_IDX_W-1:0] second,
       input logic [SIZE_W-1:0] count, input logic [CELL_IDX_W-1:0] target);
@@ -773,7 +773,7 @@ module ask_cells_proof
       bank = c % 2;
       bank_cell = BANK_CELL_W'(c / 2);
 
-      // Never-used range, returned-target FIFO, fill stage and prefetch queue of its bank
+      // Free list of its bank
       held_free[c] = PLACE_W'(FREE_W'(bank_cell) >= never_used[bank]);
       for (int k = 0; k < BANK_CELLS; k++) begin
         if ((FREE_W'(k) < ram_count[bank]) &&
@@ -817,7 +817,7 @@ module ask_cells_proof
       held_read[c] = sch_buf_read_valid ? frame_hits(
           CELL_IDX_W'(sch_buf_read.first_cell), cells_of_length(sch_buf_read.length), target) : '0;
 
-      // Reclaim pulses, source queues, waiting chains and the walker
+      // Reclaim path
       held_reclaim[c] = '0;
       if (ing_buf_reclaim_valid) begin
         held_reclaim[c] = held_reclaim[c] +
@@ -849,7 +849,7 @@ module ask_cells_proof
             frame_hits(walk_link_wait ? buf_link_read : walk_cell, walk_remaining, target);
       end
 
-      // Reader's command queue and current frame
+      // Reader
       held_reader[c] = '0;
       for (int k = 0; k < COMMAND_DEPTH; k++) begin
         if (2'(k) < command_count) begin
@@ -1039,7 +1039,7 @@ module ask_cells_proof
   ))) && (!(frame_next_valid || frame_link_wait) || (frame_active && (frame_rows_beyond != '0))) &&
       !(frame_next_valid && frame_link_wait);
 
-  // The picked target's tracking state agrees with the place that holds it
+  // Tracking state of the picked cell
   logic [CELL_IDX_W-1:0] pick_frame;
 
   assign pick_frame = queue_frame[pick_queue_q][pick_ahead_q[CELL_IDX_W-1:0]];
