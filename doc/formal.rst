@@ -245,9 +245,9 @@ invariant                       holds that
 ``free_tally``                  a bank's free count is its never-used cells plus its
                                 returned-cell FIFO, fill stage and prefetch queue, each within
                                 its depth
-``free_pointers``,              every FIFO's write pointer is its read pointer plus its count
-``source_pointers``,
-``command_pointers``
+``*_pointers``                  the write pointer of the returned-cell FIFOs, prefetch queues,
+                                source queues and the reader's command queue is the read
+                                pointer plus the count
 ``*_sizes``, ``*_size``         every frame and chain in a list, queue, register or pulse has
                                 one or two cells, and a length or row count that needs exactly
                                 that many
@@ -267,18 +267,20 @@ invariant                       holds that
 ``reader_state``                the current frame has rows and at most two cells, and the next
                                 cell is fetched or awaited only when the frame goes on past
                                 the current cell
-``ingress_order``,              each reclaim pulse, push, drop, held list write and pop in
-``decision_order``,             flight shows the wait count that follows it, and no pop is in
-``scheduler_order``             flight beside a read command
-``pick_state_valid``,           the picked cell is free exactly when it is on a free list or in
-``pick_free_place``,            the answer, and released exactly when it is in a reclaim pulse,
-``pick_released_place``         a source queue, the chain list, the walker or the reader
-``pick_building`` and five      each flag that marks the frame holding the picked cell is set
-more flags                      exactly when that frame holds it
-``pick_position``               a listed picked cell is in the frame at its counted position of
-                                its queue
-``pick_first_building``,        the first cell recorded for the picked cell is that of the
-``pick_first_queued``           frame that holds it
+``*_order``                     each reclaim pulse, push, drop, held list write and pop in
+                                flight of the stand-ins shows the wait count that follows it,
+                                and no pop is in flight beside a read command
+``pick_state_valid``            the picked cell's state is one of its three states
+``pick_*_place``                the picked cell is free exactly when it is on a free list or in
+                                the answer, and released exactly when it is in a reclaim pulse,
+                                a source queue, the chain list, the walker or the reader
+``pick_<place>``                the flag that marks the frame in building, the decision, the
+                                push, the lists, the pop or the read command as holding the
+                                picked cell is set exactly when that frame holds it
+``pick_position``               a listed picked cell is in the frame at its counted position
+                                of its queue
+``pick_first_*``                the first cell recorded for the picked cell is that of the
+                                frame that holds it
 =============================== ==============================================================
 
 The return bound is not inductive, because no invariant ties the age of the
@@ -287,18 +289,30 @@ the bounded check. The unbounded proof still shows that a released cell is
 never lost, because it is always in a reclaim pulse, a source queue, the chain
 list, the walker or the reader until it reaches a free list.
 
-The invariants read these internal names, which a change of storage in the
-buffer or the frame lists must keep or rename in the harness: the free lists'
-``never_used``, ``free_ram_count``, ``ram_read_ptr``, ``ram_write_ptr``,
-``fill_valid_s1``, ``fill_from_ram_s1``, ``fill_cell_s1``, ``ram_rdata`` and
-the rows of ``u_returned`` and ``u_prefetch``; the link RAM ``u_link`` and its
-read data ``link_next``; the allocator's link write; the reclaim unit's source
-queues, ``list_count``, ``head``, ``head_valid``, ``head_read_s1``,
-``tail_cell``, the rows of ``u_list_ram`` and the walker's ``walk_*``
-registers; the reader's command queue, ``frame_active``, ``cur_cell``,
-``cur_row``, ``rows_left``, ``next_valid``, ``next_cell`` and ``link_wait``;
-and in ``ask_qm_list`` the head, tail and non-empty registers, the pop stage
-and the held write. Every such read is in one section of the harness.
+The invariants read the internal names below. A change of storage in the
+buffer or the frame lists must keep them or rename them in the harness, where
+every such read is in one section.
+
+=================== ============================================================
+unit                names read
+=================== ============================================================
+``ask_buf_free``    ``never_used``, ``free_ram_count``, ``ram_read_ptr``,
+                    ``ram_write_ptr``, ``fill_valid_s1``, ``fill_from_ram_s1``,
+                    ``fill_cell_s1``, ``ram_rdata``, the rows of ``u_returned``
+                    and the entries, pointers and count of ``u_prefetch``
+``ask_buf``         the rows of ``u_link``, ``link_next`` and
+                    ``alloc_link_write_*``
+``ask_buf_reclaim`` the entries, pointers and count of each source queue,
+                    ``list_count``, ``head``, ``head_valid``, ``head_read_s1``,
+                    ``tail_cell``, the rows of ``u_list_ram`` and ``walk_*``
+``ask_buf_reader``  the entries, pointers and count of ``u_cmd``,
+                    ``frame_active``, ``cur_cell``, ``cur_row``, ``rows_left``,
+                    ``next_valid``, ``next_cell`` and ``link_wait``
+``ask_qm_list``     ``head_cell_q``, ``tail_cell_q``, ``nonempty_q``, the
+                    ``pop_*_p1`` registers, ``link_rdata``, ``desc_rdata``, the
+                    ``write_*_hold_q`` registers and the rows of ``u_link_ram``
+                    and ``u_desc_ram``
+=================== ============================================================
 
 Methods
 ~~~~~~~
@@ -347,9 +361,9 @@ the first two also fail the bounded check and the Verilator twin:
 - a reader that does not return the last cell of a frame when the frame ends
   on the cell's last row, a loss (``cell_once``, and the same with
   ``pick_released_place`` at step 14 in a bounded check with the invariants
-  asserted). The bounded check of the five properties alone cannot see this
-  loss within its depth, because only the return bound would fail, 64 cycles
-  after the release.
+  asserted). The bounded check of the five properties alone passes with this
+  fault, because only the return bound would fail, 64 cycles after the
+  release.
 
 Results
 -------
@@ -363,11 +377,11 @@ check                                        method and size                    
                                              placement, 2 IDs, 2 terminals
 ``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   19 s
                                                                                         step 22
-``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property but the   33 s
+``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property but the   52 s
                                              4 cells, 2 queues                          return bound
-``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           71 s
+``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           72 s
                                              2 queues
-``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            26 s
+``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            14 s
 ``formal-grant-map-twin``                    simulator, whole engine, 4 IDs, 4          pass, 61,717 maps, 129,983     10 s
                                              terminals, 4,000,000 cycles                grants, 529 extensions
 ``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 61,652 maps, 130,517     13 s
@@ -376,17 +390,17 @@ check                                        method and size                    
                                              terminals, 4,000,000 cycles                pairs checked
 ``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      5 s
                                                                                         pairs checked
-``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   37 s
+``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   42 s
                                              1,000,000 cycles                           picked cell, 18,589 frame pops
 ``formal-cells-twin-verilator``              Verilator, same, seed 2                    pass, 36,858 handouts,         4 s
                                                                                         18,589 frame pops
 ============================================ ========================================== ============================== ========
 
-``make formal`` takes about 8.5 minutes, set by the time limits of the room
-proof and the unbounded cell proof. The run times of the map proofs are from
-one ``make formal`` run with ``JOBS=2``, those of the map twins were taken
-alone, and the cell rows are from their own runs on a loaded machine. The twin
-builds take under a minute each.
+``make formal`` takes about eight minutes with ``JOBS=2``, set by the time
+limit of the room proof. The run times of the map proofs are from one
+``make formal`` run with ``JOBS=2``, those of the map twins were taken
+alone, and the cell rows are from another ``make formal`` run with
+``JOBS=2``. The twin builds take under a minute each.
 
 The engine's twin runs also bind its own checker (``ask_dba_check``), and the
 cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
@@ -429,11 +443,12 @@ Known issues
   doubles the solver time. Depth 20 took 193 s, and 337 s on a loaded
   machine, too close to the time limit. The 64-cycle return bound cannot be
   reached within it and rests on the twin simulations.
-- The unbounded cell proof is a 1-induction over four cells, frames of at
-  most two cells and two queues. Its invariants follow a chain for at most
-  two cells and are written for that size. With yices instead of bitwuzla the
-  same step ran for more than ten minutes without a result, and PDR (abc pdr)
-  with the invariants had not finished after 12 minutes.
+- The unbounded cell proof has been run only at four cells, frames of at
+  most two cells and two queues. Its invariants take the frame size from the
+  harness, but the bank, queue and FIFO sizes they read are those of this
+  build. With yices, on the model with its memories kept as arrays, the
+  induction step ran for more than ten minutes without a result, and PDR
+  (abc pdr) with the invariants had not finished after 12 minutes.
 - The decision path (``ask_qm_adm``) and the scheduler are stand-ins in the
   cell proof. They hold no cell, and the rules they keep are checked in the
   real units only by ``ask_qm_check`` and by simulation.
