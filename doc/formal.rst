@@ -435,10 +435,12 @@ Known issues
   proof needs the age of the picked cell bounded by the work ahead of it in
   the reclaim path or the reader, including the stalls from bank sharing,
   the scheduler's held rows and the walker's link reads, and no such
-  invariant has been written. A bounded check of 66 steps from any state that
-  the invariants allow, with the picked cell just released, took 51 s to
-  reach step 2 with bitwuzla, and abc bmc3 had not finished step 1 after two
-  minutes.
+  invariant has been written. We also tried a bounded check from any state
+  that the invariants allow, with the picked cell just released. It needs an
+  answer only at the step where the age reaches the bound, but that answer
+  covers every reachable release. At the bound of 64 bitwuzla gave none in
+  15 minutes, and with the bound cut to 32 neither bitwuzla (15 minutes) nor
+  btormc (10 minutes) did.
 - The bounded check stops at depth 19, because each further step about
   doubles the solver time. Depth 20 took 193 s, and 337 s on a loaded
   machine, too close to the time limit. The 64-cycle return bound cannot be
