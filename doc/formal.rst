@@ -342,7 +342,8 @@ and back to a free list, and a second handout after a reclaim. It does not
 hold the longest lifetime of a cell, which has no bound here, because the
 stand-ins may keep a frame in the building, in the decision or on a list for
 as long as they like. Nor does it hold the longest wait from release to
-return, so the 64-cycle bound rests on the bounded check and the twin runs.
+return, so the 64-cycle bound is checked only to that depth and in the twin
+runs, whose longest wait is 20 cycles.
 
 Four faults, each planted once by hand in a copy of the RTL in the build
 folder, make ``formal-cells-prove`` fail. Each breaks the induction step, and
