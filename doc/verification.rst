@@ -1228,3 +1228,199 @@ While the grant tests were moved to the commit, the grant model
 was found to take delimiter reports presented in the outcome's own cycle
 ``T``, one cycle later than the interface note allows. It now stops at
 ``T - 1``, and every grant test passes with it.
+
+Netlist checks
+==============
+
+Three checks run on netlists rather than RTL. They are not part of CI, and
+``make netlist-checks`` runs all three once the layout has run. All three use the
+layout build (one port, 256 allocation IDs, 512 policers and 1,024 cells),
+because that is the build that is laid out.
+
+Top-level test on the netlist
+-----------------------------
+
+``make netlist-test`` builds the top-level harness of ``dv/top`` and the
+models of ``dv/model`` around the netlist that ``make synth-layout`` writes
+(``build/synth/layout/ask_top.v``, or ``NETLIST_LAYOUT``). It uses the
+simulator's Verilator-compatible front end with the ASAP7 platform's cell
+models (``*RVT*.v`` and ``empty.v`` of ``verilog/stdcell``) and the macro
+models of ``rtl/ram/macros``. When the RTL is newer than the netlist,
+synthesis runs again first.
+
+The harness drives and samples ``ask_top`` through its ports alone. No file
+of ``dv/top`` reaches a signal below the top (``signals.h`` only packs and
+unpacks port bits), so the harness builds unchanged around the flat netlist.
+The bound checker modules of ``rtl/ask_check.f`` have nothing to bind to and
+are left out. Two cases of the layout tests run on the netlist:
+
+========================= ================================== ====================================================
+target                    case                               what it checks
+========================= ================================== ====================================================
+``netlist-test-frames``   ``random_short``, seed 5, from a   300 frames of every tag format with random VIDs,
+                          random initial state, as           PCPs, DEI and lengths, VLAN rows written and
+                          ``top-layout-random``              policer rows staged during the traffic, queue
+                                                             reports and delimiters between the frames and a
+                                                             random ``tready``; each frame's verdict, colour,
+                                                             admission and uplink bytes against the frame
+                                                             model, the drop and colour counters,
+                                                             ``REPORTS_IGNORED``, every register response and
+                                                             ``frame_start`` in every cycle
+``netlist-test-grants``   ``grant_report_sweep``, seed 3, as 256 random profiles and a queue report of one ID
+                          ``top-layout-report-sweep``        in each of the first 1,500 cycles of three frames;
+                                                             every map's records and the strobes and windows
+                                                             in every cycle against the grant model
+========================= ================================== ====================================================
+
+The test leaves out the bound checkers' assertions, the full build, every
+other top-level case and timing, because the cells run without delays. It
+runs in two states, so unknown values are the business of the reset check
+below. No routed netlist of the whole top exists, because layout runs unit
+by unit, so the routed units are covered only by the equivalence check.
+
+Reset from unknown state
+------------------------
+
+``make netlist-reset-x`` runs ``dv/netlist/ask_reset_x_tb.sv`` on the same
+netlist in the simulator's four-state mode, with the cell models' specify
+blocks off. Every flop and macro word starts unknown, and ``rst_n`` is
+unknown for the first quarter cycle, then low for eight cycles with the clock
+running. It is released just after a rising edge. The inputs stay known and
+idle: no framer words, ``tl_framer_grant_ready`` and ``m_axis_tready`` high.
+The bench is an AXI4-Lite master that raises ``rready`` and ``bready`` only
+while it waits for a response, so a handshake never clears an unknown
+``rvalid`` or ``bvalid``. It writes all ones to ``IRQ_ENABLE``, so that
+``irq`` depends on every status bit, reads ``ID`` and then ``STATUS`` every
+40 cycles.
+
+While ``rst_n`` is low the seven signals that the interface note holds low in
+reset must be 0 from the first rising edge on. After reset, in every cycle
+for ``NETLIST_RESET_CYCLES`` cycles (40,000 by default, past the table clear
+and the handover of the map for frame 1), the outputs below must be known:
+
+=============================== ============================================================================
+when                            outputs
+=============================== ============================================================================
+every cycle (control)           ``tl_framer_grant_valid``, ``tl_framer_burst_reset``,
+                                ``tl_framer_burst_window``, ``tl_framer_rate_low``, ``frame_start``,
+                                ``m_axis_tvalid``, ``s_axil_awready``, ``s_axil_wready``,
+                                ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``, ``irq``
+``tl_framer_grant_valid`` high  ``alloc``, ``start``, ``size``, ``report_req``, ``quiet``, ``last``,
+                                ``fallback`` of the record
+``tl_framer_burst_window`` high ``tl_framer_burst_terminal``
+``m_axis_tvalid`` high          ``m_axis_tdata``, ``m_axis_tkeep``, ``m_axis_tlast``
+``s_axil_bvalid`` high          ``s_axil_bresp``
+``s_axil_rvalid`` high          ``s_axil_rdata``, ``s_axil_rresp``
+=============================== ============================================================================
+
+The bench also requires ``frame_start`` high in exactly the first cycle of
+each frame, ``ID`` to read ``0x41534B31``, ``STATUS.init_done`` within the
+run, and the first grant record to be the quiet record of size 0 with
+``last`` set, which is the map for frame 1. It ends with a ``$fatal`` on any
+failure, and the target also fails when the run ends without its verdict
+line. Outputs that a valid qualifies may be unknown while that valid is low,
+and the check does not look at them then. The bench sends no frames, so the
+uplink and the grant fields are seen only as far as idle operation drives
+them.
+
+``make netlist-reset-x-mutant`` shows that the bench can fail.
+``dv/netlist/remove_reset.sh`` writes a copy of the netlist in the build
+folder with the reset pin of the ``s_axil_rvalid`` flop of ``u_csr`` tied
+high, and the target passes only when the bench fails on that copy with
+unknown outputs.
+
+Equivalence
+-----------
+
+``make eqcheck-<unit>`` proves the netlist of one layout unit equal to its
+RTL, and ``make eqcheck`` runs every unit of the layout's unit list in turn
+and fails unless each one passes. The netlist is ``EQ_NETLIST`` in the unit's
+folder under ``EQ_ROOT``, by default ``build/pnr/<unit>/final.v``, the routed
+netlist, with the synthesis stages of ``build/pnr/<unit>/stages`` as hints for
+the search. ``EQ_NETLIST=synth.v`` checks the synthesized netlist instead.
+The reference is the unit's RTL from ``rtl/ask_layout.f`` with the parameters
+that ``ask_top`` gives the unit at the layout size, and the RAM macros are
+compared at their pins. The claim is one way: every power-up of the netlist
+behaves as some power-up of the RTL, with registers free to be merged or
+moved. Units whose reference has an unknown value (a read past the end of an
+array) are checked with that value as a don't-care, and their verdict line
+says so. Only a proof passes. A difference, no answer within ``EQ_WALL``
+seconds (3,600 by default) and a refused input fail.
+
+The check was shown to fail. With one ``AND2`` cell of the timer's netlist
+changed to an ``OR2`` it reported the difference at ``timer_all_frame_cycle``
+in 35 s, and netlists built with other parameters than the reference were
+refused for their port widths or left without an answer for a macro without a
+partner.
+
+The equivalence check leaves out the wiring of ``ask_top`` between the units,
+which belongs to no unit. The netlist test above runs that wiring only as the
+synthesis of the whole top builds it, not as the routed units are joined. The
+design has one clock, so no crossing is checked.
+
+Results
+-------
+
+The figures below were measured on the RTL of commit ``29fc583`` (tree of
+``rtl/`` ``0ddca7acb814``) on the shared 8-core machine under a load average
+of about 25. A later change of the RTL needs the targets run again.
+
+======================================== =============================== ==================================================
+check                                    measured by                     result
+======================================== =============================== ==================================================
+layout netlist                           ``make synth-layout``           347,208 cells, 76,016 of them registers, 148
+                                                                         macros
+frame case on the netlist                ``make netlist-test``           passed, 65,543 cycles, 3,451 checks, 272 frames
+                                                                         out, 13 VLAN rows and 5 policer rows (none
+                                                                         committed in this seed), 81 processor-seconds
+grant case on the netlist                ``make netlist-test``           passed, 233,388 cycles, 5,934 checks, 6 maps
+                                                                         with 1,024 grants compared, 273
+                                                                         processor-seconds
+reset from unknown state                 ``make netlist-reset-x``        passed, 40,000 cycles after reset with no
+                                                                         unknown sample, 931 reads, 1 grant record,
+                                                                         ``init_done`` seen, 141 processor-seconds
+cut reset caught                         ``make netlist-reset-x-mutant`` passed, 2,000 unknown samples of
+                                                                         ``s_axil_rvalid`` and ``s_axil_arready`` in
+                                                                         1,000 cycles
+======================================== =============================== ==================================================
+
+The equivalence check was run on the synthesized netlists of the 13 units
+that made up the layout's unit list when it was written, synthesized into the
+build folder with the layout's own synthesis settings (``make eqcheck-<unit>
+EQ_ROOT=<folder> EQ_NETLIST=synth.v``). Their cells add up to 349,076, which
+is the whole layout build but for the wiring of ``ask_top``. It was then run
+on the routed netlists of the five units that layout had finished
+(``make eqcheck-<unit>`` on ``final.v``).
+
+=========== ========== ============== ======= ================================================
+unit        cells      netlist        seconds result
+=========== ========== ============== ======= ================================================
+tl_timer    322        synthesized    5       proved
+cls         953        synthesized    4       proved
+ing         6,005      synthesized    11      proved, x as don't-care
+csr         7,176      synthesized    25      proved, x as don't-care
+buf         7,927      synthesized    34      proved
+stat        10,776     synthesized    19      proved
+pol         15,252     synthesized    22      proved
+sch         26,719     synthesized    266     proved, x as don't-care
+dem         31,132     synthesized    2       no answer, see below
+map         33,543     synthesized    139     proved, x as don't-care
+qm          46,050     synthesized    208     proved, x as don't-care
+dba         73,162     synthesized    267     proved, x as don't-care
+tl          90,059     synthesized    129     proved, x as don't-care
+tl_timer    322        routed         5       proved
+cls         953        routed         5       proved
+dba_grant   2,170      routed         9       proved
+dba_tally   2,779      routed         8       proved
+ing         6,005      routed         15      proved, x as don't-care
+=========== ========== ============== ======= ================================================
+
+The demand tracker's check ends without an answer, so ``eqcheck-dem`` is
+listed in ``dv/known_failures.txt``. Synthesis removes the two register-file
+macros that hold bits 128 and up of the report path's history copy
+(``u_report_history_ram``, column 2), because nothing reads those bits, and
+the reference keeps them, so the check finds a macro without a partner. The
+same unit synthesized with a setting that keeps every macro was proved in
+83 s. The units that layout now splits (the timeline, the allocation engine
+and the queue manager) were checked whole, and of their parts only
+``dba_grant`` and ``dba_tally``. The cell counts are those after synthesis.
