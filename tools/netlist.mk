@@ -31,8 +31,8 @@ quoted_list = [$(subst ' ','$(comma) ',$(patsubst %,'%',$(1)))]
 
 # Every unit runs, one after another, and the table counts a unit without a pass as a miss.
 eqcheck:
-	-$(MAKE) -k $(addprefix eqcheck-,$(PNR_UNITS))
 	@test -n "$(PNR_UNITS)" || { echo "FAIL eqcheck: no unit list (PNR_UNITS)"; exit 1; }
+	-$(MAKE) -k $(addprefix eqcheck-,$(PNR_UNITS))
 	@missed=0; for unit in $(PNR_UNITS); do \
 	  line=$$(cat $(EQ_DIR)/$$unit/result.txt 2>/dev/null || echo "FAIL eqcheck-$$unit: did not run"); \
 	  echo "$$line"; case "$$line" in PASS*) ;; *) missed=$$((missed + 1));; esac; \
