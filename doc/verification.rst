@@ -1389,7 +1389,7 @@ that made up the layout's unit list when it was written, synthesized into the
 build folder with the layout's own synthesis settings (``make eqcheck-<unit>
 EQ_ROOT=<folder> EQ_NETLIST=synth.v``). Their cells add up to 349,076, which
 is the whole layout build but for the wiring of ``ask_top``. It was then run
-on the routed netlists of the five units that layout had finished
+on the routed netlists of the six units that layout had finished
 (``make eqcheck-<unit>`` on ``final.v``).
 
 =========== ========== ============== ======= ================================================
@@ -1413,6 +1413,7 @@ cls         953        routed         5       proved
 dba_grant   2,170      routed         9       proved
 dba_tally   2,779      routed         8       proved
 ing         6,005      routed         15      proved, x as don't-care
+csr         7,176      routed         18      proved, x as don't-care
 =========== ========== ============== ======= ================================================
 
 The demand tracker's check ends without an answer, so ``eqcheck-dem`` is
