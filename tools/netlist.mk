@@ -32,6 +32,7 @@ quoted_list = [$(subst ' ','$(comma) ',$(patsubst %,'%',$(1)))]
 # Every unit runs, one after another, and the table counts a unit without a pass as a miss.
 eqcheck:
 	@test -n "$(PNR_UNITS)" || { echo "FAIL eqcheck: no unit list (PNR_UNITS)"; exit 1; }
+	rm -f $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/result.txt)
 	-$(MAKE) -k $(addprefix eqcheck-,$(PNR_UNITS))
 	@missed=0; for unit in $(PNR_UNITS); do \
 	  line=$$(cat $(EQ_DIR)/$$unit/result.txt 2>/dev/null || echo "FAIL eqcheck-$$unit: did not run"); \
