@@ -1384,13 +1384,15 @@ cut reset caught                         ``make netlist-reset-x-mutant`` passed,
                                                                          1,000 cycles
 ======================================== =============================== ==================================================
 
-The equivalence check was run on the synthesized netlists of the 13 units
-that made up the layout's unit list when it was written, synthesized into the
-build folder with the layout's own synthesis settings (``make eqcheck-<unit>
-EQ_ROOT=<folder> EQ_NETLIST=synth.v``). Their cells add up to 349,076, which
-is the whole layout build but for the wiring of ``ask_top``. It was then run
-on the routed netlists of the six units that layout had finished
-(``make eqcheck-<unit>`` on ``final.v``).
+The equivalence check was run on synthesized netlists, made in the build
+folder with the layout's own synthesis settings (``make eqcheck-<unit>
+EQ_ROOT=<folder> EQ_NETLIST=synth.v``), of the 13 whole units and of the eight
+submodules that layout takes in place of the timeline, the allocation engine
+and the queue manager. The cells of the whole units add up to 349,076, which
+is the layout build but for the wiring of ``ask_top``. It was then run on the
+routed netlists of the six units that layout had finished (``make
+eqcheck-<unit>`` on ``final.v``). ``dba_grant`` and ``dba_tally`` were checked
+in their routed netlists only.
 
 =========== ========== ============== ======= ================================================
 unit        cells      netlist        seconds result
@@ -1408,6 +1410,14 @@ map         33,543     synthesized    139     proved, x as don't-care
 qm          46,050     synthesized    208     proved, x as don't-care
 dba         73,162     synthesized    267     proved, x as don't-care
 tl          90,059     synthesized    129     proved, x as don't-care
+tl_timeline 8,409      synthesized    15      proved
+tl_terminal 15,145     synthesized    38      proved
+tl_delim    27,888     synthesized    74      proved
+qm_adm      18,884     synthesized    56      proved, x as don't-care
+qm_list     28,319     synthesized    134     proved
+dba_share   20,069     synthesized    88      proved, x as don't-care
+dba_cut     20,378     synthesized    79      proved, x as don't-care
+dba_place   25,089     synthesized    34      proved
 tl_timer    322        routed         5       proved
 cls         953        routed         5       proved
 dba_grant   2,170      routed         9       proved
@@ -1422,6 +1432,4 @@ macros that hold bits 128 and up of the report path's history copy
 (``u_report_history_ram``, column 2), because nothing reads those bits, and
 the reference keeps them, so the check finds a macro without a partner. The
 same unit synthesized with a setting that keeps every macro was proved in
-83 s. The units that layout now splits (the timeline, the allocation engine
-and the queue manager) were checked whole, and of their parts only
-``dba_grant`` and ``dba_tally``. The cell counts are those after synthesis.
+83 s. The cell counts are those after synthesis.
