@@ -1200,6 +1200,8 @@ test                           what it checks                                   
                                staging, in ``F - 3``, in ``F - 2`` or a frame later; every
                                color, admission, uplink frame, record, strobe, window and
                                outcome against the models
+``top-layout-modes-random-1``  the same with seed 1 on the layout build                         every mode at the layout
+                                                                                                size
 ============================== ================================================================ ============================
 
 The random mode tests end every Ethernet frame by frame cycle 30,300, so no
@@ -1223,6 +1225,13 @@ the testbench, not of the design. The register model held writes from cycle
 the staged tables read them at ``P + 1``, while the policer rows now replay
 after ``P``. With both fixed, the seven passed when run again. In that run
 the random mode tests made 10 and 12 commits with 52 and 54 rows replayed.
+
+``top-layout-modes-random-1`` fails and is listed in
+``dv/known_failures.txt``. At cycle 661,831 it reads policer 7 with ``Tp``
+at ``0x16dd00000000``, a full bucket, where the model expects
+``0x161cbef9cce0`` from the policer's last operation in cycle 596,276. The
+same case with seed 2 passes at the layout size. The difference has not been
+analysed, so it is not yet known whether the design or the model is at fault.
 
 While the grant tests were moved to the commit, the grant model
 was found to take delimiter reports presented in the outcome's own cycle
@@ -1252,7 +1261,7 @@ The harness drives and samples ``ask_top`` through its ports alone. No file
 of ``dv/top`` reaches a signal below the top (``signals.h`` only packs and
 unpacks port bits), so the harness builds unchanged around the flat netlist.
 The bound checker modules of ``rtl/ask_check.f`` have nothing to bind to and
-are left out. Two cases of the layout tests run on the netlist:
+are left out. Three cases run on the netlist:
 
 ========================= ================================== ====================================================
 target                    case                               what it checks
@@ -1270,10 +1279,17 @@ target                    case                               what it checks
                           ``top-layout-report-sweep``        in each of the first 1,500 cycles of three frames;
                                                              every map's records and the strobes and windows
                                                              in every cycle against the grant model
+``netlist-test-modes``    ``modes_random``, seed 2, as       frames, reports, delimiters and handover together
+                          ``top-modes-random-2`` but at the  for 14 frames while random commits change the
+                          layout size                        modes (see the random mode tests above); every
+                                                             colour, admission, uplink frame, record, strobe,
+                                                             window and outcome against the models
 ========================= ================================== ====================================================
 
-The test leaves out the bound checkers' assertions, the full build, every
-other top-level case and timing, because the cells run without delays. It
+The mode case runs seed 2 because seed 1 fails on the RTL at the layout size
+(``top-layout-modes-random-1``, under the commit tests above). The test
+leaves out the bound checkers' assertions, the full build, every other
+top-level case and timing, because the cells run without delays. It
 runs in two states, so unknown values are the business of the reset check
 below. No routed netlist of the whole top exists, because layout runs unit
 by unit, so the routed units are covered only by the equivalence check.
