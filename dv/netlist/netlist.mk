@@ -13,8 +13,7 @@ NETLIST_RESET_CYCLES ?= 40000
 NETLIST_RESET_MUTANT ?= u_csr.s_axil_rvalid$$
 
 .PHONY: netlist-checks netlist-test netlist-test-frames netlist-test-grants netlist-test-modes
-.PHONY: netlist-reset-x
-.PHONY: netlist-reset-x-mutant netlist-layout-present
+.PHONY: netlist-reset-x netlist-reset-x-mutant netlist-layout-present
 
 netlist-checks: netlist-test netlist-reset-x netlist-reset-x-mutant eqcheck
 
