@@ -1386,12 +1386,17 @@ check                                    measured by                     result
 ======================================== =============================== ==================================================
 layout netlist                           ``make synth-layout``           347,208 cells, 76,016 of them registers, 148
                                                                          macros
-frame case on the netlist                ``make netlist-test``           passed, 65,543 cycles, 3,451 checks, 272 frames
+frame case on the netlist                ``make netlist-test-frames``    passed, 65,543 cycles, 3,451 checks, 272 frames
                                                                          out, 13 VLAN rows and 5 policer rows (none
                                                                          committed in this seed), 81 processor-seconds
-grant case on the netlist                ``make netlist-test``           passed, 233,388 cycles, 5,934 checks, 6 maps
+grant case on the netlist                ``make netlist-test-grants``    passed, 233,388 cycles, 5,934 checks, 6 maps
                                                                          with 1,024 grants compared, 273
                                                                          processor-seconds
+mode case on the netlist                 ``make netlist-test-modes``     passed, 662,203 cycles, 4,657 checks, 12
+                                                                         commits, 874 frames out, 17 maps with 76
+                                                                         grants compared, 814 processor-seconds
+mode case seed 1 on the RTL              ``make                          failed on a policer bucket, see the commit
+                                         top-layout-modes-random-1``     tests above, 125 processor-seconds
 reset from unknown state                 ``make netlist-reset-x``        passed, 40,000 cycles after reset with no
                                                                          unknown sample, 931 reads, 1 grant record,
                                                                          ``init_done`` seen, 141 processor-seconds
@@ -1406,9 +1411,9 @@ EQ_ROOT=<folder> EQ_NETLIST=synth.v``), of the 13 whole units and of the eight
 submodules that layout takes in place of the timeline, the allocation engine
 and the queue manager. The cells of the whole units add up to 349,076, which
 is the layout build but for the wiring of ``ask_top``. It was then run on the
-routed netlists of the six units that layout had finished (``make
-eqcheck-<unit>`` on ``final.v``). ``dba_grant`` and ``dba_tally`` were checked
-in their routed netlists only.
+routed netlists of the eight units that layout had finished, with ``make
+eqcheck`` and the unit list cut to those eight. ``dba_grant`` and
+``dba_tally`` were checked in their routed netlists only.
 
 =========== ========== ============== ======= ================================================
 unit        cells      netlist        seconds result
@@ -1434,12 +1439,14 @@ qm_list     28,319     synthesized    134     proved
 dba_share   20,069     synthesized    88      proved, x as don't-care
 dba_cut     20,378     synthesized    79      proved, x as don't-care
 dba_place   25,089     synthesized    34      proved
-tl_timer    322        routed         5       proved
-cls         953        routed         5       proved
-dba_grant   2,170      routed         9       proved
-dba_tally   2,779      routed         8       proved
-ing         6,005      routed         15      proved, x as don't-care
-csr         7,176      routed         18      proved, x as don't-care
+tl_timer    322        routed         2       proved
+cls         953        routed         2       proved
+dba_grant   2,170      routed         3       proved
+dba_tally   2,779      routed         3       proved
+ing         6,005      routed         4       proved, x as don't-care
+csr         7,176      routed         11      proved, x as don't-care
+tl_timeline 8,409      routed         9       proved
+tl_terminal 15,145     routed         22      proved
 =========== ========== ============== ======= ================================================
 
 The demand tracker's check ends without an answer, so ``eqcheck-dem`` is
