@@ -206,7 +206,6 @@ module ask_dem
   end
 
   // READ STAGE 1, DEMAND
-  // S and R - S are formed side by side from the same operands to keep one adder on the path.
   logic [DEMAND_W-1:0] report_words_s1;
   logic [DEMAND_W-1:0] report_base_s1;
   logic [FRAME_TAG_W-1:0] report_tag_s1;
@@ -215,6 +214,9 @@ module ask_dem
   logic fresh_s1;
   logic [DEMAND_W-1:0] estimate_s1;
   logic [DEMAND_W-1:0] since_report_s1;
+  logic [DEMAND_W+1:0] left_wide_s1;
+  logic charged_wrapped_s1;
+  logic report_covers_s1;  // S <= R
   logic [DEMAND_W-1:0] left_s1;
   logic [DEMAND_W-1:0] demand_s1;
 
@@ -239,8 +241,16 @@ module ask_dem
     end
   end
 
+  // R - S is the exact sum R + B - C, less 2^32 when C - B wraps. The compare of S with R then
+  // reads the top bits of that sum and a compare of C with B beside it, not a second carry
+  // chain behind the subtraction.
   assign since_report_s1 = charged_s1 - report_base_s1;
-  assign left_s1 = report_words_s1 + report_base_s1 - charged_s1;
+  assign left_wide_s1 = (DEMAND_W + 2)'(report_words_s1) + (DEMAND_W + 2)'(report_base_s1) -
+      (DEMAND_W + 2)'(charged_s1);
+  assign charged_wrapped_s1 = charged_s1 < report_base_s1;
+  assign report_covers_s1 = !left_wide_s1[DEMAND_W+1] &&
+      (left_wide_s1[DEMAND_W] || !charged_wrapped_s1);
+  assign left_s1 = left_wide_s1[DEMAND_W-1:0];
 
   // The qualifiers come from flops, so the compare of S with R stays the only late select.
   logic estimate_pick_s1;
@@ -253,7 +263,7 @@ module ask_dem
     demand_s1 = '0;
     if (estimate_pick_s1) begin
       demand_s1 = estimate_s1;
-    end else if (report_pick_s1 && (since_report_s1 <= report_words_s1)) begin
+    end else if (report_pick_s1 && report_covers_s1) begin
       demand_s1 = left_s1;
     end
   end

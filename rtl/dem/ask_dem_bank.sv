@@ -499,36 +499,45 @@ module ask_dem_bank
     );
   end
 
-  // DEMAND READ STAGE 1
-  // The age of the report read comes from flops here, so nothing is added behind the RAMs.
+  // DEMAND READ STAGE 0, SOURCE OF THE REPORT ENTRY
+  // A report written in the read cycle or the one after is taken from its stage registers. The
+  // match is made here against stages 2 and 3, so that stage 1 only selects among flops and RAM.
   logic read_fresh_s0;
-  logic read_slot_s1;
-  logic [ROW_W-1:0] read_row_s1;
-  slot_row_t read_entry_s1;
+  logic read_match_s2;
+  logic read_match_s3;
+  logic read_from_slot_s0;
 
   assign read_fresh_s0 = arrived_q[dem_bank_read_row] ? prior_fresh_q[dem_bank_read_row] :
       fresh_q[dem_bank_read_row];
 
+  assign read_match_s2 = report_valid_s2 && (report_row_s2 == dem_bank_read_row) &&
+      (report_slot_s2 == read_slot_s0);
+  assign read_match_s3 = report_valid_s3 && !dem_bank_walk_valid &&
+      (report_row_s3 == dem_bank_read_row) && (report_slot_s3 == read_slot_s0);
+
+  assign read_from_slot_s0 = !read_match_s2 && !read_match_s3;
+
+  // DEMAND READ STAGE 1
+  // The age of the report read comes from flops here, so nothing is added behind the RAMs.
+  logic [3:0] read_pick_s1;  // one-hot: slot 0, slot 1, stage 3, stage 4
+  slot_row_t read_entry_s1;
+
   always_ff @(posedge clk) begin
     if (dem_bank_read_valid) begin
-      read_slot_s1 <= read_slot_s0;
-      read_row_s1 <= dem_bank_read_row;
+      read_pick_s1[0] <= read_from_slot_s0 && !read_slot_s0;
+      read_pick_s1[1] <= read_from_slot_s0 && read_slot_s0;
+      read_pick_s1[2] <= read_match_s2;
+      read_pick_s1[3] <= !read_match_s2 && read_match_s3;
       bank_dem_charged_ahead_s1 <= ahead_q[dem_bank_read_row];
       bank_dem_monitor_s1 <= monitor_q[dem_bank_read_row];
       bank_dem_fresh_s1 <= read_fresh_s0;
     end
   end
 
-  // Reports written in the read cycle or the one after are taken from their stage registers.
-  always_comb begin
-    read_entry_s1 = slot_rdata_s1[read_slot_s1];
-    if (report_valid_s3 && (report_row_s3 == read_row_s1) && (report_slot_s3 == read_slot_s1)) begin
-      read_entry_s1 = report_entry_s3;
-    end else if (report_valid_s4 && (report_row_s4 == read_row_s1) &&
-                 (report_slot_s4 == read_slot_s1)) begin
-      read_entry_s1 = report_entry_s4;
-    end
-  end
+  assign read_entry_s1 = (slot_rdata_s1[0] & {SLOT_ROW_W{read_pick_s1[0]}}) |
+      (slot_rdata_s1[1] & {SLOT_ROW_W{read_pick_s1[1]}}) |
+      (report_entry_s3 & {SLOT_ROW_W{read_pick_s1[2]}}) |
+      (report_entry_s4 & {SLOT_ROW_W{read_pick_s1[3]}});
 
   assign bank_dem_report_words_s1 = read_entry_s1.words;
   assign bank_dem_report_base_s1 = read_entry_s1.base;

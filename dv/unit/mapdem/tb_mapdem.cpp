@@ -1465,8 +1465,9 @@ int Bench::run_report_age() {
       {3, 511, false, 10, {{1000, 5, 1000000}, {2100, 4, 1000000}, {2500, 4, 1000000}}},
       // the charged total passes 2^32 near frame 111,478 with no report after frame 1,010
       {0, 200, false, 38880, {{1010, 6, 100000}}},
-      // a report every 700 frames keeps the ID fresh
-      {1, 3, false, 100, {}},
+      // a report every 700 frames keeps the ID fresh, and the charged total passes 2^32 between
+      // the report of frame 110,930 and its reads
+      {1, 3, false, 38880, {}},
       // monitoring estimates are not aged
       {2, 0, true, 50, {}},
   };
@@ -1524,6 +1525,7 @@ int Bench::run_report_age() {
   long aged_reads = 0;
   long aged_in_arrival_frame = 0;  // read the aged report in the frame of the next one
   long wrapped_reads = 0;  // aged reports whose charged words are past 2^32
+  long fresh_across_wrap = 0;  // fresh reports with demand, read after the total passed 2^32
   long estimate_reads = 0;
   long table_reads = 0;
   std::deque<std::tuple<uint64_t, uint64_t, int>> due;  // cycle, demand, ID
@@ -1637,6 +1639,15 @@ int Bench::run_report_age() {
               fresh_reads += fresh && value > 0;
               aged_reads += !fresh && words > 0;
               wrapped_reads += !fresh && since >= (uint64_t{1} << 32);
+              uint64_t base = 0;
+              for (auto report = entry.reports.rbegin(); report != entry.reports.rend();
+                   ++report) {
+                if (report->arrival_frame < frame) {
+                  base = entry.charged_up_to(report->send_frame);
+                  break;
+                }
+              }
+              fresh_across_wrap += fresh && value > 0 && (base >> 32) != ((base + since) >> 32);
               bool arrival_frame = false;
               for (const Report& report : entry.reports) arrival_frame |= report.arrival_frame == frame;
               aged_in_arrival_frame += !fresh && words > 0 && arrival_frame;
@@ -1668,16 +1679,16 @@ int Bench::run_report_age() {
     step(nullptr, check_answer);
   }
 
-  std::printf("report age: %ld reads, %ld fresh with demand, %ld of aged reports (%ld in the "
-              "frame of the next report, %ld past 2^32 charged words), %ld estimates, "
-              "%ld table reads\n",
-              reads, fresh_reads, aged_reads, aged_in_arrival_frame, wrapped_reads,
-              estimate_reads, table_reads);
+  std::printf("report age: %ld reads, %ld fresh with demand (%ld across the wrap of the charged "
+              "total), %ld of aged reports (%ld in the frame of the next report, %ld past 2^32 "
+              "charged words), %ld estimates, %ld table reads\n",
+              reads, fresh_reads, fresh_across_wrap, aged_reads, aged_in_arrival_frame,
+              wrapped_reads, estimate_reads, table_reads);
   for (std::size_t k = 0; k < ids.size(); k++) {
     if (mismatches[k] > 0) std::printf("ID %zu: %ld demands differ\n", k, mismatches[k]);
   }
-  check(fresh_reads > 0 && aged_reads > 0 && aged_in_arrival_frame > 0 && wrapped_reads > 0 &&
-            estimate_reads > 0 && table_reads == 15,
+  check(fresh_reads > 0 && fresh_across_wrap > 0 && aged_reads > 0 && aged_in_arrival_frame > 0 &&
+            wrapped_reads > 0 && estimate_reads > 0 && table_reads == 15,
         "report age cases covered", 1, 0);
   return finish("unit-mapdem report-age");
 }
