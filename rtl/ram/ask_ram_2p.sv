@@ -2,6 +2,7 @@
 module ask_ram_2p #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned PACKED = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -13,11 +14,18 @@ module ask_ram_2p #(
     input  logic [ WIDTH-1:0] wdata
 );
 
+  // A packed RAM fills its macro rows, so a macro is smaller than flops from 1,024 bits on.
+  localparam int unsigned FLOP_BITS = (PACKED != 0) ? 1024 : 4096;
+
+  // Simulation maps onto the macro models too when ASK_RAM_MACROS is defined.
 `ifdef SYNTHESIS
-  localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
+  localparam bit MAP_TO_MACROS = 1'b1;
+`elsif ASK_RAM_MACROS
+  localparam bit MAP_TO_MACROS = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MAP_TO_MACROS = 1'b0;
 `endif
+  localparam bit USE_MACRO = MAP_TO_MACROS && ((WIDTH * DEPTH) > FLOP_BITS);
 
   localparam int unsigned MACRO_W = 64;
   localparam int unsigned MACRO_D = 128;
@@ -25,6 +33,29 @@ module ask_ram_2p #(
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam int unsigned ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  // PACKED SHAPE
+  // Whole columns hold the low bits. The remaining REST_W bits of LANES consecutive rows share
+  // one macro row and are written through the macro's mask.
+  function automatic int unsigned lane_count(input int unsigned rest_width);
+    int unsigned lanes = 1;
+    for (int doubling = 0; doubling < 6; doubling++) begin
+      if (rest_width != 0 && 2 * lanes * rest_width <= MACRO_W) begin
+        lanes = 2 * lanes;
+      end
+    end
+    return lanes;
+  endfunction
+
+  localparam int unsigned FULL_COLS = WIDTH / MACRO_W;
+  localparam int unsigned REST_W = WIDTH % MACRO_W;
+  localparam int unsigned LANES = lane_count(REST_W);
+  localparam int unsigned LANE_SHIFT = $clog2(LANES);
+  localparam int unsigned LANE_W = (LANES > 1) ? LANE_SHIFT : 1;
+  localparam int unsigned REST_DEPTH = (DEPTH + LANES - 1) / LANES;
+  localparam int unsigned REST_ROWS = (REST_DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned REST_SEL_W = (REST_ROWS > 1) ? $clog2(REST_ROWS) : 1;
+  localparam int unsigned REST_ADDR_W = (ADDR_W > LANE_SHIFT) ? ADDR_W - LANE_SHIFT : 1;
 
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
@@ -40,7 +71,7 @@ module ask_ram_2p #(
         mem[waddr] <= wdata;
       end
     end
-  end else begin : g_macro
+  end else if (PACKED == 0) begin : g_macro
     logic [COLS*MACRO_W-1:0] wide_wdata;
     logic [COLS*MACRO_W-1:0] wide_rdata[ROWS];
     logic [ROW_SEL_W-1:0] rrow_sel;
@@ -82,6 +113,124 @@ module ask_ram_2p #(
       assign rdata = WIDTH'(wide_rdata[rrow_sel_s1]);
     end else begin : g_single_row
       assign rdata = WIDTH'(wide_rdata[0]);
+    end
+  end else begin : g_packed
+    // WHOLE COLUMNS
+    if (FULL_COLS > 0) begin : g_full
+      logic [FULL_COLS*MACRO_W-1:0] full_rdata[ROWS];
+      logic [ROW_SEL_W-1:0] rrow_sel;
+      logic [ROW_SEL_W-1:0] wrow_sel;
+
+      if (ROWS > 1) begin : g_row_sel
+        assign rrow_sel = ROW_SEL_W'(raddr >> MACRO_A);
+        assign wrow_sel = ROW_SEL_W'(waddr >> MACRO_A);
+      end else begin : g_one_row
+        assign rrow_sel = '0;
+        assign wrow_sel = '0;
+      end
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_row
+        for (genvar c = 0; c < FULL_COLS; c++) begin : g_col
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (ren && (rrow_sel == ROW_SEL_W'(r))),
+              .raddr_in (MACRO_A'(raddr)),
+              .rdata_out(full_rdata[r][c*MACRO_W+:MACRO_W]),
+              .wclk     (clk),
+              .wen_in   (wen && (wrow_sel == ROW_SEL_W'(r))),
+              .waddr_in (MACRO_A'(waddr)),
+              .wdata_in (wdata[c*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}})
+          );
+        end
+      end
+
+      if (ROWS > 1) begin : g_row_mux
+        logic [ROW_SEL_W-1:0] rrow_sel_s1;
+
+        always_ff @(posedge clk) begin
+          if (ren) begin
+            rrow_sel_s1 <= rrow_sel;
+          end
+        end
+
+        assign rdata[FULL_COLS*MACRO_W-1:0] = full_rdata[rrow_sel_s1];
+      end else begin : g_single_row
+        assign rdata[FULL_COLS*MACRO_W-1:0] = full_rdata[0];
+      end
+    end
+
+    // SHARED REMAINDER
+    if (REST_W > 0) begin : g_rest
+      logic [REST_ADDR_W-1:0] rest_raddr;
+      logic [REST_ADDR_W-1:0] rest_waddr;
+      logic [LANE_W-1:0] rlane;
+      logic [LANE_W-1:0] wlane;
+      logic [LANE_W-1:0] rlane_s1;
+      logic [REST_SEL_W-1:0] rrow_sel;
+      logic [REST_SEL_W-1:0] wrow_sel;
+      logic [MACRO_W-1:0] rest_wdata;
+      logic [MACRO_W-1:0] rest_wmask;
+      logic [MACRO_W-1:0] rest_rdata[REST_ROWS];
+      logic [MACRO_W-1:0] rest_row_s1;
+
+      assign rest_raddr = REST_ADDR_W'(raddr >> LANE_SHIFT);
+      assign rest_waddr = REST_ADDR_W'(waddr >> LANE_SHIFT);
+      assign rlane = LANE_W'(raddr) & LANE_W'(LANES - 1);
+      assign wlane = LANE_W'(waddr) & LANE_W'(LANES - 1);
+
+      if (REST_ROWS > 1) begin : g_row_sel
+        assign rrow_sel = REST_SEL_W'(rest_raddr >> MACRO_A);
+        assign wrow_sel = REST_SEL_W'(rest_waddr >> MACRO_A);
+      end else begin : g_one_row
+        assign rrow_sel = '0;
+        assign wrow_sel = '0;
+      end
+
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        assign rest_wdata[lane*REST_W+:REST_W] = wdata[WIDTH-1-:REST_W];
+        assign rest_wmask[lane*REST_W+:REST_W] = {REST_W{wlane == LANE_W'(lane)}};
+      end
+
+      if (LANES * REST_W < MACRO_W) begin : g_spare
+        assign rest_wdata[MACRO_W-1:LANES*REST_W] = '0;
+        assign rest_wmask[MACRO_W-1:LANES*REST_W] = '0;
+      end
+
+      always_ff @(posedge clk) begin
+        if (ren) begin
+          rlane_s1 <= rlane;
+        end
+      end
+
+      for (genvar r = 0; r < REST_ROWS; r++) begin : g_row
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (ren && (rrow_sel == REST_SEL_W'(r))),
+            .raddr_in (MACRO_A'(rest_raddr)),
+            .rdata_out(rest_rdata[r]),
+            .wclk     (clk),
+            .wen_in   (wen && (wrow_sel == REST_SEL_W'(r))),
+            .waddr_in (MACRO_A'(rest_waddr)),
+            .wdata_in (rest_wdata),
+            .wmask_in (rest_wmask)
+        );
+      end
+
+      if (REST_ROWS > 1) begin : g_row_mux
+        logic [REST_SEL_W-1:0] rrow_sel_s1;
+
+        always_ff @(posedge clk) begin
+          if (ren) begin
+            rrow_sel_s1 <= rrow_sel;
+          end
+        end
+
+        assign rest_row_s1 = rest_rdata[rrow_sel_s1];
+      end else begin : g_single_row
+        assign rest_row_s1 = rest_rdata[0];
+      end
+      assign rdata[WIDTH-1-:REST_W] = rest_row_s1[rlane_s1*REST_W+:REST_W];
     end
   end
 
