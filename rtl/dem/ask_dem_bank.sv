@@ -64,11 +64,12 @@ module ask_dem_bank
     logic [DEMAND_W-1:0] total;  // every charge since reset, modulo 2^32
   } history_row_t;
 
-  // Copy for demand reads: the history and the total without the newest charge.
+  // The report reads four entries, so its copy leaves out the fifth.
   typedef struct packed {
-    logic [DEMAND_W-1:0] older;
-    history_row_t history;
-  } charged_row_t;
+    logic [HISTORY-2:0][GRANT_WORDS_W-1:0] words;
+    logic [FRAME_NO_W-1:0] last_frame;
+    logic [DEMAND_W-1:0] total;
+  } report_history_t;
 
   // Report and the charge total up to its send frame.
   typedef struct packed {
@@ -78,7 +79,7 @@ module ask_dem_bank
   } slot_row_t;
 
   localparam int unsigned HISTORY_ROW_W = $bits(history_row_t);
-  localparam int unsigned CHARGED_ROW_W = $bits(charged_row_t);
+  localparam int unsigned REPORT_HISTORY_W = $bits(report_history_t);
   localparam int unsigned SLOT_ROW_W = $bits(slot_row_t);
 
   // PER-ID FLAGS
@@ -140,35 +141,43 @@ module ask_dem_bank
   assign charge_frame_s0 = timer_bank_frame_number + FRAME_NO_W'(2) - FRAME_NO_W'(charge_lead_s0);
 
   // HISTORY RAMS
-  // The charge update, the report and the read each have a copy of their own to read.
+  // The charge update, the report and the read each have a copy of their own to read. Demand
+  // reads also take the total without the newest charge from a RAM beside the read copy.
   logic history_wen;
   logic [ROW_W-1:0] history_waddr;
   history_row_t history_wdata;
-  charged_row_t charged_wdata;
+  report_history_t report_history_wdata;
+  logic [DEMAND_W-1:0] older_wdata;
   history_row_t charge_history_s1;
-  history_row_t report_history_s1;
-  charged_row_t read_charged_s1;
+  report_history_t report_history_s1;
+  history_row_t read_history_s1;
+  logic [DEMAND_W-1:0] read_older_s1;
   logic charge_wen_s3;
   logic [ROW_W-1:0] charge_row_s3;
   history_row_t charge_history_s3;
-  charged_row_t charge_charged_s3;
+  logic [DEMAND_W-1:0] charge_older_s3;
 
   always_comb begin
     history_wen   = charge_wen_s3;
     history_waddr = charge_row_s3;
     history_wdata = charge_history_s3;
-    charged_wdata = charge_charged_s3;
+    older_wdata   = charge_older_s3;
     if (dem_bank_walk_valid) begin
       history_wen   = 1'b1;
       history_waddr = dem_bank_walk_row;
       history_wdata = '0;
-      charged_wdata = '0;
+      older_wdata   = '0;
     end
   end
 
+  assign report_history_wdata.words = history_wdata.words[HISTORY-2:0];
+  assign report_history_wdata.last_frame = history_wdata.last_frame;
+  assign report_history_wdata.total = history_wdata.total;
+
   ask_ram_2p #(
-      .WIDTH(HISTORY_ROW_W),
-      .DEPTH(ALLOCS_PER_PORT)
+      .WIDTH (HISTORY_ROW_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
   ) u_charge_history_ram (
       .clk  (clk),
       .ren  (charge_accept_s0),
@@ -180,8 +189,9 @@ module ask_dem_bank
   );
 
   ask_ram_2p #(
-      .WIDTH(HISTORY_ROW_W),
-      .DEPTH(ALLOCS_PER_PORT)
+      .WIDTH (REPORT_HISTORY_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
   ) u_report_history_ram (
       .clk  (clk),
       .ren  (report_accept_s0),
@@ -189,20 +199,35 @@ module ask_dem_bank
       .rdata(report_history_s1),
       .wen  (history_wen),
       .waddr(history_waddr),
+      .wdata(report_history_wdata)
+  );
+
+  ask_ram_2p #(
+      .WIDTH (HISTORY_ROW_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
+  ) u_read_history_ram (
+      .clk  (clk),
+      .ren  (dem_bank_read_valid),
+      .raddr(dem_bank_read_row),
+      .rdata(read_history_s1),
+      .wen  (history_wen),
+      .waddr(history_waddr),
       .wdata(history_wdata)
   );
 
   ask_ram_2p #(
-      .WIDTH(CHARGED_ROW_W),
-      .DEPTH(ALLOCS_PER_PORT)
-  ) u_charged_ram (
+      .WIDTH (DEMAND_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
+  ) u_read_older_ram (
       .clk  (clk),
       .ren  (dem_bank_read_valid),
       .raddr(dem_bank_read_row),
-      .rdata(read_charged_s1),
+      .rdata(read_older_s1),
       .wen  (history_wen),
       .waddr(history_waddr),
-      .wdata(charged_wdata)
+      .wdata(older_wdata)
   );
 
   // CHARGE STAGE 1
@@ -296,8 +321,7 @@ module ask_dem_bank
     if (charge_valid_s2) begin
       charge_row_s3 <= charge_row_s2;
       charge_history_s3 <= charge_next_s2;
-      charge_charged_s3.history <= charge_next_s2;
-      charge_charged_s3.older <= charge_older_next_s2;
+      charge_older_s3 <= charge_older_next_s2;
     end
   end
 
@@ -338,7 +362,7 @@ module ask_dem_bank
   logic [DEMAND_W-1:0] report_words_s2;
   logic [FRAME_TAG_W-1:0] report_tag_s2;
   logic [FRAME_NO_W-1:0] report_send_frame_s2;
-  history_row_t report_history_s2;
+  report_history_t report_history_s2;
   logic [1:0][SUM_W-1:0] report_pair_s2;  // words 0 and 1, words 2 and 3
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -441,23 +465,10 @@ module ask_dem_bank
   end
 
   // REPORT STAGE 4, LAST WRITE KEPT FOR FORWARDING
-  logic report_valid_s4;
-  logic [ROW_W-1:0] report_row_s4;
-  logic report_slot_s4;
   slot_row_t report_entry_s4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_valid_s4 <= 1'b0;
-    end else begin
-      report_valid_s4 <= report_valid_s3 && !dem_bank_walk_valid;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (report_valid_s3) begin
-      report_row_s4   <= report_row_s3;
-      report_slot_s4  <= report_slot_s3;
       report_entry_s4 <= report_entry_s3;
     end
   end
@@ -486,8 +497,9 @@ module ask_dem_bank
     end
 
     ask_ram_2p #(
-        .WIDTH(SLOT_ROW_W),
-        .DEPTH(ALLOCS_PER_PORT)
+        .WIDTH (SLOT_ROW_W),
+        .DEPTH (ALLOCS_PER_PORT),
+        .PACKED(1)
     ) u_slot_ram (
         .clk  (clk),
         .ren  (dem_bank_read_valid && (read_slot_s0 == 1'(s))),
@@ -542,8 +554,8 @@ module ask_dem_bank
   assign bank_dem_report_words_s1 = read_entry_s1.words;
   assign bank_dem_report_base_s1 = read_entry_s1.base;
   assign bank_dem_report_tag_s1 = read_entry_s1.tag;
-  assign bank_dem_charged_s1 = read_charged_s1.history.total;
-  assign bank_dem_charged_older_s1 = read_charged_s1.older;
+  assign bank_dem_charged_s1 = read_history_s1.total;
+  assign bank_dem_charged_older_s1 = read_older_s1;
 
   // MONITORING ESTIMATE
   logic read_update_s0;
@@ -571,8 +583,8 @@ module ask_dem_bank
       .bank_estimate_read_pass    (dem_bank_read_pass),
       .bank_estimate_read_update  (read_update_s0),
       .bank_estimate_read_row     (dem_bank_read_row),
-      .bank_estimate_last_frame_s1(read_charged_s1.history.last_frame),
-      .bank_estimate_granted_s1   (read_charged_s1.history.words),
+      .bank_estimate_last_frame_s1(read_history_s1.last_frame),
+      .bank_estimate_granted_s1   (read_history_s1.words),
       .estimate_bank_estimate_s1  (bank_dem_estimate_s1)
   );
 

@@ -181,8 +181,9 @@ module ask_dem_estimate
     end
 
     ask_ram_2p #(
-        .WIDTH(USED_ROW_W),
-        .DEPTH(ALLOCS_PER_PORT)
+        .WIDTH (USED_ROW_W),
+        .DEPTH (ALLOCS_PER_PORT),
+        .PACKED(1)
     ) u_used_ram (
         .clk  (clk),
         .ren  (used_ren),
@@ -212,8 +213,9 @@ module ask_dem_estimate
   end
 
   ask_ram_2p #(
-      .WIDTH(GRANT_WORDS_W),
-      .DEPTH(ALLOCS_PER_PORT)
+      .WIDTH (GRANT_WORDS_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
   ) u_step_ram (
       .clk  (clk),
       .ren  (bank_estimate_read_valid),
@@ -305,8 +307,9 @@ module ask_dem_estimate
   end
 
   ask_ram_2p #(
-      .WIDTH(DEMAND_W),
-      .DEPTH(ALLOCS_PER_PORT)
+      .WIDTH (DEMAND_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
   ) u_estimate_ram (
       .clk  (clk),
       .ren  (bank_estimate_read_valid),
