@@ -166,7 +166,7 @@ module ask_ram_2p #(
       logic [REST_ADDR_W-1:0] rest_waddr;
       logic [LANE_W-1:0] rlane;
       logic [LANE_W-1:0] wlane;
-      logic [LANE_W-1:0] rlane_s1;
+      logic [LANES-1:0] rlane_s1;  // one-hot, so each flop selects one lane
       logic [REST_SEL_W-1:0] rrow_sel;
       logic [REST_SEL_W-1:0] wrow_sel;
       logic [MACRO_W-1:0] rest_wdata;
@@ -199,7 +199,7 @@ module ask_ram_2p #(
 
       always_ff @(posedge clk) begin
         if (ren) begin
-          rlane_s1 <= rlane;
+          rlane_s1 <= LANES'(1) << rlane;
         end
       end
 
@@ -230,7 +230,12 @@ module ask_ram_2p #(
       end else begin : g_single_row
         assign rest_row_s1 = rest_rdata[0];
       end
-      assign rdata[WIDTH-1-:REST_W] = rest_row_s1[rlane_s1*REST_W+:REST_W];
+      always_comb begin
+        rdata[WIDTH-1-:REST_W] = '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          rdata[WIDTH-1-:REST_W] |= rest_row_s1[lane*REST_W+:REST_W] & {REST_W{rlane_s1[lane]}};
+        end
+      end
     end
   end
 
