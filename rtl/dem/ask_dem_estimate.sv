@@ -237,7 +237,10 @@ module ask_dem_estimate
   logic [GRANT_WORDS_W-1:0] granted_s1;
   logic [GRANT_WORDS_W-1:0] used_s1;
   logic [GRANT_WORDS_W:0] used_idle_s1;
-  logic [DEMAND_W:0] estimate_grown_s1;
+  logic [GRANT_WORDS_W:0] grown_low_s1;
+  logic [DEMAND_W-GRANT_WORDS_W:0] grown_high_s1;  // upper half plus one
+  logic estimate_full_s1;
+  logic [DEMAND_W-1:0] estimate_grown_s1;
   logic [DEMAND_W-1:0] estimate_next_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,14 +276,24 @@ module ask_dem_estimate
   assign used_s1 = (used_rdata_s1[read_used_slot_s1].stamp == read_used_stamp_s1) ?
       used_rdata_s1[read_used_slot_s1].words : '0;
   assign used_idle_s1 = (GRANT_WORDS_W + 1)'(used_s1) + (GRANT_WORDS_W + 1)'(idle_words_q);
-  assign estimate_grown_s1 = (DEMAND_W + 1)'(estimate_s1) + (DEMAND_W + 1)'(read_step_s1);
+
+  // E grows by the step in two halves, the upper one chosen by the carry of the lower, so the
+  // longest carry chain is that of the step.
+  assign grown_low_s1 = (GRANT_WORDS_W + 1)'(estimate_s1[GRANT_WORDS_W-1:0]) +
+      (GRANT_WORDS_W + 1)'(read_step_s1);
+  assign grown_high_s1 = (DEMAND_W - GRANT_WORDS_W + 1)'(estimate_s1[DEMAND_W-1:GRANT_WORDS_W]) +
+      1'b1;
+  assign estimate_full_s1 = grown_low_s1[GRANT_WORDS_W] && grown_high_s1[DEMAND_W-GRANT_WORDS_W];
+  assign estimate_grown_s1 = grown_low_s1[GRANT_WORDS_W] ?
+      {grown_high_s1[DEMAND_W-GRANT_WORDS_W-1:0], grown_low_s1[GRANT_WORDS_W-1:0]} :
+      {estimate_s1[DEMAND_W-1:GRANT_WORDS_W], grown_low_s1[GRANT_WORDS_W-1:0]};
 
   always_comb begin
     estimate_next_s1 = estimate_s1;
     if (granted_s1 == '0) begin
       estimate_next_s1 = estimate_s1;
     end else if ((used_s1 != '0) && (used_idle_s1 >= (GRANT_WORDS_W + 1)'(granted_s1))) begin
-      estimate_next_s1 = estimate_grown_s1[DEMAND_W] ? '1 : estimate_grown_s1[DEMAND_W-1:0];
+      estimate_next_s1 = estimate_full_s1 ? '1 : estimate_grown_s1;
     end else begin
       estimate_next_s1 = DEMAND_W'(used_s1);
     end

@@ -1468,7 +1468,7 @@ int Bench::run_report_age() {
       // a report every 700 frames keeps the ID fresh, and the charged total passes 2^32 between
       // the report of frame 110,930 and its reads
       {1, 3, false, 38880, {}},
-      // monitoring estimates are not aged
+      // monitoring estimates are not aged, and a full step every frame saturates the estimate
       {2, 0, true, 50, {}},
   };
   for (uint64_t frame = 1030; frame < last_frame; frame += 700) {
@@ -1477,20 +1477,21 @@ int Bench::run_report_age() {
 
   std::vector<std::vector<DemandModel>> model(kPorts, std::vector<DemandModel>(kAllocs));
   for (const AgeId& id : ids) {
+    const uint32_t step = id.monitor ? 0xffff : 7;
     Profile profile;
     profile.enable = true;
     profile.mode = id.monitor ? 1 : 0;
-    profile.monitor_step = 7;
+    profile.monitor_step = step;
     CfgCommand command;
     command.write = true;
     command.table = kTableProfile;
     command.index = static_cast<uint32_t>(512 * id.port + id.alloc);
     command.data = profile.pack();
     DemandModel& entry = model[id.port][id.alloc];
-    command.done = [&entry, id](bool, const Row&, uint64_t) {
+    command.done = [&entry, id, step](bool, const Row&, uint64_t) {
       entry.enable = true;
       entry.monitor = id.monitor;
-      entry.monitor_step = 7;
+      entry.monitor_step = step;
     };
     cfg_queue_.push_back(command);
   }
@@ -1527,6 +1528,7 @@ int Bench::run_report_age() {
   long wrapped_reads = 0;  // aged reports whose charged words are past 2^32
   long fresh_across_wrap = 0;  // fresh reports with demand, read after the total passed 2^32
   long estimate_reads = 0;
+  long estimate_saturated = 0;
   long table_reads = 0;
   std::deque<std::tuple<uint64_t, uint64_t, int>> due;  // cycle, demand, ID
   std::vector<long> mismatches(ids.size(), 0);
@@ -1629,6 +1631,7 @@ int Bench::run_report_age() {
               entry.update_estimate(frame, 0);
               value = entry.estimate;
               estimate_reads++;
+              estimate_saturated += value == 0xffffffffu;
             } else {
               uint64_t words;
               uint64_t since;
@@ -1681,14 +1684,14 @@ int Bench::run_report_age() {
 
   std::printf("report age: %ld reads, %ld fresh with demand (%ld across the wrap of the charged "
               "total), %ld of aged reports (%ld in the frame of the next report, %ld past 2^32 "
-              "charged words), %ld estimates, %ld table reads\n",
+              "charged words), %ld estimates (%ld saturated), %ld table reads\n",
               reads, fresh_reads, fresh_across_wrap, aged_reads, aged_in_arrival_frame,
-              wrapped_reads, estimate_reads, table_reads);
+              wrapped_reads, estimate_reads, estimate_saturated, table_reads);
   for (std::size_t k = 0; k < ids.size(); k++) {
     if (mismatches[k] > 0) std::printf("ID %zu: %ld demands differ\n", k, mismatches[k]);
   }
   check(fresh_reads > 0 && fresh_across_wrap > 0 && aged_reads > 0 && aged_in_arrival_frame > 0 &&
-            wrapped_reads > 0 && estimate_reads > 0 && table_reads == 15,
+            wrapped_reads > 0 && estimate_reads > 0 && estimate_saturated > 0 && table_reads == 15,
         "report age cases covered", 1, 0);
   return finish("unit-mapdem report-age");
 }
