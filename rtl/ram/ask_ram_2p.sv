@@ -172,7 +172,8 @@ module ask_ram_2p #(
       logic [MACRO_W-1:0] rest_wdata;
       logic [MACRO_W-1:0] rest_wmask;
       logic [MACRO_W-1:0] rest_rdata[REST_ROWS];
-      logic [MACRO_W-1:0] rest_row_s1;
+      logic [LANES*REST_W-1:0] rest_row_s1;
+      logic [LANES-1:0][REST_W-1:0] rest_lanes_s1;  // zero but for the lane read
 
       assign rest_raddr = REST_ADDR_W'(raddr >> LANE_SHIFT);
       assign rest_waddr = REST_ADDR_W'(waddr >> LANE_SHIFT);
@@ -190,6 +191,7 @@ module ask_ram_2p #(
       for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
         assign rest_wdata[lane*REST_W+:REST_W] = wdata[WIDTH-1-:REST_W];
         assign rest_wmask[lane*REST_W+:REST_W] = {REST_W{wlane == LANE_W'(lane)}};
+        assign rest_lanes_s1[lane] = rest_row_s1[lane*REST_W+:REST_W] & {REST_W{rlane_s1[lane]}};
       end
 
       if (LANES * REST_W < MACRO_W) begin : g_spare
@@ -226,14 +228,14 @@ module ask_ram_2p #(
           end
         end
 
-        assign rest_row_s1 = rest_rdata[rrow_sel_s1];
+        assign rest_row_s1 = rest_rdata[rrow_sel_s1][LANES*REST_W-1:0];
       end else begin : g_single_row
-        assign rest_row_s1 = rest_rdata[0];
+        assign rest_row_s1 = rest_rdata[0][LANES*REST_W-1:0];
       end
       always_comb begin
         rdata[WIDTH-1-:REST_W] = '0;
         for (int lane = 0; lane < LANES; lane++) begin
-          rdata[WIDTH-1-:REST_W] |= rest_row_s1[lane*REST_W+:REST_W] & {REST_W{rlane_s1[lane]}};
+          rdata[WIDTH-1-:REST_W] |= rest_lanes_s1[lane];
         end
       end
     end
