@@ -26,7 +26,6 @@ module ask_dem
 );
 
   localparam int unsigned ROW_W = (ALLOCS_PER_PORT > 1) ? $clog2(ALLOCS_PER_PORT) : 1;
-  localparam int unsigned PORT_SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // Reads wait two cycles after frame start. A report pulsed at frame start is then still
   // in flight, and the bank forwards it.
@@ -186,7 +185,7 @@ module ask_dem
   logic read_valid_s1;
   logic read_table_s1;
   logic read_live_s1;
-  logic [PORT_SEL_W-1:0] read_port_s1;
+  logic [NUM_PORTS-1:0] read_bank_s1;  // one-hot, so each flop selects one bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,7 +200,7 @@ module ask_dem
   always_ff @(posedge clk) begin
     if (read_valid_s0) begin
       read_live_s1 <= read_live_s0;
-      read_port_s1 <= PORT_SEL_W'(read_port_s0);
+      read_bank_s1 <= NUM_PORTS'(1) << read_port_s0;
     end
   end
 
@@ -221,33 +220,71 @@ module ask_dem
   logic [DEMAND_W-1:0] demand_s1;
 
   always_comb begin
-    report_words_s1 = bank_report_words_s1[0];
-    report_base_s1 = bank_report_base_s1[0];
-    report_tag_s1 = bank_report_tag_s1[0];
-    charged_s1 = bank_charged_ahead_s1[0] ? bank_charged_older_s1[0] : bank_charged_s1[0];
-    monitor_s1 = bank_monitor_s1[0];
-    fresh_s1 = bank_fresh_s1[0];
-    estimate_s1 = bank_estimate_s1[0];
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      if (32'(read_port_s1) == p) begin
-        report_words_s1 = bank_report_words_s1[p];
-        report_base_s1 = bank_report_base_s1[p];
-        report_tag_s1 = bank_report_tag_s1[p];
-        charged_s1 = bank_charged_ahead_s1[p] ? bank_charged_older_s1[p] : bank_charged_s1[p];
-        monitor_s1 = bank_monitor_s1[p];
-        fresh_s1 = bank_fresh_s1[p];
-        estimate_s1 = bank_estimate_s1[p];
-      end
+    report_words_s1 = '0;
+    report_base_s1 = '0;
+    report_tag_s1 = '0;
+    charged_s1 = '0;
+    monitor_s1 = 1'b0;
+    fresh_s1 = 1'b0;
+    estimate_s1 = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      report_words_s1 |= bank_report_words_s1[p] & {DEMAND_W{read_bank_s1[p]}};
+      report_base_s1 |= bank_report_base_s1[p] & {DEMAND_W{read_bank_s1[p]}};
+      report_tag_s1 |= bank_report_tag_s1[p] & {FRAME_TAG_W{read_bank_s1[p]}};
+      charged_s1 |= (bank_charged_ahead_s1[p] ? bank_charged_older_s1[p] : bank_charged_s1[p]) &
+          {DEMAND_W{read_bank_s1[p]}};
+      monitor_s1 |= bank_monitor_s1[p] && read_bank_s1[p];
+      fresh_s1 |= bank_fresh_s1[p] && read_bank_s1[p];
+      estimate_s1 |= bank_estimate_s1[p] & {DEMAND_W{read_bank_s1[p]}};
     end
   end
 
-  // R - S is the exact sum R + B - C, less 2^32 when C - B wraps. The compare of S with R then
-  // reads the top bits of that sum and a compare of C with B beside it, not a second carry
-  // chain behind the subtraction.
-  assign since_report_s1 = charged_s1 - report_base_s1;
-  assign left_wide_s1 = (DEMAND_W + 2)'(report_words_s1) + (DEMAND_W + 2)'(report_base_s1) -
-      (DEMAND_W + 2)'(charged_s1);
-  assign charged_wrapped_s1 = charged_s1 < report_base_s1;
+  // SPLIT SUMS
+  // R - S is the exact sum R + B - C, less 2^32 when C - B wraps, so the compare of S with R
+  // reads the top bits of that sum and the carry of C - B. Both sums are cut at bit 16 with a
+  // carry select. Synthesis builds ripple adders wherever the clock allows, and the margin left
+  // by a 34-bit chain here moved by more than 100 ps between runs.
+  localparam int unsigned LOW_W = DEMAND_W / 2;
+  localparam int unsigned WIDE_W = DEMAND_W + 2;
+
+  logic [WIDE_W-1:0] words_wide_s1;
+  logic [WIDE_W-1:0] base_wide_s1;
+  logic [WIDE_W-1:0] charged_inverse_s1;
+  logic [WIDE_W-1:0] left_bits_s1;  // R + B - C in two operands and a carry in
+  logic [WIDE_W-1:0] left_carries_s1;
+  logic [LOW_W:0] left_low_s1;
+  logic [1:0][WIDE_W-LOW_W-1:0] left_high_s1;  // without and with the carry from below
+  logic [LOW_W:0] since_low_s1;
+  logic [1:0][DEMAND_W-LOW_W:0] since_high_s1;
+  logic [DEMAND_W-LOW_W:0] since_high_pick_s1;
+
+  assign words_wide_s1 = WIDE_W'(report_words_s1);
+  assign base_wide_s1 = WIDE_W'(report_base_s1);
+  assign charged_inverse_s1 = ~WIDE_W'(charged_s1);
+  assign left_bits_s1 = words_wide_s1 ^ base_wide_s1 ^ charged_inverse_s1;
+  assign left_carries_s1 = {
+    (words_wide_s1[WIDE_W-2:0] & base_wide_s1[WIDE_W-2:0]) |
+        (words_wide_s1[WIDE_W-2:0] & charged_inverse_s1[WIDE_W-2:0]) |
+        (base_wide_s1[WIDE_W-2:0] & charged_inverse_s1[WIDE_W-2:0]),
+    1'b1
+  };
+
+  assign left_low_s1 = (LOW_W + 1)'(left_bits_s1[LOW_W-1:0]) +
+      (LOW_W + 1)'(left_carries_s1[LOW_W-1:0]);
+  assign left_high_s1[0] = left_bits_s1[WIDE_W-1:LOW_W] + left_carries_s1[WIDE_W-1:LOW_W];
+  assign left_high_s1[1] = left_bits_s1[WIDE_W-1:LOW_W] + left_carries_s1[WIDE_W-1:LOW_W] + 1'b1;
+  assign left_wide_s1 = {left_high_s1[left_low_s1[LOW_W]], left_low_s1[LOW_W-1:0]};
+
+  assign since_low_s1 = (LOW_W + 1)'(charged_s1[LOW_W-1:0]) +
+      {1'b0, ~report_base_s1[LOW_W-1:0]} + 1'b1;
+  assign since_high_s1[0] = (DEMAND_W - LOW_W + 1)'(charged_s1[DEMAND_W-1:LOW_W]) +
+      {1'b0, ~report_base_s1[DEMAND_W-1:LOW_W]};
+  assign since_high_s1[1] = (DEMAND_W - LOW_W + 1)'(charged_s1[DEMAND_W-1:LOW_W]) +
+      {1'b0, ~report_base_s1[DEMAND_W-1:LOW_W]} + 1'b1;
+  assign since_high_pick_s1 = since_high_s1[since_low_s1[LOW_W]];
+
+  assign since_report_s1 = {since_high_pick_s1[DEMAND_W-LOW_W-1:0], since_low_s1[LOW_W-1:0]};
+  assign charged_wrapped_s1 = !since_high_pick_s1[DEMAND_W-LOW_W];
   assign report_covers_s1 = !left_wide_s1[DEMAND_W+1] &&
       (left_wide_s1[DEMAND_W] || !charged_wrapped_s1);
   assign left_s1 = left_wide_s1[DEMAND_W-1:0];
