@@ -36,7 +36,9 @@ module ask_ram_2p #(
 
   // PACKED SHAPE
   // Whole columns hold the low bits. The remaining REST_W bits of LANES consecutive rows share
-  // one macro row and are written through the macro's mask.
+  // one macro row and are written through the macro's mask. A packed RAM reads zero in the cycle
+  // after no read, so its rows and lanes are picked by one-hot flops alone, and RAMs read one at
+  // a time can be merged with an OR.
   function automatic int unsigned lane_count(input int unsigned rest_width);
     int unsigned lanes = 1;
     for (int doubling = 0; doubling < 6; doubling++) begin
@@ -60,9 +62,15 @@ module ask_ram_2p #(
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
-    always_ff @(posedge clk) begin
-      if (ren) begin
-        rdata <= mem[raddr];
+    if (PACKED == 0) begin : g_hold
+      always_ff @(posedge clk) begin
+        if (ren) begin
+          rdata <= mem[raddr];
+        end
+      end
+    end else begin : g_clear
+      always_ff @(posedge clk) begin
+        rdata <= ren ? mem[raddr] : '0;
       end
     end
 
@@ -120,6 +128,8 @@ module ask_ram_2p #(
       logic [FULL_COLS*MACRO_W-1:0] full_rdata[ROWS];
       logic [ROW_SEL_W-1:0] rrow_sel;
       logic [ROW_SEL_W-1:0] wrow_sel;
+      logic [ROWS-1:0] rrow_hot_s1;  // one-hot row read, zero after no read
+      logic [ROWS-1:0][FULL_COLS*MACRO_W-1:0] full_rows_s1;  // zero but for the row read
 
       if (ROWS > 1) begin : g_row_sel
         assign rrow_sel = ROW_SEL_W'(raddr >> MACRO_A);
@@ -127,6 +137,10 @@ module ask_ram_2p #(
       end else begin : g_one_row
         assign rrow_sel = '0;
         assign wrow_sel = '0;
+      end
+
+      always_ff @(posedge clk) begin
+        rrow_hot_s1 <= ren ? ROWS'(1) << rrow_sel : '0;
       end
 
       for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -143,20 +157,15 @@ module ask_ram_2p #(
               .wmask_in ({MACRO_W{1'b1}})
           );
         end
+
+        assign full_rows_s1[r] = full_rdata[r] & {(FULL_COLS * MACRO_W) {rrow_hot_s1[r]}};
       end
 
-      if (ROWS > 1) begin : g_row_mux
-        logic [ROW_SEL_W-1:0] rrow_sel_s1;
-
-        always_ff @(posedge clk) begin
-          if (ren) begin
-            rrow_sel_s1 <= rrow_sel;
-          end
+      always_comb begin
+        rdata[FULL_COLS*MACRO_W-1:0] = '0;
+        for (int r = 0; r < ROWS; r++) begin
+          rdata[FULL_COLS*MACRO_W-1:0] |= full_rows_s1[r];
         end
-
-        assign rdata[FULL_COLS*MACRO_W-1:0] = full_rdata[rrow_sel_s1];
-      end else begin : g_single_row
-        assign rdata[FULL_COLS*MACRO_W-1:0] = full_rdata[0];
       end
     end
 
@@ -166,14 +175,13 @@ module ask_ram_2p #(
       logic [REST_ADDR_W-1:0] rest_waddr;
       logic [LANE_W-1:0] rlane;
       logic [LANE_W-1:0] wlane;
-      logic [LANES-1:0] rlane_s1;  // one-hot, so each flop selects one lane
       logic [REST_SEL_W-1:0] rrow_sel;
       logic [REST_SEL_W-1:0] wrow_sel;
       logic [MACRO_W-1:0] rest_wdata;
       logic [MACRO_W-1:0] rest_wmask;
       logic [MACRO_W-1:0] rest_rdata[REST_ROWS];
-      logic [LANES*REST_W-1:0] rest_row_s1;
-      logic [LANES-1:0][REST_W-1:0] rest_lanes_s1;  // zero but for the lane read
+      logic [REST_ROWS*LANES-1:0] rlane_hot_s1;  // one-hot row and lane read, zero after no read
+      logic [REST_ROWS*LANES-1:0][REST_W-1:0] rest_lanes_s1;  // zero but for the lane read
 
       assign rest_raddr = REST_ADDR_W'(raddr >> LANE_SHIFT);
       assign rest_waddr = REST_ADDR_W'(waddr >> LANE_SHIFT);
@@ -191,7 +199,6 @@ module ask_ram_2p #(
       for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
         assign rest_wdata[lane*REST_W+:REST_W] = wdata[WIDTH-1-:REST_W];
         assign rest_wmask[lane*REST_W+:REST_W] = {REST_W{wlane == LANE_W'(lane)}};
-        assign rest_lanes_s1[lane] = rest_row_s1[lane*REST_W+:REST_W] & {REST_W{rlane_s1[lane]}};
       end
 
       if (LANES * REST_W < MACRO_W) begin : g_spare
@@ -200,9 +207,7 @@ module ask_ram_2p #(
       end
 
       always_ff @(posedge clk) begin
-        if (ren) begin
-          rlane_s1 <= LANES'(1) << rlane;
-        end
+        rlane_hot_s1 <= ren ? (REST_ROWS * LANES)'(1) << (32'(rrow_sel) * LANES + 32'(rlane)) : '0;
       end
 
       for (genvar r = 0; r < REST_ROWS; r++) begin : g_row
@@ -217,25 +222,17 @@ module ask_ram_2p #(
             .wdata_in (rest_wdata),
             .wmask_in (rest_wmask)
         );
-      end
 
-      if (REST_ROWS > 1) begin : g_row_mux
-        logic [REST_SEL_W-1:0] rrow_sel_s1;
-
-        always_ff @(posedge clk) begin
-          if (ren) begin
-            rrow_sel_s1 <= rrow_sel;
-          end
+        for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_out
+          assign rest_lanes_s1[r*LANES+lane] = rest_rdata[r][lane*REST_W+:REST_W] &
+              {REST_W{rlane_hot_s1[r*LANES+lane]}};
         end
-
-        assign rest_row_s1 = rest_rdata[rrow_sel_s1][LANES*REST_W-1:0];
-      end else begin : g_single_row
-        assign rest_row_s1 = rest_rdata[0][LANES*REST_W-1:0];
       end
+
       always_comb begin
         rdata[WIDTH-1-:REST_W] = '0;
-        for (int lane = 0; lane < LANES; lane++) begin
-          rdata[WIDTH-1-:REST_W] |= rest_lanes_s1[lane];
+        for (int hot = 0; hot < REST_ROWS * LANES; hot++) begin
+          rdata[WIDTH-1-:REST_W] |= rest_lanes_s1[hot];
         end
       end
     end
