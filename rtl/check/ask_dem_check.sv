@@ -189,7 +189,7 @@ bind ask_dem ask_dem_check #(
     .estimate_granted_s1(g_bank[0].u_bank.u_estimate.granted_s1),
     .estimate_used_s1(g_bank[0].u_bank.u_estimate.used_s1),
     .estimate_used_idle_s1(g_bank[0].u_bank.u_estimate.used_idle_s1),
-    .report_forwarded_s1(|g_bank[0].u_bank.read_pick_s1[3:2]),
+    .report_forwarded_s1(|g_bank[0].u_bank.read_forward_s1),
     .read_valid_s1(read_valid_s1),
     .read_live_s1(read_live_s1),
     .monitor_s1(monitor_s1),

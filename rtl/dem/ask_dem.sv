@@ -130,7 +130,7 @@ module ask_dem
   logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_report_base_s1;
   logic [NUM_PORTS-1:0][FRAME_TAG_W-1:0] bank_report_tag_s1;
   logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_charged_s1;
-  logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_charged_older_s1;
+  logic [NUM_PORTS-1:0][GRANT_WORDS_W-1:0] bank_charged_newest_s1;
   logic [NUM_PORTS-1:0] bank_charged_ahead_s1;
   logic [NUM_PORTS-1:0] bank_monitor_s1;
   logic [NUM_PORTS-1:0] bank_fresh_s1;
@@ -173,7 +173,7 @@ module ask_dem
         .bank_dem_report_base_s1      (bank_report_base_s1[p]),
         .bank_dem_report_tag_s1       (bank_report_tag_s1[p]),
         .bank_dem_charged_s1          (bank_charged_s1[p]),
-        .bank_dem_charged_older_s1    (bank_charged_older_s1[p]),
+        .bank_dem_charged_newest_s1   (bank_charged_newest_s1[p]),
         .bank_dem_charged_ahead_s1    (bank_charged_ahead_s1[p]),
         .bank_dem_monitor_s1          (bank_monitor_s1[p]),
         .bank_dem_fresh_s1            (bank_fresh_s1[p]),
@@ -205,16 +205,18 @@ module ask_dem
   end
 
   // READ STAGE 1, DEMAND
+  // A bank's RAM data and report entry are zero in a cycle after it was not read, so the banks
+  // are merged with an OR, and only the flags from flops are picked by bank.
   logic [DEMAND_W-1:0] report_words_s1;
   logic [DEMAND_W-1:0] report_base_s1;
   logic [FRAME_TAG_W-1:0] report_tag_s1;
   logic [DEMAND_W-1:0] charged_s1;
+  logic [GRANT_WORDS_W-1:0] ahead_words_s1;  // charge for frame N + 2 already in C
   logic monitor_s1;
   logic fresh_s1;
   logic [DEMAND_W-1:0] estimate_s1;
   logic [DEMAND_W-1:0] since_report_s1;
-  logic [DEMAND_W+1:0] left_wide_s1;
-  logic charged_wrapped_s1;
+  logic [DEMAND_W+2:0] left_wide_s1;
   logic report_covers_s1;  // S <= R
   logic [DEMAND_W-1:0] left_s1;
   logic [DEMAND_W-1:0] demand_s1;
@@ -224,70 +226,92 @@ module ask_dem
     report_base_s1 = '0;
     report_tag_s1 = '0;
     charged_s1 = '0;
+    ahead_words_s1 = '0;
     monitor_s1 = 1'b0;
     fresh_s1 = 1'b0;
     estimate_s1 = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      report_words_s1 |= bank_report_words_s1[p] & {DEMAND_W{read_bank_s1[p]}};
-      report_base_s1 |= bank_report_base_s1[p] & {DEMAND_W{read_bank_s1[p]}};
-      report_tag_s1 |= bank_report_tag_s1[p] & {FRAME_TAG_W{read_bank_s1[p]}};
-      charged_s1 |= (bank_charged_ahead_s1[p] ? bank_charged_older_s1[p] : bank_charged_s1[p]) &
-          {DEMAND_W{read_bank_s1[p]}};
+      report_words_s1 |= bank_report_words_s1[p];
+      report_base_s1 |= bank_report_base_s1[p];
+      report_tag_s1 |= bank_report_tag_s1[p];
+      charged_s1 |= bank_charged_s1[p];
+      ahead_words_s1 |= bank_charged_newest_s1[p] & {GRANT_WORDS_W{bank_charged_ahead_s1[p]}};
       monitor_s1 |= bank_monitor_s1[p] && read_bank_s1[p];
       fresh_s1 |= bank_fresh_s1[p] && read_bank_s1[p];
-      estimate_s1 |= bank_estimate_s1[p] & {DEMAND_W{read_bank_s1[p]}};
+      estimate_s1 |= bank_estimate_s1[p];
     end
   end
 
   // SPLIT SUMS
-  // R - S is the exact sum R + B - C, less 2^32 when C - B wraps, so the compare of S with R
-  // reads the top bits of that sum and the carry of C - B. Both sums are cut at bit 16 with a
-  // carry select. Synthesis builds ripple adders wherever the clock allows, and the margin left
-  // by a 34-bit chain here moved by more than 100 ps between runs.
+  // With A the charge for frame N + 2 that C already holds, S = C - A - B modulo 2^32, and R - S
+  // is the exact sum R + B + A - C, less 2^32 when C - A - B is negative. S of a fresh report is
+  // far below 2^32, so that difference wraps at most once. The compare of S with R then reads
+  // the top bits of both sums, with no carry chain behind another. Each sum is reduced to
+  // two operands and finished with a carry select at bit 16. Synthesis builds ripple adders
+  // wherever the clock allows, and the margin left by a 34-bit chain here moved by more than
+  // 100 ps between runs.
   localparam int unsigned LOW_W = DEMAND_W / 2;
-  localparam int unsigned WIDE_W = DEMAND_W + 2;
+  localparam int unsigned WIDE_W = DEMAND_W + 3;
+  localparam int unsigned HIGH_W = WIDE_W - LOW_W;
+
+  function automatic logic [WIDE_W-1:0] carries_of(input logic [WIDE_W-2:0] first,
+                                                   input logic [WIDE_W-2:0] second,
+                                                   input logic [WIDE_W-2:0] third);
+    return {(first & second) | (first & third) | (second & third), 1'b0};
+  endfunction
 
   logic [WIDE_W-1:0] words_wide_s1;
   logic [WIDE_W-1:0] base_wide_s1;
-  logic [WIDE_W-1:0] charged_inverse_s1;
-  logic [WIDE_W-1:0] left_bits_s1;  // R + B - C in two operands and a carry in
+  logic [WIDE_W-1:0] ahead_wide_s1;
+  logic [WIDE_W-1:0] charged_wide_s1;
+  logic [WIDE_W-1:0] left_bits_s1;  // R + B + A
   logic [WIDE_W-1:0] left_carries_s1;
+  logic [WIDE_W-1:0] left_sum_s1;  // R + B + A - C in two operands, the one in bit 0
+  logic [WIDE_W-1:0] left_sum_carries_s1;
+  logic [WIDE_W-1:0] since_bits_s1;  // C - A - B in two operands and a carry in
+  logic [WIDE_W-1:0] since_carries_s1;
   logic [LOW_W:0] left_low_s1;
-  logic [1:0][WIDE_W-LOW_W-1:0] left_high_s1;  // without and with the carry from below
+  logic [1:0][HIGH_W-1:0] left_high_s1;  // without and with the carry from below
   logic [LOW_W:0] since_low_s1;
-  logic [1:0][DEMAND_W-LOW_W:0] since_high_s1;
-  logic [DEMAND_W-LOW_W:0] since_high_pick_s1;
+  logic [1:0][HIGH_W-1:0] since_high_s1;
+  logic [WIDE_W-1:0] since_wide_s1;
 
   assign words_wide_s1 = WIDE_W'(report_words_s1);
   assign base_wide_s1 = WIDE_W'(report_base_s1);
-  assign charged_inverse_s1 = ~WIDE_W'(charged_s1);
-  assign left_bits_s1 = words_wide_s1 ^ base_wide_s1 ^ charged_inverse_s1;
-  assign left_carries_s1 = {
-    (words_wide_s1[WIDE_W-2:0] & base_wide_s1[WIDE_W-2:0]) |
-        (words_wide_s1[WIDE_W-2:0] & charged_inverse_s1[WIDE_W-2:0]) |
-        (base_wide_s1[WIDE_W-2:0] & charged_inverse_s1[WIDE_W-2:0]),
-    1'b1
-  };
+  assign ahead_wide_s1 = WIDE_W'(ahead_words_s1);
+  assign charged_wide_s1 = WIDE_W'(charged_s1);
 
-  assign left_low_s1 = (LOW_W + 1)'(left_bits_s1[LOW_W-1:0]) +
-      (LOW_W + 1)'(left_carries_s1[LOW_W-1:0]);
-  assign left_high_s1[0] = left_bits_s1[WIDE_W-1:LOW_W] + left_carries_s1[WIDE_W-1:LOW_W];
-  assign left_high_s1[1] = left_bits_s1[WIDE_W-1:LOW_W] + left_carries_s1[WIDE_W-1:LOW_W] + 1'b1;
+  assign left_bits_s1 = words_wide_s1 ^ base_wide_s1 ^ ahead_wide_s1;
+  assign left_carries_s1 = carries_of(
+      words_wide_s1[WIDE_W-2:0], base_wide_s1[WIDE_W-2:0], ahead_wide_s1[WIDE_W-2:0]
+  );
+  assign left_sum_s1 = left_bits_s1 ^ left_carries_s1 ^ ~charged_wide_s1;
+  assign left_sum_carries_s1 = carries_of(
+      left_bits_s1[WIDE_W-2:0], left_carries_s1[WIDE_W-2:0], ~charged_wide_s1[WIDE_W-2:0]
+  ) | WIDE_W'(1);
+
+  assign left_low_s1 = (LOW_W + 1)'(left_sum_s1[LOW_W-1:0]) +
+      (LOW_W + 1)'(left_sum_carries_s1[LOW_W-1:0]);
+  assign left_high_s1[0] = left_sum_s1[WIDE_W-1:LOW_W] + left_sum_carries_s1[WIDE_W-1:LOW_W];
+  assign left_high_s1[1] = left_sum_s1[WIDE_W-1:LOW_W] + left_sum_carries_s1[WIDE_W-1:LOW_W] + 1'b1;
   assign left_wide_s1 = {left_high_s1[left_low_s1[LOW_W]], left_low_s1[LOW_W-1:0]};
 
-  assign since_low_s1 = (LOW_W + 1)'(charged_s1[LOW_W-1:0]) +
-      {1'b0, ~report_base_s1[LOW_W-1:0]} + 1'b1;
-  assign since_high_s1[0] = (DEMAND_W - LOW_W + 1)'(charged_s1[DEMAND_W-1:LOW_W]) +
-      {1'b0, ~report_base_s1[DEMAND_W-1:LOW_W]};
-  assign since_high_s1[1] = (DEMAND_W - LOW_W + 1)'(charged_s1[DEMAND_W-1:LOW_W]) +
-      {1'b0, ~report_base_s1[DEMAND_W-1:LOW_W]} + 1'b1;
-  assign since_high_pick_s1 = since_high_s1[since_low_s1[LOW_W]];
+  assign since_bits_s1 = charged_wide_s1 ^ ~ahead_wide_s1 ^ ~base_wide_s1;
+  assign since_carries_s1 = carries_of(
+      charged_wide_s1[WIDE_W-2:0], ~ahead_wide_s1[WIDE_W-2:0], ~base_wide_s1[WIDE_W-2:0]
+  ) | WIDE_W'(1);
 
-  assign since_report_s1 = {since_high_pick_s1[DEMAND_W-LOW_W-1:0], since_low_s1[LOW_W-1:0]};
-  assign charged_wrapped_s1 = !since_high_pick_s1[DEMAND_W-LOW_W];
-  assign report_covers_s1 = !left_wide_s1[DEMAND_W+1] &&
-      (left_wide_s1[DEMAND_W] || !charged_wrapped_s1);
+  assign since_low_s1 = (LOW_W + 1)'(since_bits_s1[LOW_W-1:0]) +
+      (LOW_W + 1)'(since_carries_s1[LOW_W-1:0]) + 1'b1;
+  assign since_high_s1[0] = since_bits_s1[WIDE_W-1:LOW_W] + since_carries_s1[WIDE_W-1:LOW_W];
+  assign since_high_s1[1] = since_bits_s1[WIDE_W-1:LOW_W] + since_carries_s1[WIDE_W-1:LOW_W] + 1'b1;
+  assign since_wide_s1 = {since_high_s1[since_low_s1[LOW_W]], since_low_s1[LOW_W-1:0]};
+
+  assign since_report_s1 = since_wide_s1[DEMAND_W-1:0];
   assign left_s1 = left_wide_s1[DEMAND_W-1:0];
+
+  assign report_covers_s1 = !left_wide_s1[WIDE_W-1] &&
+      (!since_wide_s1[WIDE_W-1] || (|left_wide_s1[DEMAND_W+1:DEMAND_W]));
 
   // The qualifiers come from flops, so the compare of S with R stays the only late select.
   logic estimate_pick_s1;

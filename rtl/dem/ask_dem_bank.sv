@@ -43,7 +43,7 @@ module ask_dem_bank
     output logic [DEMAND_W-1:0] bank_dem_report_base_s1,
     output logic [FRAME_TAG_W-1:0] bank_dem_report_tag_s1,
     output logic [DEMAND_W-1:0] bank_dem_charged_s1,
-    output logic [DEMAND_W-1:0] bank_dem_charged_older_s1,
+    output logic [GRANT_WORDS_W-1:0] bank_dem_charged_newest_s1,
     output logic bank_dem_charged_ahead_s1,
     output logic bank_dem_monitor_s1,
     output logic bank_dem_fresh_s1,  // the report read has not aged out
@@ -141,32 +141,26 @@ module ask_dem_bank
   assign charge_frame_s0 = timer_bank_frame_number + FRAME_NO_W'(2) - FRAME_NO_W'(charge_lead_s0);
 
   // HISTORY RAMS
-  // The charge update, the report and the read each have a copy of their own to read. Demand
-  // reads also take the total without the newest charge from a RAM beside the read copy.
+  // The charge update, the report and the read each have a copy of their own to read.
   logic history_wen;
   logic [ROW_W-1:0] history_waddr;
   history_row_t history_wdata;
   report_history_t report_history_wdata;
-  logic [DEMAND_W-1:0] older_wdata;
   history_row_t charge_history_s1;
   report_history_t report_history_s1;
   history_row_t read_history_s1;
-  logic [DEMAND_W-1:0] read_older_s1;
   logic charge_wen_s3;
   logic [ROW_W-1:0] charge_row_s3;
   history_row_t charge_history_s3;
-  logic [DEMAND_W-1:0] charge_older_s3;
 
   always_comb begin
     history_wen   = charge_wen_s3;
     history_waddr = charge_row_s3;
     history_wdata = charge_history_s3;
-    older_wdata   = charge_older_s3;
     if (dem_bank_walk_valid) begin
       history_wen   = 1'b1;
       history_waddr = dem_bank_walk_row;
       history_wdata = '0;
-      older_wdata   = '0;
     end
   end
 
@@ -214,20 +208,6 @@ module ask_dem_bank
       .wen  (history_wen),
       .waddr(history_waddr),
       .wdata(history_wdata)
-  );
-
-  ask_ram_2p #(
-      .WIDTH (DEMAND_W),
-      .DEPTH (ALLOCS_PER_PORT),
-      .PACKED(1)
-  ) u_read_older_ram (
-      .clk  (clk),
-      .ren  (dem_bank_read_valid),
-      .raddr(dem_bank_read_row),
-      .rdata(read_older_s1),
-      .wen  (history_wen),
-      .waddr(history_waddr),
-      .wdata(older_wdata)
   );
 
   // CHARGE STAGE 1
@@ -280,7 +260,6 @@ module ask_dem_bank
   // CHARGE STAGE 2, SHIFT THE HISTORY
   logic [FRAME_NO_W-1:0] charge_step_s2;
   history_row_t charge_next_s2;
-  logic [DEMAND_W-1:0] charge_older_next_s2;
 
   assign charge_step_s2 = charge_frame_s2 - charge_history_s2.last_frame;
 
@@ -289,13 +268,11 @@ module ask_dem_bank
     charge_next_s2.last_frame = charge_frame_s2;
     charge_next_s2.words = '0;
     charge_next_s2.words[0] = charge_words_s2;
-    charge_older_next_s2 = charge_history_s2.total;
     case (charge_step_s2)
       FRAME_NO_W'(0): begin
         // A second charge for one map frame adds to it.
         charge_next_s2.words = charge_history_s2.words;
         charge_next_s2.words[0] = charge_history_s2.words[0] + charge_words_s2;
-        charge_older_next_s2 = charge_history_s2.total - DEMAND_W'(charge_history_s2.words[0]);
       end
       FRAME_NO_W'(1): charge_next_s2.words[4:1] = charge_history_s2.words[3:0];
       FRAME_NO_W'(2): charge_next_s2.words[4:2] = charge_history_s2.words[2:0];
@@ -321,7 +298,6 @@ module ask_dem_bank
     if (charge_valid_s2) begin
       charge_row_s3 <= charge_row_s2;
       charge_history_s3 <= charge_next_s2;
-      charge_older_s3 <= charge_older_next_s2;
     end
   end
 
@@ -480,6 +456,24 @@ module ask_dem_bank
   assign read_slot_s0 = arrived_q[dem_bank_read_row] ? !current_slot_q[dem_bank_read_row] :
       current_slot_q[dem_bank_read_row];
 
+  // DEMAND READ STAGE 0, SOURCE OF THE REPORT ENTRY
+  // A report written in the read cycle or the one after is taken from its stage registers. The
+  // match is made here against stages 2 and 3, so that stage 1 only selects among flops and RAM.
+  logic read_fresh_s0;
+  logic read_match_s2;
+  logic read_match_s3;
+  logic read_from_slot_s0;
+
+  assign read_fresh_s0 = arrived_q[dem_bank_read_row] ? prior_fresh_q[dem_bank_read_row] :
+      fresh_q[dem_bank_read_row];
+
+  assign read_match_s2 = report_valid_s2 && (report_row_s2 == dem_bank_read_row) &&
+      (report_slot_s2 == read_slot_s0);
+  assign read_match_s3 = report_valid_s3 && !dem_bank_walk_valid &&
+      (report_row_s3 == dem_bank_read_row) && (report_slot_s3 == read_slot_s0);
+
+  assign read_from_slot_s0 = !read_match_s2 && !read_match_s3;
+
   for (genvar s = 0; s < 2; s++) begin : g_slot
     logic slot_wen;
     logic [ROW_W-1:0] slot_waddr;
@@ -502,7 +496,7 @@ module ask_dem_bank
         .PACKED(1)
     ) u_slot_ram (
         .clk  (clk),
-        .ren  (dem_bank_read_valid && (read_slot_s0 == 1'(s))),
+        .ren  (dem_bank_read_valid && read_from_slot_s0 && (read_slot_s0 == 1'(s))),
         .raddr(dem_bank_read_row),
         .rdata(slot_rdata_s1[s]),
         .wen  (slot_wen),
@@ -511,51 +505,38 @@ module ask_dem_bank
     );
   end
 
-  // DEMAND READ STAGE 0, SOURCE OF THE REPORT ENTRY
-  // A report written in the read cycle or the one after is taken from its stage registers. The
-  // match is made here against stages 2 and 3, so that stage 1 only selects among flops and RAM.
-  logic read_fresh_s0;
-  logic read_match_s2;
-  logic read_match_s3;
-  logic read_from_slot_s0;
-
-  assign read_fresh_s0 = arrived_q[dem_bank_read_row] ? prior_fresh_q[dem_bank_read_row] :
-      fresh_q[dem_bank_read_row];
-
-  assign read_match_s2 = report_valid_s2 && (report_row_s2 == dem_bank_read_row) &&
-      (report_slot_s2 == read_slot_s0);
-  assign read_match_s3 = report_valid_s3 && !dem_bank_walk_valid &&
-      (report_row_s3 == dem_bank_read_row) && (report_slot_s3 == read_slot_s0);
-
-  assign read_from_slot_s0 = !read_match_s2 && !read_match_s3;
-
   // DEMAND READ STAGE 1
   // The age of the report read comes from flops here, so nothing is added behind the RAMs.
-  logic [3:0] read_pick_s1;  // one-hot: slot 0, slot 1, stage 3, stage 4
+  logic [1:0] read_forward_s1;  // entry taken from stage 3, from stage 4
   slot_row_t read_entry_s1;
+
+  // The slot RAM read is zero when the entry is forwarded or the bank is not read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_forward_s1 <= '0;
+    end else begin
+      read_forward_s1[0] <= dem_bank_read_valid && read_match_s2;
+      read_forward_s1[1] <= dem_bank_read_valid && !read_match_s2 && read_match_s3;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (dem_bank_read_valid) begin
-      read_pick_s1[0] <= read_from_slot_s0 && !read_slot_s0;
-      read_pick_s1[1] <= read_from_slot_s0 && read_slot_s0;
-      read_pick_s1[2] <= read_match_s2;
-      read_pick_s1[3] <= !read_match_s2 && read_match_s3;
       bank_dem_charged_ahead_s1 <= ahead_q[dem_bank_read_row];
       bank_dem_monitor_s1 <= monitor_q[dem_bank_read_row];
       bank_dem_fresh_s1 <= read_fresh_s0;
     end
   end
 
-  assign read_entry_s1 = (slot_rdata_s1[0] & {SLOT_ROW_W{read_pick_s1[0]}}) |
-      (slot_rdata_s1[1] & {SLOT_ROW_W{read_pick_s1[1]}}) |
-      (report_entry_s3 & {SLOT_ROW_W{read_pick_s1[2]}}) |
-      (report_entry_s4 & {SLOT_ROW_W{read_pick_s1[3]}});
+  assign read_entry_s1 = slot_rdata_s1[0] | slot_rdata_s1[1] |
+      (report_entry_s3 & {SLOT_ROW_W{read_forward_s1[0]}}) |
+      (report_entry_s4 & {SLOT_ROW_W{read_forward_s1[1]}});
 
   assign bank_dem_report_words_s1 = read_entry_s1.words;
   assign bank_dem_report_base_s1 = read_entry_s1.base;
   assign bank_dem_report_tag_s1 = read_entry_s1.tag;
   assign bank_dem_charged_s1 = read_history_s1.total;
-  assign bank_dem_charged_older_s1 = read_older_s1;
+  assign bank_dem_charged_newest_s1 = read_history_s1.words[0];
 
   // MONITORING ESTIMATE
   logic read_update_s0;

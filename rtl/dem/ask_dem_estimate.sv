@@ -243,17 +243,19 @@ module ask_dem_estimate
   logic [DEMAND_W-1:0] estimate_grown_s1;
   logic [DEMAND_W-1:0] estimate_next_s1;
 
+  // The answer is zero after a cycle without a read, as the estimate RAM reads then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_s1 <= 1'b0;
+      read_valid_s1  <= 1'b0;
+      read_update_s1 <= 1'b0;
     end else begin
-      read_valid_s1 <= bank_estimate_read_valid;
+      read_valid_s1  <= bank_estimate_read_valid;
+      read_update_s1 <= bank_estimate_read_valid && bank_estimate_read_update;
     end
   end
 
   always_ff @(posedge clk) begin
     if (bank_estimate_read_valid) begin
-      read_update_s1 <= bank_estimate_read_update;
       estimate_row_s1 <= bank_estimate_read_row;
       read_used_slot_s1 <= pass_slot_s0;
       read_used_stamp_s1 <= pass_stamp_s0;
