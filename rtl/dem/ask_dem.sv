@@ -216,7 +216,7 @@ module ask_dem
   logic fresh_s1;
   logic [DEMAND_W-1:0] estimate_s1;
   logic [DEMAND_W-1:0] since_report_s1;
-  logic [DEMAND_W+2:0] left_wide_s1;
+  logic [DEMAND_W+2:0] left_wide_s1;  // R + B + A - C
   logic report_covers_s1;  // S <= R
   logic [DEMAND_W-1:0] left_s1;
   logic [DEMAND_W-1:0] demand_s1;
@@ -242,70 +242,18 @@ module ask_dem
     end
   end
 
-  // SPLIT SUMS
+  // DEMAND SUMS
   // With A the charge for frame N + 2 that C already holds, S = C - A - B modulo 2^32, and R - S
   // is the exact sum R + B + A - C, less 2^32 when C - A - B is negative. S of a fresh report is
   // far below 2^32, so that difference wraps at most once. The compare of S with R then reads
-  // the top bits of both sums, with no carry chain behind another. Each sum is reduced to
-  // two operands and finished with a carry select at bit 16. Synthesis builds ripple adders
-  // wherever the clock allows, and the margin left by a 34-bit chain here moved by more than
-  // 100 ps between runs.
-  localparam int unsigned LOW_W = DEMAND_W / 2;
+  // the top bits of both sums, with no carry chain behind another.
   localparam int unsigned WIDE_W = DEMAND_W + 3;
-  localparam int unsigned HIGH_W = WIDE_W - LOW_W;
 
-  function automatic logic [WIDE_W-1:0] carries_of(input logic [WIDE_W-2:0] first,
-                                                   input logic [WIDE_W-2:0] second,
-                                                   input logic [WIDE_W-2:0] third);
-    return {(first & second) | (first & third) | (second & third), 1'b0};
-  endfunction
-
-  logic [WIDE_W-1:0] words_wide_s1;
-  logic [WIDE_W-1:0] base_wide_s1;
-  logic [WIDE_W-1:0] ahead_wide_s1;
-  logic [WIDE_W-1:0] charged_wide_s1;
-  logic [WIDE_W-1:0] left_bits_s1;  // R + B + A
-  logic [WIDE_W-1:0] left_carries_s1;
-  logic [WIDE_W-1:0] left_sum_s1;  // R + B + A - C in two operands, the one in bit 0
-  logic [WIDE_W-1:0] left_sum_carries_s1;
-  logic [WIDE_W-1:0] since_bits_s1;  // C - A - B in two operands and a carry in
-  logic [WIDE_W-1:0] since_carries_s1;
-  logic [LOW_W:0] left_low_s1;
-  logic [1:0][HIGH_W-1:0] left_high_s1;  // without and with the carry from below
-  logic [LOW_W:0] since_low_s1;
-  logic [1:0][HIGH_W-1:0] since_high_s1;
   logic [WIDE_W-1:0] since_wide_s1;
 
-  assign words_wide_s1 = WIDE_W'(report_words_s1);
-  assign base_wide_s1 = WIDE_W'(report_base_s1);
-  assign ahead_wide_s1 = WIDE_W'(ahead_words_s1);
-  assign charged_wide_s1 = WIDE_W'(charged_s1);
-
-  assign left_bits_s1 = words_wide_s1 ^ base_wide_s1 ^ ahead_wide_s1;
-  assign left_carries_s1 = carries_of(
-      words_wide_s1[WIDE_W-2:0], base_wide_s1[WIDE_W-2:0], ahead_wide_s1[WIDE_W-2:0]
-  );
-  assign left_sum_s1 = left_bits_s1 ^ left_carries_s1 ^ ~charged_wide_s1;
-  assign left_sum_carries_s1 = carries_of(
-      left_bits_s1[WIDE_W-2:0], left_carries_s1[WIDE_W-2:0], ~charged_wide_s1[WIDE_W-2:0]
-  ) | WIDE_W'(1);
-
-  assign left_low_s1 = (LOW_W + 1)'(left_sum_s1[LOW_W-1:0]) +
-      (LOW_W + 1)'(left_sum_carries_s1[LOW_W-1:0]);
-  assign left_high_s1[0] = left_sum_s1[WIDE_W-1:LOW_W] + left_sum_carries_s1[WIDE_W-1:LOW_W];
-  assign left_high_s1[1] = left_sum_s1[WIDE_W-1:LOW_W] + left_sum_carries_s1[WIDE_W-1:LOW_W] + 1'b1;
-  assign left_wide_s1 = {left_high_s1[left_low_s1[LOW_W]], left_low_s1[LOW_W-1:0]};
-
-  assign since_bits_s1 = charged_wide_s1 ^ ~ahead_wide_s1 ^ ~base_wide_s1;
-  assign since_carries_s1 = carries_of(
-      charged_wide_s1[WIDE_W-2:0], ~ahead_wide_s1[WIDE_W-2:0], ~base_wide_s1[WIDE_W-2:0]
-  ) | WIDE_W'(1);
-
-  assign since_low_s1 = (LOW_W + 1)'(since_bits_s1[LOW_W-1:0]) +
-      (LOW_W + 1)'(since_carries_s1[LOW_W-1:0]) + 1'b1;
-  assign since_high_s1[0] = since_bits_s1[WIDE_W-1:LOW_W] + since_carries_s1[WIDE_W-1:LOW_W];
-  assign since_high_s1[1] = since_bits_s1[WIDE_W-1:LOW_W] + since_carries_s1[WIDE_W-1:LOW_W] + 1'b1;
-  assign since_wide_s1 = {since_high_s1[since_low_s1[LOW_W]], since_low_s1[LOW_W-1:0]};
+  assign left_wide_s1 = WIDE_W'(report_words_s1) + WIDE_W'(report_base_s1) +
+      WIDE_W'(ahead_words_s1) - WIDE_W'(charged_s1);
+  assign since_wide_s1 = WIDE_W'(charged_s1) - WIDE_W'(ahead_words_s1) - WIDE_W'(report_base_s1);
 
   assign since_report_s1 = since_wide_s1[DEMAND_W-1:0];
   assign left_s1 = left_wide_s1[DEMAND_W-1:0];
