@@ -39,10 +39,11 @@ module ask_ram_2p #(
   // one macro row and are written through the macro's mask. A packed RAM reads zero in the cycle
   // after no read, so its rows and lanes are picked by one-hot flops alone, and RAMs read one at
   // a time can be merged with an OR.
-  function automatic int unsigned lane_count(input int unsigned rest_width);
+  function automatic int unsigned lane_count(input int unsigned rest_width,
+                                             input int unsigned row_width);
     int unsigned lanes = 1;
     for (int doubling = 0; doubling < 6; doubling++) begin
-      if (rest_width != 0 && 2 * lanes * rest_width <= MACRO_W) begin
+      if (rest_width != 0 && 2 * lanes * rest_width <= row_width) begin
         lanes = 2 * lanes;
       end
     end
@@ -51,11 +52,26 @@ module ask_ram_2p #(
 
   localparam int unsigned FULL_COLS = WIDTH / MACRO_W;
   localparam int unsigned REST_W = WIDTH % MACRO_W;
-  localparam int unsigned LANES = lane_count(REST_W);
+
+  // The remainder goes to 32x46 register files instead when they take less area. One has 30%
+  // of the area of a 128x64.
+  localparam int unsigned SMALL_W = 46;
+  localparam int unsigned SMALL_D = 32;
+  localparam int unsigned SMALL_A = 5;
+  localparam int unsigned WIDE_LANES = lane_count(REST_W, MACRO_W);
+  localparam int unsigned SMALL_LANES = lane_count(REST_W, SMALL_W);
+  localparam int unsigned WIDE_ROWS =
+      ((DEPTH + WIDE_LANES - 1) / WIDE_LANES + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned SMALL_ROWS =
+      ((DEPTH + SMALL_LANES - 1) / SMALL_LANES + SMALL_D - 1) / SMALL_D;
+  localparam bit REST_SMALL = (REST_W <= SMALL_W) && (3 * SMALL_ROWS < WIDE_ROWS * 10);
+  localparam int unsigned REST_MACRO_W = REST_SMALL ? SMALL_W : MACRO_W;
+  localparam int unsigned REST_MACRO_A = REST_SMALL ? SMALL_A : MACRO_A;
+
+  localparam int unsigned LANES = REST_SMALL ? SMALL_LANES : WIDE_LANES;
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
   localparam int unsigned LANE_W = (LANES > 1) ? LANE_SHIFT : 1;
-  localparam int unsigned REST_DEPTH = (DEPTH + LANES - 1) / LANES;
-  localparam int unsigned REST_ROWS = (REST_DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned REST_ROWS = REST_SMALL ? SMALL_ROWS : WIDE_ROWS;
   localparam int unsigned REST_SEL_W = (REST_ROWS > 1) ? $clog2(REST_ROWS) : 1;
   localparam int unsigned REST_ADDR_W = (ADDR_W > LANE_SHIFT) ? ADDR_W - LANE_SHIFT : 1;
 
@@ -177,9 +193,9 @@ module ask_ram_2p #(
       logic [LANE_W-1:0] wlane;
       logic [REST_SEL_W-1:0] rrow_sel;
       logic [REST_SEL_W-1:0] wrow_sel;
-      logic [MACRO_W-1:0] rest_wdata;
-      logic [MACRO_W-1:0] rest_wmask;
-      logic [MACRO_W-1:0] rest_rdata[REST_ROWS];
+      logic [REST_MACRO_W-1:0] rest_wdata;
+      logic [REST_MACRO_W-1:0] rest_wmask;
+      logic [REST_MACRO_W-1:0] rest_rdata[REST_ROWS];
       logic [REST_ROWS*LANES-1:0] rlane_hot_s1;  // one-hot row and lane read, zero after no read
       logic [REST_ROWS*LANES-1:0][REST_W-1:0] rest_lanes_s1;  // zero but for the lane read
 
@@ -189,8 +205,8 @@ module ask_ram_2p #(
       assign wlane = LANE_W'(waddr) & LANE_W'(LANES - 1);
 
       if (REST_ROWS > 1) begin : g_row_sel
-        assign rrow_sel = REST_SEL_W'(rest_raddr >> MACRO_A);
-        assign wrow_sel = REST_SEL_W'(rest_waddr >> MACRO_A);
+        assign rrow_sel = REST_SEL_W'(rest_raddr >> REST_MACRO_A);
+        assign wrow_sel = REST_SEL_W'(rest_waddr >> REST_MACRO_A);
       end else begin : g_one_row
         assign rrow_sel = '0;
         assign wrow_sel = '0;
@@ -201,9 +217,9 @@ module ask_ram_2p #(
         assign rest_wmask[lane*REST_W+:REST_W] = {REST_W{wlane == LANE_W'(lane)}};
       end
 
-      if (LANES * REST_W < MACRO_W) begin : g_spare
-        assign rest_wdata[MACRO_W-1:LANES*REST_W] = '0;
-        assign rest_wmask[MACRO_W-1:LANES*REST_W] = '0;
+      if (LANES * REST_W < REST_MACRO_W) begin : g_spare
+        assign rest_wdata[REST_MACRO_W-1:LANES*REST_W] = '0;
+        assign rest_wmask[REST_MACRO_W-1:LANES*REST_W] = '0;
       end
 
       always_ff @(posedge clk) begin
@@ -211,17 +227,31 @@ module ask_ram_2p #(
       end
 
       for (genvar r = 0; r < REST_ROWS; r++) begin : g_row
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (ren && (rrow_sel == REST_SEL_W'(r))),
-            .raddr_in (MACRO_A'(rest_raddr)),
-            .rdata_out(rest_rdata[r]),
-            .wclk     (clk),
-            .wen_in   (wen && (wrow_sel == REST_SEL_W'(r))),
-            .waddr_in (MACRO_A'(rest_waddr)),
-            .wdata_in (rest_wdata),
-            .wmask_in (rest_wmask)
-        );
+        if (REST_SMALL) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .ren_in   (ren && (rrow_sel == REST_SEL_W'(r))),
+              .raddr_in (SMALL_A'(rest_raddr)),
+              .rdata_out(rest_rdata[r]),
+              .wclk     (clk),
+              .wen_in   (wen && (wrow_sel == REST_SEL_W'(r))),
+              .waddr_in (SMALL_A'(rest_waddr)),
+              .wdata_in (rest_wdata),
+              .wmask_in (rest_wmask)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (ren && (rrow_sel == REST_SEL_W'(r))),
+              .raddr_in (MACRO_A'(rest_raddr)),
+              .rdata_out(rest_rdata[r]),
+              .wclk     (clk),
+              .wen_in   (wen && (wrow_sel == REST_SEL_W'(r))),
+              .waddr_in (MACRO_A'(rest_waddr)),
+              .wdata_in (rest_wdata),
+              .wmask_in (rest_wmask)
+          );
+        end
 
         for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_out
           assign rest_lanes_s1[r*LANES+lane] = rest_rdata[r][lane*REST_W+:REST_W] &

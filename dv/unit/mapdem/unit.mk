@@ -16,11 +16,11 @@ $(MAPDEM_BUILD)/Vtb: $(MAPDEM_SOURCES) dv/unit/mapdem/tb_mapdem.cpp
 # packed macro rows of the demand tracker are simulated
 MAPDEM_MACRO_BUILD := $(BUILD)/unit-mapdem-macros
 
-$(MAPDEM_MACRO_BUILD)/Vtb: $(MAPDEM_SOURCES) rtl/ram/macros/fakeregfile_128x64.sv \
-		dv/unit/mapdem/tb_mapdem.cpp
+MAPDEM_MACROS := rtl/ram/macros/fakeregfile_128x64.sv rtl/ram/macros/fakeregfile_32x46.sv
+
+$(MAPDEM_MACRO_BUILD)/Vtb: $(MAPDEM_SOURCES) $(MAPDEM_MACROS) dv/unit/mapdem/tb_mapdem.cpp
 	$(SIM_VERILATE) $(SIM_FLAGS) +define+ASK_RAM_MACROS -Mdir $(MAPDEM_MACRO_BUILD) -o Vtb \
-		--top-module tb_mapdem rtl/ram/macros/fakeregfile_128x64.sv $(MAPDEM_SOURCES) \
-		dv/unit/mapdem/tb_mapdem.cpp
+		--top-module tb_mapdem $(MAPDEM_MACROS) $(MAPDEM_SOURCES) dv/unit/mapdem/tb_mapdem.cpp
 
 unit-mapdem-map: $(MAPDEM_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=map
