@@ -66,8 +66,12 @@ requests, map records) and the configuration bus. Every RAM is an instance of
 In synthesis the wrappers map arrays above 4,096 bits to ASAP7 macros:
 ``fakeram7_256x256`` for rows wider than 64 bits, ``fakeram7_2048x39`` for
 deep narrow arrays and ``fakeram7_256x32`` otherwise, and
-``fakeregfile_128x64`` for two-port arrays. Behavioural models of those macros
-sit in ``rtl/ram/macros`` for netlist simulation.
+``fakeregfile_128x64`` for two-port arrays. A two-port RAM built packed takes
+macros from 1,024 bits and lets several rows share the macro row that holds
+their last bits, in a ``fakeregfile_32x46`` where that takes less area, as the
+demand tracker's note describes. Behavioural models of
+those macros sit in ``rtl/ram/macros`` for netlist simulation, and defining
+``ASK_RAM_MACROS`` maps the two-port wrapper onto them in any simulation.
 
 Frame path
 ----------

@@ -160,12 +160,14 @@ c + 1        words added (from the last write when it was the same row and
 ============ ==================================================================
 cycle        read in cycle ``r``
 ============ ==================================================================
-r            slot, flags and age looked up; slot, read copy, estimate, step
-             and used slot read on the port; a pass read clears the used slot
-r + 1        report entry taken from the stage registers when a report for the
-             same row and slot is written in ``r`` or ``r + 1``; ``S`` and
-             ``R - S`` formed side by side and gated by the registered age;
-             new ``E`` formed and written back
+r            slot, flags and age looked up; row and slot matched against report
+             stages 2 and 3; slot (unless it is forwarded), read copy,
+             estimate, step and used slot read on the port; a pass read clears
+             the used slot
+r + 1        report entry from the slot RAM, or from the stage register matched
+             in ``r`` when its report is written in ``r`` or ``r + 1``; ``S``
+             and ``R - S`` formed as exact sums and gated by the registered
+             age; new ``E`` formed and written back
 r + 2        ``dem_map_demand_valid`` and ``dem_map_demand``, from flops
 ============ ==================================================================
 
@@ -199,35 +201,69 @@ frame-start window, and are acknowledged two cycles after they are taken. A
 write, or an index out of range, is acknowledged with ``error`` in the next
 cycle.
 
-RAMs
-----
+Storage
+-------
 
-All bank RAMs have ``ALLOCS_PER_PORT`` rows and use ``ask_ram_2p``. The
-history is kept three times, so the charge update, the report and the read
-each have a read port. The read copy adds ``C`` less the newest charge.
+Every bank table has ``ALLOCS_PER_PORT`` rows. The RAMs are ``ask_ram_2p``
+instances built packed: whole 64-bit columns of ``fakeregfile_128x64`` macros
+hold the low bits of a row, and the remaining bits of 2 to 32 rows share one
+macro row, written through the macro's mask. The two tag bits of a report slot
+go to a ``fakeregfile_32x46``, 16 rows to a macro row, because it holds them in
+less area. A packed RAM reads zero in the cycle after no read, so the read
+stage merges the two slots and the four banks with an OR. Only the per-ID flags
+are kept in flops.
 
-=================== ======= ===== ================================================
-RAM, per port       copies  width ``fakeregfile_128x64`` macros, full and layout
-=================== ======= ===== ================================================
-charge history      1       144   12 and 6
-report history      1       144   8 and 4, the fifth entry is never read
-read copy           1       176   12 and 6
-report slots        2       66    8 and 4 each
-used words          4       22    4 and 2 each
-estimate            1       32    4 and 2
-monitor step        1       16    4, and flops in the layout build
-=================== ======= ===== ================================================
+=============== =========== ====== ========== ==================================
+table, per port bits per ID copies macros,    read by
+                                   full and
+                                   layout
+=============== =========== ====== ========== ==================================
+charge history  144         1      9 and 5    the charge update
+report history  128         1      8 and 4    reports, which need four entries
+read copy       144         1      9 and 5    demand and table reads
+report slots    66          2      4 and 2    demand and table reads, one slot
+                                   each, and  while the other is written
+                                   one 32x46
+used words      22          4      2 and 1    used-word events and pass reads
+                                   each
+estimate        32          1      2 and 1    demand and table reads
+monitor step    16          1      1 and 1    demand reads
+flags           8           1      flops      reports and reads in their
+                                              request cycle
+=============== =========== ====== ========== ==================================
 
-A full-size build has 288 register-file macros and 16,384 flag flops in the
-tracker, and the layout build 34 macros. We judged the copies cheaper than any
-scheme that stalls the framer, which cannot be held off. The used-word RAMs
-use 22 of the macro's 64 bits. They are four RAMs because each slot needs a
-write port of its own.
+A full-size build has 188 register-file macros in the tracker, 180 of them
+``fakeregfile_128x64`` and 8 ``fakeregfile_32x46``, and the layout build 26,
+24 and 2. The three history copies hold the same rows and are written
+together. Each has its own read port because a port can take a charge, a
+report and a read in one cycle, and the framer cannot be held off. The read
+copy gives ``C`` less the newest charge, when that charge is for frame
+``N + 2``, as ``C`` less entry 0, which the demand sums take as a fourth
+operand. The used words are four RAMs because the event of one frame and the
+pass's clear of another are written in the same cycle.
 
-Synthesized on its own at the slow corner, with 100 ps at its ports for the
-neighbouring flops, the tracker meets the clock with 175 ps to spare. Its
-latest path runs from the read copy's output through the estimate update to
-``dem_map_demand``.
+The eight flags stay in flops, 16,384 at full size and 2,048 in the layout
+build. A report looks up enable, slot and arrival in its pulse cycle to accept
+it and to pick its slot, and a read looks up slot, arrival and age in its
+request cycle to pick the slot RAM and the forwarding source. A RAM would
+return them a cycle late. ``arrived`` and ``ahead`` are also cleared for every
+ID at frame start, and ``fresh`` and ``aged`` are updated for every ID at an
+epoch start. Each flag table holds at most 512 bits per port, below the 1,024
+bits from which a packed RAM takes macros.
+
+Timing
+------
+
+The read has one cycle from the RAM outputs to ``dem_map_demand``. The slot
+RAMs are not read when the entry comes from a report stage register, and every
+RAM and report entry of a bank reads zero after a cycle without a read, so the
+slots and banks merge in an OR behind one-hot row and lane flops. ``S`` and
+``R - S`` are two exact 35-bit sums, and the compare of ``S`` with ``R`` reads
+their top bits, so no carry chain follows another. In the last run of ``make
+synth`` the unit's latest path, the demand sum into ``dem_map_demand``, had
+302 ps to spare in the full build and 200 ps in the layout build, and the
+report base 332 ps and 283 ps. These margins move between runs, because
+synthesis trades spare time for smaller adders.
 
 Reset
 -----
@@ -251,31 +287,35 @@ estimate that grows, one that falls to the used words, used-word events, an
 event at frame start for two frames back, a report that ages out and a
 report at an epoch start.
 
-=========================== ===================================================================
-test                        what it covers
-=========================== ===================================================================
-``unit-mapdem-dem``         four ports, 70 frames of 400 cycles with charges at cycle 250,
-                            some carrying the report word, reports at random and in the
-                            cycles around frame start, reports sent a frame early and
-                            arriving after that frame's charges, reads of the ID being
-                            reported in the same cycle, reads in frame cycles 2 to 5 of IDs
-                            reported at the boundary, used-word events naming this frame, the
-                            one before and older frames, and in frame-start cycles two frames
-                            back, estimates that grow, grow from zero
-                            after an idle probe, fall to the used words and stay with no
-                            grant, ``IDLE_WORDS`` changes, disabled IDs, table reads and
-                            errors, and a reset under traffic with a report in the first cycle
-                            after it
-``unit-mapdem-dem-random``  the same from a random initial state
-``unit-mapdem-report-age``  frames of 12 cycles up to frame 111,600: reports that age out after
-                            arriving at an epoch start, in the last cycle of an epoch, pulsed
-                            in the first cycle of an epoch start, and in its second cycle; an
-                            aged and a fresh report read in the frame of the next report; a
-                            report refreshed every 700 frames; full grants of 38,880 words
-                            until the charged total passes 2^32; a monitoring ID across
-                            epochs with its used words in events on consecutive cycles;
-                            table rows around the limits
-=========================== ===================================================================
+================================= ===================================================================
+test                              what it covers
+================================= ===================================================================
+``unit-mapdem-dem``               four ports, 70 frames of 400 cycles with charges at cycle 250,
+                                  some carrying the report word, reports at random and in the
+                                  cycles around frame start, reports sent a frame early and
+                                  arriving after that frame's charges, reads of the ID being
+                                  reported in the same cycle, reads in frame cycles 2 to 5 of IDs
+                                  reported at the boundary, used-word events naming this frame, the
+                                  one before and older frames, and in frame-start cycles two frames
+                                  back, estimates that grow, grow from zero
+                                  after an idle probe, fall to the used words and stay with no
+                                  grant, ``IDLE_WORDS`` changes, disabled IDs, table reads and
+                                  errors, and a reset under traffic with a report in the first cycle
+                                  after it
+``unit-mapdem-dem-random``        the same from a random initial state
+``unit-mapdem-report-age``        frames of 12 cycles up to frame 111,600: reports that age out after
+                                  arriving at an epoch start, in the last cycle of an epoch, pulsed
+                                  in the first cycle of an epoch start, and in its second cycle; an
+                                  aged and a fresh report read in the frame of the next report; a
+                                  report refreshed every 700 frames; full grants of 38,880 words
+                                  until the charged total passes 2^32, with fresh reports read
+                                  across that wrap; a monitoring ID across epochs with its used
+                                  words in events on consecutive cycles and a step of 65,535 words
+                                  that saturates its estimate; table rows around the limits
+``unit-mapdem-dem-macros``        ``unit-mapdem-dem`` and ``unit-mapdem-report-age`` with the RAM
+``unit-mapdem-report-age-macros`` wrappers mapped onto the macro models, so the packed macro rows,
+                                  masks and lane selects are simulated
+================================= ===================================================================
 
 The testbench shortens the frame, which the tracker never sees, since it
 counts frames only by ``timer_dem_frame_start`` and ``timer_dem_frame_number``.
