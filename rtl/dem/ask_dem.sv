@@ -26,7 +26,6 @@ module ask_dem
 );
 
   localparam int unsigned ROW_W = (ALLOCS_PER_PORT > 1) ? $clog2(ALLOCS_PER_PORT) : 1;
-  localparam int unsigned PORT_SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // Reads wait two cycles after frame start. A report pulsed at frame start is then still
   // in flight, and the bank forwards it.
@@ -131,7 +130,7 @@ module ask_dem
   logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_report_base_s1;
   logic [NUM_PORTS-1:0][FRAME_TAG_W-1:0] bank_report_tag_s1;
   logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_charged_s1;
-  logic [NUM_PORTS-1:0][DEMAND_W-1:0] bank_charged_older_s1;
+  logic [NUM_PORTS-1:0][GRANT_WORDS_W-1:0] bank_charged_newest_s1;
   logic [NUM_PORTS-1:0] bank_charged_ahead_s1;
   logic [NUM_PORTS-1:0] bank_monitor_s1;
   logic [NUM_PORTS-1:0] bank_fresh_s1;
@@ -174,7 +173,7 @@ module ask_dem
         .bank_dem_report_base_s1      (bank_report_base_s1[p]),
         .bank_dem_report_tag_s1       (bank_report_tag_s1[p]),
         .bank_dem_charged_s1          (bank_charged_s1[p]),
-        .bank_dem_charged_older_s1    (bank_charged_older_s1[p]),
+        .bank_dem_charged_newest_s1   (bank_charged_newest_s1[p]),
         .bank_dem_charged_ahead_s1    (bank_charged_ahead_s1[p]),
         .bank_dem_monitor_s1          (bank_monitor_s1[p]),
         .bank_dem_fresh_s1            (bank_fresh_s1[p]),
@@ -186,7 +185,7 @@ module ask_dem
   logic read_valid_s1;
   logic read_table_s1;
   logic read_live_s1;
-  logic [PORT_SEL_W-1:0] read_port_s1;
+  logic [NUM_PORTS-1:0] read_bank_s1;  // one-hot, so each flop selects one bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,46 +200,66 @@ module ask_dem
   always_ff @(posedge clk) begin
     if (read_valid_s0) begin
       read_live_s1 <= read_live_s0;
-      read_port_s1 <= PORT_SEL_W'(read_port_s0);
+      read_bank_s1 <= NUM_PORTS'(1) << read_port_s0;
     end
   end
 
   // READ STAGE 1, DEMAND
-  // S and R - S are formed side by side from the same operands to keep one adder on the path.
+  // A bank's RAM data and report entry are zero in a cycle after it was not read, so the banks
+  // are merged with an OR, and only the flags from flops are picked by bank.
   logic [DEMAND_W-1:0] report_words_s1;
   logic [DEMAND_W-1:0] report_base_s1;
   logic [FRAME_TAG_W-1:0] report_tag_s1;
   logic [DEMAND_W-1:0] charged_s1;
+  logic [GRANT_WORDS_W-1:0] ahead_words_s1;  // charge for frame N + 2 already in C
   logic monitor_s1;
   logic fresh_s1;
   logic [DEMAND_W-1:0] estimate_s1;
   logic [DEMAND_W-1:0] since_report_s1;
+  logic [DEMAND_W+2:0] left_wide_s1;  // R + B + A - C
+  logic report_covers_s1;  // S <= R
   logic [DEMAND_W-1:0] left_s1;
   logic [DEMAND_W-1:0] demand_s1;
 
   always_comb begin
-    report_words_s1 = bank_report_words_s1[0];
-    report_base_s1 = bank_report_base_s1[0];
-    report_tag_s1 = bank_report_tag_s1[0];
-    charged_s1 = bank_charged_ahead_s1[0] ? bank_charged_older_s1[0] : bank_charged_s1[0];
-    monitor_s1 = bank_monitor_s1[0];
-    fresh_s1 = bank_fresh_s1[0];
-    estimate_s1 = bank_estimate_s1[0];
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      if (32'(read_port_s1) == p) begin
-        report_words_s1 = bank_report_words_s1[p];
-        report_base_s1 = bank_report_base_s1[p];
-        report_tag_s1 = bank_report_tag_s1[p];
-        charged_s1 = bank_charged_ahead_s1[p] ? bank_charged_older_s1[p] : bank_charged_s1[p];
-        monitor_s1 = bank_monitor_s1[p];
-        fresh_s1 = bank_fresh_s1[p];
-        estimate_s1 = bank_estimate_s1[p];
-      end
+    report_words_s1 = '0;
+    report_base_s1 = '0;
+    report_tag_s1 = '0;
+    charged_s1 = '0;
+    ahead_words_s1 = '0;
+    monitor_s1 = 1'b0;
+    fresh_s1 = 1'b0;
+    estimate_s1 = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      report_words_s1 |= bank_report_words_s1[p];
+      report_base_s1 |= bank_report_base_s1[p];
+      report_tag_s1 |= bank_report_tag_s1[p];
+      charged_s1 |= bank_charged_s1[p];
+      ahead_words_s1 |= bank_charged_newest_s1[p] & {GRANT_WORDS_W{bank_charged_ahead_s1[p]}};
+      monitor_s1 |= bank_monitor_s1[p] && read_bank_s1[p];
+      fresh_s1 |= bank_fresh_s1[p] && read_bank_s1[p];
+      estimate_s1 |= bank_estimate_s1[p];
     end
   end
 
-  assign since_report_s1 = charged_s1 - report_base_s1;
-  assign left_s1 = report_words_s1 + report_base_s1 - charged_s1;
+  // DEMAND SUMS
+  // With A the charge for frame N + 2 that C already holds, S = C - A - B modulo 2^32, and R - S
+  // is the exact sum R + B + A - C, less 2^32 when C - A - B is negative. S of a fresh report is
+  // far below 2^32, so that difference wraps at most once. The compare of S with R then reads
+  // the top bits of both sums, with no carry chain behind another.
+  localparam int unsigned WIDE_W = DEMAND_W + 3;
+
+  logic [WIDE_W-1:0] since_wide_s1;
+
+  assign left_wide_s1 = WIDE_W'(report_words_s1) + WIDE_W'(report_base_s1) +
+      WIDE_W'(ahead_words_s1) - WIDE_W'(charged_s1);
+  assign since_wide_s1 = WIDE_W'(charged_s1) - WIDE_W'(ahead_words_s1) - WIDE_W'(report_base_s1);
+
+  assign since_report_s1 = since_wide_s1[DEMAND_W-1:0];
+  assign left_s1 = left_wide_s1[DEMAND_W-1:0];
+
+  assign report_covers_s1 = !left_wide_s1[WIDE_W-1] &&
+      (!since_wide_s1[WIDE_W-1] || (|left_wide_s1[DEMAND_W+1:DEMAND_W]));
 
   // The qualifiers come from flops, so the compare of S with R stays the only late select.
   logic estimate_pick_s1;
@@ -253,7 +272,7 @@ module ask_dem
     demand_s1 = '0;
     if (estimate_pick_s1) begin
       demand_s1 = estimate_s1;
-    end else if (report_pick_s1 && (since_report_s1 <= report_words_s1)) begin
+    end else if (report_pick_s1 && report_covers_s1) begin
       demand_s1 = left_s1;
     end
   end

@@ -43,7 +43,7 @@ module ask_dem_bank
     output logic [DEMAND_W-1:0] bank_dem_report_base_s1,
     output logic [FRAME_TAG_W-1:0] bank_dem_report_tag_s1,
     output logic [DEMAND_W-1:0] bank_dem_charged_s1,
-    output logic [DEMAND_W-1:0] bank_dem_charged_older_s1,
+    output logic [GRANT_WORDS_W-1:0] bank_dem_charged_newest_s1,
     output logic bank_dem_charged_ahead_s1,
     output logic bank_dem_monitor_s1,
     output logic bank_dem_fresh_s1,  // the report read has not aged out
@@ -64,11 +64,12 @@ module ask_dem_bank
     logic [DEMAND_W-1:0] total;  // every charge since reset, modulo 2^32
   } history_row_t;
 
-  // Copy for demand reads: the history and the total without the newest charge.
+  // The report reads four entries, so its copy leaves out the fifth.
   typedef struct packed {
-    logic [DEMAND_W-1:0] older;
-    history_row_t history;
-  } charged_row_t;
+    logic [HISTORY-2:0][GRANT_WORDS_W-1:0] words;
+    logic [FRAME_NO_W-1:0] last_frame;
+    logic [DEMAND_W-1:0] total;
+  } report_history_t;
 
   // Report and the charge total up to its send frame.
   typedef struct packed {
@@ -78,7 +79,7 @@ module ask_dem_bank
   } slot_row_t;
 
   localparam int unsigned HISTORY_ROW_W = $bits(history_row_t);
-  localparam int unsigned CHARGED_ROW_W = $bits(charged_row_t);
+  localparam int unsigned REPORT_HISTORY_W = $bits(report_history_t);
   localparam int unsigned SLOT_ROW_W = $bits(slot_row_t);
 
   // PER-ID FLAGS
@@ -144,31 +145,33 @@ module ask_dem_bank
   logic history_wen;
   logic [ROW_W-1:0] history_waddr;
   history_row_t history_wdata;
-  charged_row_t charged_wdata;
+  report_history_t report_history_wdata;
   history_row_t charge_history_s1;
-  history_row_t report_history_s1;
-  charged_row_t read_charged_s1;
+  report_history_t report_history_s1;
+  history_row_t read_history_s1;
   logic charge_wen_s3;
   logic [ROW_W-1:0] charge_row_s3;
   history_row_t charge_history_s3;
-  charged_row_t charge_charged_s3;
 
   always_comb begin
     history_wen   = charge_wen_s3;
     history_waddr = charge_row_s3;
     history_wdata = charge_history_s3;
-    charged_wdata = charge_charged_s3;
     if (dem_bank_walk_valid) begin
       history_wen   = 1'b1;
       history_waddr = dem_bank_walk_row;
       history_wdata = '0;
-      charged_wdata = '0;
     end
   end
 
+  assign report_history_wdata.words = history_wdata.words[HISTORY-2:0];
+  assign report_history_wdata.last_frame = history_wdata.last_frame;
+  assign report_history_wdata.total = history_wdata.total;
+
   ask_ram_2p #(
-      .WIDTH(HISTORY_ROW_W),
-      .DEPTH(ALLOCS_PER_PORT)
+      .WIDTH (HISTORY_ROW_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
   ) u_charge_history_ram (
       .clk  (clk),
       .ren  (charge_accept_s0),
@@ -180,8 +183,9 @@ module ask_dem_bank
   );
 
   ask_ram_2p #(
-      .WIDTH(HISTORY_ROW_W),
-      .DEPTH(ALLOCS_PER_PORT)
+      .WIDTH (REPORT_HISTORY_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
   ) u_report_history_ram (
       .clk  (clk),
       .ren  (report_accept_s0),
@@ -189,20 +193,21 @@ module ask_dem_bank
       .rdata(report_history_s1),
       .wen  (history_wen),
       .waddr(history_waddr),
-      .wdata(history_wdata)
+      .wdata(report_history_wdata)
   );
 
   ask_ram_2p #(
-      .WIDTH(CHARGED_ROW_W),
-      .DEPTH(ALLOCS_PER_PORT)
-  ) u_charged_ram (
+      .WIDTH (HISTORY_ROW_W),
+      .DEPTH (ALLOCS_PER_PORT),
+      .PACKED(1)
+  ) u_read_history_ram (
       .clk  (clk),
       .ren  (dem_bank_read_valid),
       .raddr(dem_bank_read_row),
-      .rdata(read_charged_s1),
+      .rdata(read_history_s1),
       .wen  (history_wen),
       .waddr(history_waddr),
-      .wdata(charged_wdata)
+      .wdata(history_wdata)
   );
 
   // CHARGE STAGE 1
@@ -255,7 +260,6 @@ module ask_dem_bank
   // CHARGE STAGE 2, SHIFT THE HISTORY
   logic [FRAME_NO_W-1:0] charge_step_s2;
   history_row_t charge_next_s2;
-  logic [DEMAND_W-1:0] charge_older_next_s2;
 
   assign charge_step_s2 = charge_frame_s2 - charge_history_s2.last_frame;
 
@@ -264,13 +268,11 @@ module ask_dem_bank
     charge_next_s2.last_frame = charge_frame_s2;
     charge_next_s2.words = '0;
     charge_next_s2.words[0] = charge_words_s2;
-    charge_older_next_s2 = charge_history_s2.total;
     case (charge_step_s2)
       FRAME_NO_W'(0): begin
         // A second charge for one map frame adds to it.
         charge_next_s2.words = charge_history_s2.words;
         charge_next_s2.words[0] = charge_history_s2.words[0] + charge_words_s2;
-        charge_older_next_s2 = charge_history_s2.total - DEMAND_W'(charge_history_s2.words[0]);
       end
       FRAME_NO_W'(1): charge_next_s2.words[4:1] = charge_history_s2.words[3:0];
       FRAME_NO_W'(2): charge_next_s2.words[4:2] = charge_history_s2.words[2:0];
@@ -296,8 +298,6 @@ module ask_dem_bank
     if (charge_valid_s2) begin
       charge_row_s3 <= charge_row_s2;
       charge_history_s3 <= charge_next_s2;
-      charge_charged_s3.history <= charge_next_s2;
-      charge_charged_s3.older <= charge_older_next_s2;
     end
   end
 
@@ -338,7 +338,7 @@ module ask_dem_bank
   logic [DEMAND_W-1:0] report_words_s2;
   logic [FRAME_TAG_W-1:0] report_tag_s2;
   logic [FRAME_NO_W-1:0] report_send_frame_s2;
-  history_row_t report_history_s2;
+  report_history_t report_history_s2;
   logic [1:0][SUM_W-1:0] report_pair_s2;  // words 0 and 1, words 2 and 3
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -441,23 +441,10 @@ module ask_dem_bank
   end
 
   // REPORT STAGE 4, LAST WRITE KEPT FOR FORWARDING
-  logic report_valid_s4;
-  logic [ROW_W-1:0] report_row_s4;
-  logic report_slot_s4;
   slot_row_t report_entry_s4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_valid_s4 <= 1'b0;
-    end else begin
-      report_valid_s4 <= report_valid_s3 && !dem_bank_walk_valid;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (report_valid_s3) begin
-      report_row_s4   <= report_row_s3;
-      report_slot_s4  <= report_slot_s3;
       report_entry_s4 <= report_entry_s3;
     end
   end
@@ -468,6 +455,24 @@ module ask_dem_bank
 
   assign read_slot_s0 = arrived_q[dem_bank_read_row] ? !current_slot_q[dem_bank_read_row] :
       current_slot_q[dem_bank_read_row];
+
+  // DEMAND READ STAGE 0, SOURCE OF THE REPORT ENTRY
+  // A report written in the read cycle or the one after is taken from its stage registers. The
+  // match is made here against stages 2 and 3, so that stage 1 only selects among flops and RAM.
+  logic read_fresh_s0;
+  logic read_match_s2;
+  logic read_match_s3;
+  logic read_from_slot_s0;
+
+  assign read_fresh_s0 = arrived_q[dem_bank_read_row] ? prior_fresh_q[dem_bank_read_row] :
+      fresh_q[dem_bank_read_row];
+
+  assign read_match_s2 = report_valid_s2 && (report_row_s2 == dem_bank_read_row) &&
+      (report_slot_s2 == read_slot_s0);
+  assign read_match_s3 = report_valid_s3 && !dem_bank_walk_valid &&
+      (report_row_s3 == dem_bank_read_row) && (report_slot_s3 == read_slot_s0);
+
+  assign read_from_slot_s0 = !read_match_s2 && !read_match_s3;
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     logic slot_wen;
@@ -486,11 +491,12 @@ module ask_dem_bank
     end
 
     ask_ram_2p #(
-        .WIDTH(SLOT_ROW_W),
-        .DEPTH(ALLOCS_PER_PORT)
+        .WIDTH (SLOT_ROW_W),
+        .DEPTH (ALLOCS_PER_PORT),
+        .PACKED(1)
     ) u_slot_ram (
         .clk  (clk),
-        .ren  (dem_bank_read_valid && (read_slot_s0 == 1'(s))),
+        .ren  (dem_bank_read_valid && read_from_slot_s0 && (read_slot_s0 == 1'(s))),
         .raddr(dem_bank_read_row),
         .rdata(slot_rdata_s1[s]),
         .wen  (slot_wen),
@@ -501,40 +507,36 @@ module ask_dem_bank
 
   // DEMAND READ STAGE 1
   // The age of the report read comes from flops here, so nothing is added behind the RAMs.
-  logic read_fresh_s0;
-  logic read_slot_s1;
-  logic [ROW_W-1:0] read_row_s1;
+  logic [1:0] read_forward_s1;  // entry taken from stage 3, from stage 4
   slot_row_t read_entry_s1;
 
-  assign read_fresh_s0 = arrived_q[dem_bank_read_row] ? prior_fresh_q[dem_bank_read_row] :
-      fresh_q[dem_bank_read_row];
+  // The slot RAM read is zero when the entry is forwarded or the bank is not read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_forward_s1 <= '0;
+    end else begin
+      read_forward_s1[0] <= dem_bank_read_valid && read_match_s2;
+      read_forward_s1[1] <= dem_bank_read_valid && !read_match_s2 && read_match_s3;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (dem_bank_read_valid) begin
-      read_slot_s1 <= read_slot_s0;
-      read_row_s1 <= dem_bank_read_row;
       bank_dem_charged_ahead_s1 <= ahead_q[dem_bank_read_row];
       bank_dem_monitor_s1 <= monitor_q[dem_bank_read_row];
       bank_dem_fresh_s1 <= read_fresh_s0;
     end
   end
 
-  // Reports written in the read cycle or the one after are taken from their stage registers.
-  always_comb begin
-    read_entry_s1 = slot_rdata_s1[read_slot_s1];
-    if (report_valid_s3 && (report_row_s3 == read_row_s1) && (report_slot_s3 == read_slot_s1)) begin
-      read_entry_s1 = report_entry_s3;
-    end else if (report_valid_s4 && (report_row_s4 == read_row_s1) &&
-                 (report_slot_s4 == read_slot_s1)) begin
-      read_entry_s1 = report_entry_s4;
-    end
-  end
+  assign read_entry_s1 = slot_rdata_s1[0] | slot_rdata_s1[1] |
+      (report_entry_s3 & {SLOT_ROW_W{read_forward_s1[0]}}) |
+      (report_entry_s4 & {SLOT_ROW_W{read_forward_s1[1]}});
 
   assign bank_dem_report_words_s1 = read_entry_s1.words;
   assign bank_dem_report_base_s1 = read_entry_s1.base;
   assign bank_dem_report_tag_s1 = read_entry_s1.tag;
-  assign bank_dem_charged_s1 = read_charged_s1.history.total;
-  assign bank_dem_charged_older_s1 = read_charged_s1.older;
+  assign bank_dem_charged_s1 = read_history_s1.total;
+  assign bank_dem_charged_newest_s1 = read_history_s1.words[0];
 
   // MONITORING ESTIMATE
   logic read_update_s0;
@@ -562,8 +564,8 @@ module ask_dem_bank
       .bank_estimate_read_pass    (dem_bank_read_pass),
       .bank_estimate_read_update  (read_update_s0),
       .bank_estimate_read_row     (dem_bank_read_row),
-      .bank_estimate_last_frame_s1(read_charged_s1.history.last_frame),
-      .bank_estimate_granted_s1   (read_charged_s1.history.words),
+      .bank_estimate_last_frame_s1(read_history_s1.last_frame),
+      .bank_estimate_granted_s1   (read_history_s1.words),
       .estimate_bank_estimate_s1  (bank_dem_estimate_s1)
   );
 
