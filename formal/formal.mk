@@ -2,7 +2,9 @@
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_RESULTS := $(FORMAL_BUILD)/results
-FORMAL_PROOFS := formal-grant-map formal-grant-map-place formal-grant-map-place-cover formal-cells
+FORMAL_PROOFS := formal-grant-map formal-grant-map-cut formal-grant-map-cut-cover formal-grant-map-sweep \
+	formal-grant-map-sweep-cover formal-grant-map-fill formal-grant-map-fill-cover formal-grant-map-place \
+	formal-grant-map-place-cover formal-cells
 FORMAL_TWINS := formal-grant-map-twin formal-grant-map-twin-verilator formal-grant-map-place-twin \
 	formal-grant-map-place-twin-verilator formal-cells-twin
 TWIN_VERILATE := verilator
@@ -10,7 +12,9 @@ TWIN_VERILATE := verilator
 FORMAL_MAP_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_cut.sv \
 	rtl/dba/ask_dba_place.sv rtl/dba/ask_dba_tally.sv rtl/dba/ask_dba_grant.sv \
 	rtl/dba/ask_dba_divide.sv rtl/dba/ask_dba_share.sv rtl/dba/ask_dba_fill.sv rtl/dba/ask_dba.sv
-FORMAL_MAP_TWIN_SRC := $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv formal/grant_map/ask_grant_map_proof.sv \
+FORMAL_MAP_LEMMAS := formal/grant_map/ask_grant_cut_spec.sv formal/grant_map/ask_grant_cut_total.sv \
+	formal/grant_map/ask_grant_sweep_books.sv formal/grant_map/ask_grant_fill_books.sv
+FORMAL_MAP_TWIN_SRC := $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv $(FORMAL_MAP_LEMMAS) formal/grant_map/ask_grant_map_proof.sv \
 	formal/twins/ask_grant_map_proof_check.sv formal/twins/tb_grant_map.cpp
 FORMAL_PLACE_TWIN_SRC := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_place.sv \
 	formal/grant_map/ask_grant_place_proof.sv formal/twins/ask_grant_place_proof_check.sv \
@@ -47,6 +51,25 @@ $(FORMAL_CELLS_PKG): rtl/pkg/ask_pkg.sv
 # PROOFS
 formal-grant-map:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_map.sby bmc $(FORMAL_BUILD)/grant_map
+
+# Lemmas of the room, each on its unit alone, by k-induction
+formal-grant-map-cut:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_cut.sby prove $(FORMAL_BUILD)/grant_cut
+
+formal-grant-map-cut-cover:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_cut.sby cover $(FORMAL_BUILD)/grant_cut_cover
+
+formal-grant-map-sweep:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_sweep.sby prove $(FORMAL_BUILD)/grant_sweep
+
+formal-grant-map-sweep-cover:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_sweep.sby cover $(FORMAL_BUILD)/grant_sweep_cover
+
+formal-grant-map-fill:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_fill.sby prove $(FORMAL_BUILD)/grant_fill
+
+formal-grant-map-fill-cover:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_fill.sby cover $(FORMAL_BUILD)/grant_fill_cover
 
 formal-grant-map-place:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby bmc $(FORMAL_BUILD)/grant_place

@@ -267,6 +267,256 @@ module ask_grant_map_proof
     end
   end
 
+  // LEMMAS ON THE ENGINE
+  // The books of the cut, the guaranteed sweep and the fill, each proved on
+  // its unit alone, are kept here on the whole engine, with the facts that
+  // those proofs assume of the units that drive them.
+  localparam int unsigned FL_IDX_W = 6;
+  localparam int unsigned SUM_W = 17;
+  localparam int unsigned ACC_W = 26;
+  localparam int unsigned FILL_ACC_W = 22;
+
+  logic [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] captured_terminal_q;
+  logic [ALLOCS_PER_PORT-1:0][FL_IDX_W-1:0] captured_bin_q;
+  logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] captured_guaranteed_q;
+  logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] captured_first_q;
+
+  // Rows as the request sweep writes them
+  always_ff @(posedge clk) begin
+    if (u_dba.answer_valid_s2) begin
+      captured_terminal_q[u_dba.answer_alloc_s2] <= u_dba.answer_row_s2.terminal[TERM_IDX_W-1:0];
+      captured_bin_q[u_dba.answer_alloc_s2] <= u_dba.answer_row_s2.bin;
+      captured_guaranteed_q[u_dba.answer_alloc_s2] <= u_dba.answer_row_s2.guaranteed;
+      captured_first_q[u_dba.answer_alloc_s2] <= u_dba.answer_row_s2.first;
+    end
+  end
+
+  // Cut of the rows, against the cut unit's results at the sweep start
+  logic spec_fits;
+  logic [FL_IDX_W-1:0] spec_level;
+  logic spec_assured;
+  logic [SUM_W-1:0] spec_left;
+  logic [NUM_TERMS-1:0] spec_open;
+  logic [NUM_TERMS-1:0] spec_seen;
+  logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] spec_expected;
+  logic [NUM_TERMS-1:0] spec_funded;
+  logic signed [ACC_W-1:0] spec_total;
+  logic signed [2*MAX_FRAMES_LEFT:0][ACC_W-1:0] spec_ahead;
+
+  ask_grant_cut_spec #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS),
+      .MAX_FRAMES_LEFT(MAX_FRAMES_LEFT)
+  ) u_spec (
+      .row_terminal  (captured_terminal_q),
+      .row_bin       (captured_bin_q),
+      .row_guaranteed(captured_guaranteed_q),
+      .row_first     (captured_first_q),
+      .overhead      (overhead),
+      .room          (u_dba.cut_room),
+      .spec_fits     (spec_fits),
+      .spec_level    (spec_level),
+      .spec_assured  (spec_assured),
+      .spec_left     (spec_left),
+      .spec_open     (spec_open),
+      .spec_seen     (spec_seen),
+      .spec_expected (spec_expected),
+      .spec_funded   (spec_funded),
+      .spec_total    (spec_total),
+      .spec_ahead    (spec_ahead)
+  );
+
+  // The open flags are registered in the cycle that starts the sweep, so the
+  // cut is compared a cycle later, before the first grant is formed.
+  logic sweep_start;
+  logic cut_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_start <= 1'b0;
+    end else begin
+      sweep_start <= u_dba.enter_grant;
+    end
+  end
+
+  assign cut_wrong = u_dba.pass_grant && ((u_dba.cut_fits != spec_fits) || (u_dba.cut_left != spec_left) ||
+      (u_dba.cut_open != spec_open) ||
+      (!spec_fits && ((u_dba.cut_level != spec_level) || (u_dba.cut_assured != spec_assured))));
+
+  // The sweep reads back the rows the cut was given, and the cut holds
+  // while the sweep runs.
+  logic row_read_wrong;
+
+  assign row_read_wrong = u_dba.u_grant.grant_valid_g1 && (
+      (u_dba.request_ram_rdata.terminal[TERM_IDX_W-1:0] != captured_terminal_q[u_dba.u_grant.grant_alloc_g1]) ||
+      (u_dba.request_ram_rdata.bin != captured_bin_q[u_dba.u_grant.grant_alloc_g1]) ||
+      (u_dba.request_ram_rdata.guaranteed != captured_guaranteed_q[u_dba.u_grant.grant_alloc_g1]) ||
+      (u_dba.request_ram_rdata.first != captured_first_q[u_dba.u_grant.grant_alloc_g1]));
+
+  // What the cut left to hand out
+  logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] cut_expected;
+  logic [NUM_TERMS-1:0] cut_funded;
+  logic cut_unfunded;
+  logic signed [ACC_W-1:0] cut_total;
+  logic cut_over_room;
+
+  ask_grant_cut_total #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS)
+  ) u_cut_total (
+      .row_terminal  (captured_terminal_q),
+      .row_bin       (captured_bin_q),
+      .row_guaranteed(captured_guaranteed_q),
+      .row_first     (captured_first_q),
+      .overhead      (overhead),
+      .cut_fits      (u_dba.cut_fits),
+      .cut_level     (u_dba.cut_level),
+      .cut_assured   (u_dba.cut_assured),
+      .cut_left      (u_dba.cut_left),
+      .cut_open      (u_dba.cut_open),
+      .cut_expected  (cut_expected),
+      .cut_funded    (cut_funded),
+      .cut_unfunded  (cut_unfunded),
+      .cut_total     (cut_total)
+  );
+
+  assign cut_over_room = u_dba.pass_grant && (cut_unfunded ||
+      ((cut_total != '0) && (cut_total > ACC_W'(u_dba.cut_room))));
+
+  // Books of the guaranteed sweep
+  logic signed [ACC_W-1:0] sweep_tally;
+  logic sweep_books_wrong;
+  logic sweep_books_broken;
+  logic sweep_over_room;
+  logic sweep_grant_twice;
+  logic sweep_over_request;
+  logic sweep_row_wrong;
+
+  ask_grant_sweep_books #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS)
+  ) u_sweep_books (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sweep_start       (sweep_start),
+      .row_terminal      (captured_terminal_q),
+      .row_guaranteed    (captured_guaranteed_q),
+      .overhead          (overhead),
+      .cut_expected      (cut_expected),
+      .cut_funded        (cut_funded),
+      .cut_total         (cut_total),
+      .grant_valid       (u_dba.grant_valid_g3),
+      .grant_alloc       (u_dba.grant_alloc_g3),
+      .grant_terminal    (u_dba.grant_terminal_g3[TERM_IDX_W-1:0]),
+      .grant_size        (u_dba.grant_size_g3),
+      .sweep_left        (u_dba.u_grant.grant_left_q),
+      .sweep_opened_last (u_dba.u_grant.grant_opened_last_q),
+      .tally             (sweep_tally),
+      .books_wrong       (sweep_books_broken),
+      .over_room         (sweep_over_room),
+      .grant_twice       (sweep_grant_twice),
+      .grant_over_request(sweep_over_request),
+      .grant_row_wrong   (sweep_row_wrong)
+  );
+
+  // The books hold while the sweep runs, and the cut may change once it has
+  // ended.
+  assign sweep_books_wrong = u_dba.pass_grant && !sweep_start && sweep_books_broken;
+
+  // Books of the fill
+  logic [NUM_TERMS-1:0] fill_open;
+  logic fill_filling;
+  logic fill_books_differ;
+  logic fill_reserve_wrong;
+  logic fill_room_broken;
+  logic fill_over_unmet;
+  logic fill_extension_over_room;
+  logic fill_extension_wrong;
+  logic fill_last_wrong;
+  logic fill_map_over_room;
+
+  ask_grant_fill_books #(
+      .NUM_TERMS(NUM_TERMS)
+  ) u_fill_books (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fill_clear         (u_dba.u_share.u_fill.share_fill_clear),
+      .overhead           (overhead),
+      .frame_words        (u_dba.port_plan.frame_words),
+      .quiet_words        (u_dba.port_plan.quiet_words),
+      .grant_valid        (u_dba.u_share.u_fill.share_fill_grant_valid),
+      .grant_terminal     (u_dba.u_share.u_fill.share_fill_grant_terminal[TERM_IDX_W-1:0]),
+      .grant_words        (u_dba.u_share.u_fill.share_fill_grant_words),
+      .fill_start         (u_dba.u_share.u_fill.share_fill_start),
+      .item_valid_p3      (u_dba.u_share.u_fill.share_fill_item_valid_p3),
+      .item_terminal_p3   (u_dba.u_share.u_fill.share_fill_item_terminal_p3[TERM_IDX_W-1:0]),
+      .item_unmet_p3      (u_dba.u_share.u_fill.share_fill_item_unmet_p3),
+      .fill_words_p3      (u_dba.u_share.u_fill.fill_share_words_p3),
+      .extend             (u_dba.u_share.in_extend),
+      .extend_words       (u_dba.u_share.u_fill.fill_share_extend_words),
+      .extend_size        (u_dba.u_share.u_fill.fill_share_extend_size),
+      .extend_terminal    (u_dba.u_share.u_fill.fill_share_extend_terminal[TERM_IDX_W-1:0]),
+      .fill_open          (u_dba.u_share.u_fill.open_q[0]),
+      .fill_granted       (u_dba.u_share.u_fill.granted_q[0]),
+      .fill_reserve       (u_dba.u_share.u_fill.fill_share_reserve),
+      .fill_room          (u_dba.u_share.u_fill.room_q),
+      .fill_last_valid    (u_dba.u_share.u_fill.last_valid_q),
+      .fill_last_words    (u_dba.u_share.u_fill.last_words_q),
+      .fill_last_maximum  (u_dba.u_share.u_fill.last_maximum_q),
+      .fill_last_terminal (u_dba.u_share.u_fill.last_terminal_q[TERM_IDX_W-1:0]),
+      .open               (fill_open),
+      .filling            (fill_filling),
+      .books_differ       (fill_books_differ),
+      .reserve_wrong      (fill_reserve_wrong),
+      .room_broken        (fill_room_broken),
+      .fill_over_unmet    (fill_over_unmet),
+      .extension_over_room(fill_extension_over_room),
+      .extension_wrong    (fill_extension_wrong),
+      .last_wrong         (fill_last_wrong),
+      .map_over_room      (fill_map_over_room)
+  );
+
+  // What the fill proof assumes of the share: an item holding words before
+  // the fill sits on an open terminal, the class steps leave the granted
+  // words and overheads within the room, and the full map placed is exactly
+  // the granted and filled words with one overhead per open terminal and the
+  // extension.
+  logic [FILL_ACC_W-1:0] fill_open_overheads;
+  logic [FILL_ACC_W-1:0] full_handed_q;
+  logic share_held_closed;
+  logic share_over_room;
+  logic full_tally_wrong;
+
+  always_comb begin
+    fill_open_overheads = '0;
+    for (int t = 0; t < NUM_TERMS; t++) begin
+      if (fill_open[t]) begin
+        fill_open_overheads = fill_open_overheads + FILL_ACC_W'(overhead);
+      end
+    end
+  end
+
+  assign share_held_closed = u_dba.u_share.valid_p3 && u_dba.u_share.mode_fill &&
+      (u_dba.u_share.got_p3 != '0) && !fill_open[u_dba.u_share.terminal_p3[TERM_IDX_W-1:0]];
+  assign share_over_room = u_dba.u_share.u_fill.share_fill_start &&
+      ($signed(u_dba.u_share.u_fill.start_room) < 0) &&
+      ((u_dba.u_share.u_fill.port_granted != '0) || (fill_open != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_handed_q <= '0;
+    end else if (u_dba.u_share.u_fill.share_fill_clear) begin
+      full_handed_q <= '0;
+    end else if (u_dba.u_share.in_extend) begin
+      full_handed_q <= FILL_ACC_W'(u_dba.u_share.u_fill.granted_q[0]) +
+          FILL_ACC_W'(u_fill_books.filled_q) + fill_open_overheads +
+          FILL_ACC_W'(u_dba.u_share.u_fill.fill_share_extend_words);
+    end
+  end
+
+  assign full_tally_wrong = place_scan && (u_dba.kind_q == MAP_FULL) &&
+      (FILL_ACC_W'(tally_q) != full_handed_q);
+
   // PROPERTIES
   logic over_room;
   logic grant_out_of_step;
