@@ -8,7 +8,7 @@ window) and cell conservation in the buffer (a cell is never handed out twice,
 never returned twice or early, and always returned once its frame is given
 up). Each proof has a harness of its own in ``formal/``. It instantiates the
 unit at small parameters, drives it from a constructive stand-in of its
-neighbours, tracks one or two symbolic items or a tally, and holds the properties as
+neighbours, tracks one or two symbolic items or a tally in ghost books, and holds the properties as
 one-expression immediate assertions, because the synthesis front end takes
 nothing else. The same properties are written again as concurrent SVA in a
 checker bound to each harness (``formal/twins``) and run in the simulator,
@@ -18,34 +18,175 @@ and the map twins run in Verilator as well.
 prints ``formal: N passed, N failed``. It fails on any failed, undecided or
 timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``). Results, logs and run times go
-to ``build/formal/results``. Every ``.sby`` file also holds a ``prove`` task
-(PDR) for an unbounded attempt. ``make formal`` runs the cell proof's
-(``formal-cells-prove``), not those of the map proofs.
+to ``build/formal/results``. The proof scripts of the whole-engine map check,
+the placement and the cells also hold a ``prove`` task (PDR) for an unbounded
+attempt, and those of the room lemmas a ``prove`` task by k-induction.
+``make formal`` runs the cell proof's PDR task (``formal-cells-prove``) and
+the lemmas' k-induction, not the PDR tasks of the map proofs.
 
 Map invariants
 --------------
 
 The map invariant is proved in two parts that meet at the inputs of the
-placement unit ``ask_dba_place``. The room part runs the whole engine and
-asserts that the grants it hands to placement arrive in the right order and
-that their tally fits the frame less its quiet window. The placement part
-runs ``ask_dba_place`` alone, offers it any grants in that order whose tally
-fits, and asserts the map invariants on the records it writes. The placement
-part assumes only what the room part asserts. Both sets of assertions also
-run as concurrent twins in the simulator and in Verilator, which is where the
-room part's assertions are checked while its proof is undecided.
+placement unit ``ask_dba_place``. The room part shows that the grants the
+engine hands to placement, with one overhead for every terminal that gets
+words, fit the frame less its quiet window. The placement part runs
+``ask_dba_place`` alone, offers it any grants in the engine's order whose
+tally fits, and asserts the map invariants on the records it writes. The
+placement part assumes only what the room part asserts.
 
-Both parts are built at small sizes through the engine's parameters
-(``NUM_TERMS``, ``MAX_FRAMES_LEFT``, ``FRAME_WORDS_FULL`` and
-``FRAME_WORDS_LOW``, whose defaults are the full build's values), so no copy
-of the package is needed.
+All harnesses are built at small sizes through parameters (the engine's
+``NUM_TERMS``, ``MAX_FRAMES_LEFT``, ``FRAME_WORDS_FULL`` and
+``FRAME_WORDS_LOW``, and each unit's ``ALLOCS_PER_PORT`` and ``NUM_TERMS``,
+whose defaults are the full build's values), so no copy of the package is
+needed and the RTL is read unchanged.
 
 Room of the maps
 ~~~~~~~~~~~~~~~~
 
-The harness ``ask_grant_map_proof`` runs ``ask_dba`` with one port, four
-allocation IDs, four terminals, ``frames_left`` from 1 to 2 and frames of 400
-and 100 words. A stand-in mapper answers every sweep exactly four cycles
+The room is split into three lemmas, each proved on one unit alone by
+k-induction (smtbmc with bitwuzla):
+
+- the cut (``ask_dba_cut``) finds the cut of the rows it was given, and the
+  words and overheads ahead of that cut, with the words left at it, fit the
+  room;
+- the guaranteed sweep (``ask_dba_grant``) never hands out more than the cut
+  left, which makes the fallback map fit;
+- the fill (``ask_dba_fill``) never fills or extends past the words left,
+  which makes the full map fit once the class steps have left their grants
+  within the room.
+
+============================== ================= =============================================== =====
+target                         unit              size                                            depth
+============================== ================= =============================================== =====
+``formal-grant-map-cut``       ``ask_dba_cut``   2 rows, 2 terminals, ``frames_left`` 1, words   6
+                                                 up to 15, overhead up to 7, frame and quiet
+                                                 window up to 63 words
+``formal-grant-map-sweep``     ``ask_dba_grant`` 2 rows, 2 terminals, ``frames_left`` 1, words   7
+                                                 up to 7, overhead up to 3, words left at the
+                                                 cut up to 31, any cut level and serving order
+``formal-grant-map-fill``      ``ask_dba_fill``  4 IDs, 4 terminals, words up to 15, overhead    8
+                                                 up to 7, frame and quiet window up to 63 words
+============================== ================= =============================================== =====
+
+The depth is that of both the base case and the induction step. Each target
+has a ``cover`` task (``formal-grant-map-cut-cover`` and so on) that reaches a
+full operation: a cut in the assured parts with words left and an open
+terminal, and a cut that fits, at step 12; a sweep that ends with the whole
+room handed out, at step 8, and a grant that opens its terminal at the cut,
+at step 5; an extension of the last open grant after a fill, at step 7, and
+fill words given in the cycle after an item opened its terminal, at step 4.
+
+Each harness drives its unit from a stand-in that keeps the order of the
+engine, holds the rows and the port registers free but fixed, and keeps ghost
+books next to the unit. Every operation of these units ends within a few
+cycles of its start and is started only when the unit is idle, so an
+induction window that ends in a violation holds the start of that operation,
+and the books hold in every state the unit can reach. The books are written
+as assertions, which makes them the strengthening that k-induction needs.
+
+The books are shared modules, so that the same logic checks the units inside
+the whole engine in the twin runs:
+
+===================================== ==========================================================
+module                                contents
+===================================== ==========================================================
+``ask_grant_cut_spec``                the cut of a set of rows, worked out row by row from the
+                                      unit note: the first part whose load with the load ahead
+                                      passes the room, the words left there and the terminals
+                                      whose first part comes before it
+``ask_grant_cut_total``               the words of each row ahead of a cut, the terminals whose
+                                      overhead it counted, and their total with the words left
+``ask_grant_sweep_books``             the fallback map's tally, and the words still to come: the
+                                      rows not yet granted, the cut words of the item in the last
+                                      stage, the overheads not yet charged and the words left
+``ask_grant_fill_books``              granted words, filled words and one overhead for every open
+                                      terminal since the clear, the room at the fill start, and
+                                      the extension
+===================================== ==========================================================
+
+The harness ``ask_grant_cut_proof`` adds two held rows in index order, with
+any gaps, after a clear, and starts the scan at least a cycle after the last
+add. Rows, overhead, frame and quiet window are free and held. It asserts:
+
+=============================== ================================================
+property                        violated when
+=============================== ================================================
+sums, counts, first parts       a part sum, a terminal count (with a move in
+                                flight) or a terminal's first part differs from
+                                those of the rows added so far
+scan                            a stage of the scan, the running sum or the cut
+                                taken so far differs from what the age of the
+                                scan gives, or the part-ordered loads differ
+                                from the loads of the rows
+cut                             after the scan, the fit, cut level and part,
+                                words left or open terminals differ from
+                                ``ask_grant_cut_spec``
+what the cut leaves             after the scan, a row with words ahead of the
+                                cut has no overhead counted, or the words and
+                                overheads ahead with the words left are not
+                                zero and pass the room
+=============================== ================================================
+
+The harness ``ask_grant_sweep_proof`` runs the sweep over two held rows with
+any cut that counts the overhead of every terminal with words ahead of it,
+which is what the cut proof asserts. The read data of the request RAM is the
+held row of the address read a cycle before. It asserts that the fallback map
+tally plus the words still to come always equals what the cut left
+(``ask_grant_cut_total``), that the tally never passes it, and that every ID
+gets one grant, on its row's terminal and no larger than its ``G``.
+
+The harness ``ask_grant_fill_proof`` drives ``ask_dba_fill`` like the share
+does: grants of any size and terminal after a clear, a fill start, items that
+move from the read of their terminal to the fill words and to the full grant
+one cycle apart, an optional first sweep, the final sweep and the extension a
+cycle after it has drained. It asserts that, before the fill, the fill's own
+sums and open flags match the books and the reservation is one overhead per
+open terminal, and that from the fill start:
+
+=============================== ================================================
+property                        violated when
+=============================== ================================================
+books of the fill               granted, filled and overhead words plus the
+                                words left differ from the frame less the
+                                window, or something is filled when the grants
+                                and overheads had already passed it
+fill words                      an item gets more than its unmet words
+extension                       the extension passes the words left, or is not
+                                the last open grant below its maximum, on an
+                                open terminal, grown to at most its maximum
+full map                        the books with the extension pass the frame
+                                less the window
+=============================== ================================================
+
+What each lemma assumes, and where it is shown:
+
+======================== ===================================================== =========================================
+lemma                    assumes                                               shown by
+======================== ===================================================== =========================================
+cut                      each row added once, in index order, between a clear  twin runs (``row_read_wrong``); the
+                         and the scan; port registers held                     request sweep writes and adds the same row
+sweep                    the rows read are the rows added; the cut holds and   cut proof (what the cut leaves); twin runs
+                         counts every terminal with words ahead of it          (``cut_wrong``, ``row_read_wrong``)
+fill                     an item holding words before the fill sits on an      twin runs only (``share_held_closed``)
+                         open terminal; registers change only after a clear
+full map (composition)   grants of the class steps with their overheads fit    twin runs only (``share_over_room``,
+                         the room at the fill start; the full map handed to    ``full_tally_wrong``)
+                         placement is exactly the granted and filled words
+                         with one overhead per open terminal and the
+                         extension
+======================== ===================================================== =========================================
+
+The fallback map is therefore proved fit at the lemmas' sizes, given the
+request store, whose link is checked in the twin runs only. The full map
+rests on the class steps of ``ask_dba_share`` (the non-assured and
+best-effort shares, their weighted rounds with the divider and the release
+of reservations), which no proof covers: their three facts in the last row
+are checked in the twin runs only (see Known issues).
+
+The harness ``ask_grant_map_proof`` runs ``ask_dba`` whole with one port,
+four allocation IDs, four terminals, ``frames_left`` from 1 to 2 and frames of
+400 and 100 words. A stand-in mapper answers every sweep exactly four cycles
 later with free requests in every class.
 
 =============================== ================================================
@@ -65,10 +206,9 @@ reset                           free after the first cycle
 No class is held at zero, so the cut, the non-assured and best-effort steps
 with their weighted rounds and last sweeps, the release of unused
 reservations, the fill, the extension of the last open grant and both maps are
-all open to the solver. The twin run counts the grants and extensions it
-reaches and fails without them. The harness follows the grants on the
-placement unit's ports as ``ask_dba`` drives them. It sums, per map, the words
-handed over and one overhead for every terminal that gets words, and asserts:
+all open to the solver. The harness follows the grants on the placement
+unit's ports as ``ask_dba`` drives them. It sums, per map, the words handed
+over and one overhead for every terminal that gets words, and asserts:
 
 =============================== ================================================
 property                        violated when
@@ -88,11 +228,33 @@ no start while busy             the scan or the record sweep starts while
                                 inside a map
 =============================== ================================================
 
-The twin runs of this harness drew a longest pass of 187 and 188 cycles from
-the frame start to the last map done, with two divides in one class, so a
+Its twin runs also carry the books of the three lemmas on the units inside the
+engine, each lemma's assumptions and the three facts of the class steps, and
+count the grants and extensions they reach, failing without them. They drew a
+longest pass of 188 and 189 cycles from the frame start to the last map done, so a
 bounded check from reset must reach depth 190 to cover a full pass.
-``formal-grant-map`` runs BMC (abc bmc3) to that depth. It is undecided (see
-Known issues).
+``formal-grant-map`` runs BMC (abc bmc3) of this harness to that depth. It is
+undecided (see Known issues).
+
+Each lemma was run once against a copy of its unit in the build folder with
+one planted fault, and failed:
+
+==================== ======================================== ======================================
+unit                 fault planted in the copy                result
+==================== ======================================== ======================================
+``ask_dba_fill``     An item's fill words on a newly opened   ``formal-grant-map-fill`` fails at
+                     terminal leave the overhead in the       step 4 (books of the fill), 5 s
+                     words left
+``ask_dba_fill``     The extension is not held to the words   ``formal-grant-map-fill`` fails at
+                     left                                     step 7 (full map), 34 s
+``ask_dba_grant``    A terminal opened at the cut leaves its  ``formal-grant-map-sweep`` fails at
+                     overhead in the words left               step 5 (books of the sweep), 6 s
+``ask_dba_cut``      The part loads leave out the overheads   ``formal-grant-map-cut`` passes the
+                     of their terminals                       base case to depth 6 and fails the
+                                                              induction step (scan), 17 s. BMC of
+                                                              the same copy to depth 16 fails the
+                                                              scan at step 8
+==================== ======================================== ======================================
 
 Placement
 ~~~~~~~~~
@@ -251,22 +413,33 @@ Results
 check                                        method and size                            result                         run time
 ============================================ ========================================== ============================== ========
 ``formal-grant-map``                         BMC (abc bmc3) to depth 190, whole         undecided, time-out after step 480 s
-                                             engine, 4 IDs, 4 terminals, every class    24
-``formal-grant-map-place``                   BMC (smtbmc, yices) to depth 23,           pass                           67 s
+                                             engine, 4 IDs, 4 terminals, every class    25
+``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth      pass                           52 s
+                                             6, cut, 2 rows, 2 terminals
+``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 12 9 s
+``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth      pass                           150 s
+                                             7, guaranteed sweep, 2 rows, 2
+                                             terminals
+``formal-grant-map-sweep-cover``             cover to depth 16, same size               pass, 2 of 2 points            3 s
+``formal-grant-map-fill``                    k-induction (smtbmc, bitwuzla), depth      pass                           93 s
+                                             8, fill, 4 IDs, 4 terminals
+``formal-grant-map-fill-cover``              cover to depth 12, same size               pass, 2 of 2 points            4 s
+``formal-grant-map-place``                   BMC (smtbmc, yices) to depth 23,           pass                           88 s
                                              placement, 2 IDs, 2 terminals
-``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   19 s
+``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   28 s
                                                                                         step 22
 ``formal-cells-prove``                       PDR (abc pdr), 4 cells, 2 queues           undecided, time-out            480 s
 ``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           71 s
                                              2 queues
 ``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            26 s
-``formal-grant-map-twin``                    simulator, whole engine, 4 IDs, 4          pass, 61,717 maps, 129,983     10 s
-                                             terminals, 4,000,000 cycles                grants, 529 extensions
-``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 61,652 maps, 130,517     13 s
-                                                                                        grants, 507 extensions
-``formal-grant-map-place-twin``              simulator, placement, 4 IDs, 4             pass, 67,701 maps, 25,092      4 s
+``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     18 s
+                                             books, 4 IDs, 4 terminals, 4,000,000       grants, 466 extensions
+                                             cycles
+``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 60,071 maps, 130,558     26 s
+                                                                                        grants, 491 extensions
+``formal-grant-map-place-twin``              simulator, placement, 4 IDs, 4             pass, 67,701 maps, 25,092      5 s
                                              terminals, 4,000,000 cycles                pairs checked
-``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      5 s
+``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      10 s
                                                                                         pairs checked
 ``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   37 s
                                              1,000,000 cycles                           picked cell, 18,589 frame pops
@@ -274,11 +447,12 @@ check                                        method and size                    
                                                                                         18,589 frame pops
 ============================================ ========================================== ============================== ========
 
-``make formal`` takes about 8.5 minutes, set by the time limits of the room
-proof and the unbounded cell proof. The run times of the map proofs are from
-one ``make formal`` run with ``JOBS=2``, those of the map twins were taken
-alone, and the cell rows are from their own runs on a loaded machine. The twin
-builds take under a minute each.
+``make formal`` took 17 minutes with ``JOBS=2``, set by the time limits of
+the whole-engine map check and the unbounded cell proof, which ran side by
+side, and it reports 16 passed and 2 failed, both listed. The run times of the
+map rows are from that run, with the whole-engine check beside them, and the
+cell rows are from their own runs on a loaded machine. The twin builds take
+under a minute each.
 
 The engine's twin runs also bind its own checker (``ask_dba_check``), and the
 cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
@@ -288,18 +462,37 @@ reset, which comes every 5,000 cycles.
 Known issues
 ------------
 
-- The room part of the map proof (``formal-grant-map``) does not finish. BMC
-  of the whole engine stops near step 25, where the first guaranteed grant
-  can reach placement, far short of the 190 steps of a full pass. There the
-  solver must show that grants summed in sweep order, with one overhead for
-  every terminal, stay within the room that the cut computed from sums by
-  ``frames_left``. Runs with two IDs and two terminals, with 4-bit words and
-  frames of 40 and 10 words, and with smtbmc and yices stopped at steps 22 to
-  25 and made no progress for one to three minutes before they were ended.
-  The engine's steps after the cut, including the weighted rounds, the fill
-  and the extension, are therefore covered by the twin runs only. A decided proof needs the room split
-  further, for example into lemmas that tie the placement tally to the cut's
-  room and to the fill's words left, each proved by induction.
+- The room part of the map proof is not proved whole, so ``formal-grant-map``
+  stays listed in ``dv/known_failures.txt``. The class steps of
+  ``ask_dba_share`` (the non-assured and best-effort shares, their weighted
+  rounds with the divider, the last sweeps and the release of reservations)
+  have no proof. The three facts of theirs that the full map rests on (their
+  grants with their overheads fit the room at the fill start, an item holding
+  words sits on an open terminal, and the full map handed to placement equals
+  the fill's books) and the link through the request store are checked in
+  the twin runs only. A proof of the class steps needs the divider's quotient
+  tied to its inputs (``k * Wt <= R * 65,536``) and the tally's weight and
+  request sums tied to the rows the share reads, neither of which has been
+  written.
+- The lemmas are proved at the smallest useful sizes: two rows, two
+  terminals and one ``frames_left`` value for the cut and the sweep, and four
+  IDs and four terminals for the fill. At two ``frames_left`` values (four
+  parts) the cut's base case stayed in step 5 and its induction step ran for
+  more than five minutes, and the sweep's induction step passed in 93 s while
+  its base case needed about a minute for each step from step 6 on, so both
+  runs were ended. With one value, no row lies below the cut level, so the
+  cut proof does not cover rows served whole. The sweep proof does, because
+  its cut level is a free input.
+- The whole-engine bounded check (``formal-grant-map``) still stops after step
+  25, where the first guaranteed grant can reach placement, far short of the
+  190 steps of a full pass, within its 480 s limit. Runs with two IDs and two
+  terminals, with 4-bit words and frames of 40 and 10 words, and with smtbmc
+  and yices stopped at steps 22 to 25 as well.
+- The lemma stand-ins keep the engine's order and timing: rows added once in
+  index order, the cut and the port registers held through the sweep, items
+  one cycle apart from the read of their terminal to the full grant, and the
+  extension read a cycle after the last sweep has drained. The twin runs
+  check these on the engine for the loads they draw.
 - The placement part is bounded at one map of the smallest useful size. The
   same reordered sums make it slow: grants are added to terminal totals in
   arrival order, and records are laid out in index order. With grants wider

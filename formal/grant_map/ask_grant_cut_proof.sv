@@ -16,18 +16,18 @@ module ask_grant_cut_proof
     localparam int unsigned CAP_W = 19,
     localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        env_clear,
-    input logic                                        env_add,
-    input logic                                        env_start,
-    input logic [ALLOCS_PER_PORT-1:0][ TERM_IDX_W-1:0] env_row_terminal,
-    input logic [ALLOCS_PER_PORT-1:0][      BIN_W-1:0] env_row_bin,
-    input logic [ALLOCS_PER_PORT-1:0][ WORDS_BITS-1:0] env_row_guaranteed,
-    input logic [ALLOCS_PER_PORT-1:0][ WORDS_BITS-1:0] env_row_first,
-    input logic [   OVERHEAD_BITS-1:0]                 env_overhead,
-    input logic [      FRAME_BITS-1:0]                 env_frame_words,
-    input logic [      FRAME_BITS-1:0]                 env_quiet_words
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       env_clear,
+    input logic                                       env_add,
+    input logic                                       env_start,
+    input logic [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] env_row_terminal,
+    input logic [ALLOCS_PER_PORT-1:0][     BIN_W-1:0] env_row_bin,
+    input logic [ALLOCS_PER_PORT-1:0][WORDS_BITS-1:0] env_row_guaranteed,
+    input logic [ALLOCS_PER_PORT-1:0][WORDS_BITS-1:0] env_row_first,
+    input logic [  OVERHEAD_BITS-1:0]                 env_overhead,
+    input logic [     FRAME_BITS-1:0]                 env_frame_words,
+    input logic [     FRAME_BITS-1:0]                 env_quiet_words
 );
 
   localparam int unsigned NUM_PARTS = 2 * MAX_FRAMES_LEFT;
@@ -85,7 +85,7 @@ module ask_grant_cut_proof
       scan_over_q <= 1'b0;
     end else begin
       added_last_q <= add;
-      scan_over_q <= (step_q == CS_SCAN) && !cut_busy;
+      scan_over_q  <= (step_q == CS_SCAN) && !cut_busy;
       if (clear) begin
         step_q  <= CS_ADD;
         added_q <= '0;
@@ -179,7 +179,7 @@ module ask_grant_cut_proof
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      sum_so_far[p] = '0;
+      sum_so_far[p]   = '0;
       count_so_far[p] = '0;
     end
     for (int t = 0; t < NUM_TERMS; t++) begin
@@ -214,7 +214,7 @@ module ask_grant_cut_proof
 
   always_comb begin
     counts_wrong = 1'b0;
-    sums_wrong = 1'b0;
+    sums_wrong   = 1'b0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       count_now[p] = u_cut.part_count_q[p];
       if (u_cut.move_s3 && (u_cut.new_part_s3 == PART_W'(p))) begin
@@ -276,7 +276,7 @@ module ask_grant_cut_proof
           part_load[p] = part_load[p] + RUN_W'(overhead);
         end
       end
-      prefix[p+1] = prefix[p] + part_load[p];
+      prefix[p+1]   = prefix[p] + part_load[p];
       run_fits[p+1] = run_fits[p];
       run_part[p+1] = run_part[p];
       run_left[p+1] = run_left[p];
@@ -291,8 +291,8 @@ module ask_grant_cut_proof
 
   logic scan_wrong;
   logic loads_wrong;
-  int age;
-  int scanned;
+  int   age;
+  int   scanned;
 
   assign age = int'(age_q);
   assign scanned = ((age < 2) && (step_q != CS_DONE)) ? 0 :

@@ -11,22 +11,22 @@ module ask_grant_cut_spec
     localparam int unsigned CAP_W = 19,
     localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
-    input  logic        [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] row_terminal,
-    input  logic        [ALLOCS_PER_PORT-1:0][  FL_IDX_W-1:0] row_bin,
-    input  logic        [ALLOCS_PER_PORT-1:0][     SUM_W-1:0] row_guaranteed,
-    input  logic        [ALLOCS_PER_PORT-1:0][     SUM_W-1:0] row_first,
-    input  logic        [                        OH_W-1:0] overhead,
-    input  logic signed [                       CAP_W-1:0] room,
-    output logic                                           spec_fits,
-    output logic        [                    FL_IDX_W-1:0] spec_level,
-    output logic                                           spec_assured,
-    output logic        [                       SUM_W-1:0] spec_left,
-    output logic        [                   NUM_TERMS-1:0] spec_open,
-    output logic        [                   NUM_TERMS-1:0] spec_seen,
-    output logic        [ALLOCS_PER_PORT-1:0][     SUM_W-1:0] spec_expected,  // words ahead of the cut
-    output logic        [                   NUM_TERMS-1:0] spec_funded,  // overhead ahead of the cut
-    output logic signed [                          25:0] spec_total,
-    output logic signed [2*MAX_FRAMES_LEFT:0][      25:0] spec_ahead  // load ahead of every part
+    input logic [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] row_terminal,
+    input logic [ALLOCS_PER_PORT-1:0][FL_IDX_W-1:0] row_bin,
+    input logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] row_guaranteed,
+    input logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] row_first,
+    input logic [OH_W-1:0] overhead,
+    input logic signed [CAP_W-1:0] room,
+    output logic spec_fits,
+    output logic [FL_IDX_W-1:0] spec_level,
+    output logic spec_assured,
+    output logic [SUM_W-1:0] spec_left,
+    output logic [NUM_TERMS-1:0] spec_open,
+    output logic [NUM_TERMS-1:0] spec_seen,
+    output logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] spec_expected,  // words ahead of the cut
+    output logic [NUM_TERMS-1:0] spec_funded,  // overhead ahead of the cut
+    output logic signed [25:0] spec_total,
+    output logic signed [2*MAX_FRAMES_LEFT:0][25:0] spec_ahead  // load ahead of every part
 );
 
   localparam int unsigned NUM_PARTS = 2 * MAX_FRAMES_LEFT;
@@ -91,11 +91,11 @@ module ask_grant_cut_spec
 
   always_comb begin
     spec_fits = 1'b1;
-    cut_part = '0;
+    cut_part  = '0;
     for (int p = NUM_PARTS - 1; p >= 0; p--) begin
       if (load_ahead(p + 1) > ACC_W'(room)) begin
         spec_fits = 1'b0;
-        cut_part = PART_W'(p);
+        cut_part  = PART_W'(p);
       end
     end
     served_parts = spec_fits ? (PART_W + 1)'(NUM_PARTS) : (PART_W + 1)'(cut_part);
@@ -104,7 +104,7 @@ module ask_grant_cut_spec
     spec_assured = cut_part[0];
     spec_left = (left_raw < 0) ? '0 : SUM_W'(left_raw);
     for (int t = 0; t < NUM_TERMS; t++) begin
-      spec_open[t] = spec_seen[t] && (term_part[t] < cut_part);
+      spec_open[t]   = spec_seen[t] && (term_part[t] < cut_part);
       spec_funded[t] = spec_seen[t] && ((PART_W + 1)'(term_part[t]) < served_parts);
     end
     for (int i = 0; i < ALLOCS_PER_PORT; i++) begin

@@ -10,20 +10,20 @@ module ask_grant_cut_total
     localparam int unsigned OH_W = OVERHEAD_W + 2,
     localparam int unsigned ACC_W = 26
 ) (
-    input  logic        [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] row_terminal,
-    input  logic        [ALLOCS_PER_PORT-1:0][  FL_IDX_W-1:0] row_bin,
-    input  logic        [ALLOCS_PER_PORT-1:0][     SUM_W-1:0] row_guaranteed,
-    input  logic        [ALLOCS_PER_PORT-1:0][     SUM_W-1:0] row_first,
-    input  logic        [                        OH_W-1:0] overhead,
-    input  logic                                           cut_fits,
-    input  logic        [                    FL_IDX_W-1:0] cut_level,
-    input  logic                                           cut_assured,
-    input  logic        [                       SUM_W-1:0] cut_left,
-    input  logic        [                   NUM_TERMS-1:0] cut_open,
-    output logic        [ALLOCS_PER_PORT-1:0][     SUM_W-1:0] cut_expected,  // words ahead of the cut
-    output logic        [                   NUM_TERMS-1:0] cut_funded,  // overhead counted ahead
-    output logic                                           cut_unfunded,  // words ahead, no overhead
-    output logic signed [                       ACC_W-1:0] cut_total
+    input logic [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] row_terminal,
+    input logic [ALLOCS_PER_PORT-1:0][FL_IDX_W-1:0] row_bin,
+    input logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] row_guaranteed,
+    input logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] row_first,
+    input logic [OH_W-1:0] overhead,
+    input logic cut_fits,
+    input logic [FL_IDX_W-1:0] cut_level,
+    input logic cut_assured,
+    input logic [SUM_W-1:0] cut_left,
+    input logic [NUM_TERMS-1:0] cut_open,
+    output logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] cut_expected,  // words ahead of the cut
+    output logic [NUM_TERMS-1:0] cut_funded,  // overhead counted ahead
+    output logic cut_unfunded,  // words ahead, no overhead
+    output logic signed [ACC_W-1:0] cut_total
 );
 
   // A row below the cut level is served whole, and at the level of a cut in

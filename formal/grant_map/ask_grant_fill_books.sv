@@ -26,7 +26,7 @@ module ask_grant_fill_books
     input  logic [GRANT_WORDS_W-1:0] extend_words,
     input  logic [GRANT_WORDS_W-1:0] extend_size,
     input  logic [   TERM_IDX_W-1:0] extend_terminal,
-    input  logic [    NUM_TERMS-1:0] fill_open,  // the fill's own open flags and sums
+    input  logic [    NUM_TERMS-1:0] fill_open,            // the fill's own open flags and sums
     input  logic [      TALLY_W-1:0] fill_granted,
     input  logic [      TALLY_W-1:0] fill_reserve,
     input  logic [      TALLY_W-1:0] fill_room,
@@ -67,8 +67,15 @@ module ask_grant_fill_books
     end
   end
 
-  assign start_room = $signed(ACC_W'(frame_words)) - $signed(ACC_W'(quiet_words)) -
-      $signed(granted_q) - $signed(open_overheads);
+  assign start_room = $signed(
+      ACC_W'(frame_words)
+  ) - $signed(
+      ACC_W'(quiet_words)
+  ) - $signed(
+      granted_q
+  ) - $signed(
+      open_overheads
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,15 +127,19 @@ module ask_grant_fill_books
       (!filling_q && (filled_q != '0));
   assign reserve_wrong = !filling_q && (ACC_W'(fill_reserve) != open_overheads);
   assign room_broken = filling_q && (room_short_q ? ((fill_room != '0) || (filled_q != '0)) :
-      ((room_start_q < 0) || ($signed(handed_out) > room_start_q) ||
-       ($signed(handed_out + ACC_W'(fill_room)) != room_start_q)));
+      ((room_start_q < 0) || ($signed(
+      handed_out
+  ) > room_start_q) || ($signed(
+      handed_out + ACC_W'(fill_room)
+  ) != room_start_q)));
   assign fill_over_unmet = item_valid_p3 && (TALLY_W'(fill_words_p3) > item_unmet_p3);
   assign extension_over_room = extend && (TALLY_W'(extend_words) > fill_room);
   assign extension_wrong = extend && (extend_words != '0) &&
       ((extend_size != extend_words + fill_last_words) || (fill_last_words == '0) ||
        (extend_size > fill_last_maximum) || !open_q[extend_terminal]);
-  assign map_over_room = extend && filling_q && !room_short_q &&
-      ($signed(handed_out + ACC_W'(extend_words)) > room_start_q);
+  assign map_over_room = extend && filling_q && !room_short_q && ($signed(
+      handed_out + ACC_W'(extend_words)
+  ) > room_start_q);
 
   // The last open grant below its maximum, kept for the extension
   assign last_wrong = filling_q && fill_last_valid && ((fill_last_words == '0) ||

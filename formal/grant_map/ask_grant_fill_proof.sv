@@ -22,13 +22,13 @@ module ask_grant_fill_proof
     input logic [   TERM_IDX_W-1:0] env_grant_terminal,
     input logic [   WORDS_BITS-1:0] env_grant_words,
     input logic                     env_fill_start,
-    input logic                     env_fill_final,        // the first sweep is left out
+    input logic                     env_fill_final,      // the first sweep is left out
     input logic                     env_next_start,
     input logic                     env_item_valid,
     input logic [   TERM_IDX_W-1:0] env_item_terminal,
     input logic [  ALLOC_IDX_W-1:0] env_item_alloc,
     input logic [   WORDS_BITS-1:0] env_item_unmet,
-    input logic [   WORDS_BITS-1:0] env_item_held,         // words the item holds before the fill
+    input logic [   WORDS_BITS-1:0] env_item_held,       // words the item holds before the fill
     input logic [   WORDS_BITS-1:0] env_item_maximum,
     input logic                     env_extend
 );

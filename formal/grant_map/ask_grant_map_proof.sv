@@ -16,33 +16,33 @@ module ask_grant_map_proof
     localparam int unsigned END_W = WORD_POS_W + 2,
     localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   env_frame_start,
-    input  logic [ FRAME_NO_W-1:0] env_frame_number,
-    input  logic                   env_rate_low,
-    input  logic [ OVERHEAD_W-1:0] env_guard_words,
-    input  logic [ OVERHEAD_W-1:0] env_preamble_words,
-    input  logic [ OVERHEAD_W-1:0] env_delimiter_words,
-    input  logic [            2:0] env_quiet_period_log,
-    input  logic [            6:0] env_quiet_phase,
-    input  logic [ WORD_POS_W-1:0] env_quiet_length,
-    input  logic                   env_request_active,
-    input  logic [ TERM_IDX_W-1:0] env_request_terminal,
-    input  logic                   env_request_report_req,
-    input  logic [      BIN_W-1:0] env_request_bin,
-    input  logic [   BUDGET_W-1:0] env_request_poll,
-    input  logic [   BUDGET_W-1:0] env_request_budget,
-    input  logic [   BUDGET_W-1:0] env_request_assured_budget,
-    input  logic [     BUDGET_W:0] env_request_guaranteed,
-    input  logic [   BUDGET_W-1:0] env_request_non_assured,
-    input  logic [   BUDGET_W-1:0] env_request_best_effort,
-    input  logic [   WEIGHT_W-1:0] env_request_weight,
-    input  logic [   BUDGET_W-1:0] env_request_maximum,
-    output logic                   proof_pass_start,
-    output logic                   proof_map_done,
-    output logic                   proof_grant_seen,
-    output logic                   proof_extension_seen
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  env_frame_start,
+    input  logic [FRAME_NO_W-1:0] env_frame_number,
+    input  logic                  env_rate_low,
+    input  logic [OVERHEAD_W-1:0] env_guard_words,
+    input  logic [OVERHEAD_W-1:0] env_preamble_words,
+    input  logic [OVERHEAD_W-1:0] env_delimiter_words,
+    input  logic [           2:0] env_quiet_period_log,
+    input  logic [           6:0] env_quiet_phase,
+    input  logic [WORD_POS_W-1:0] env_quiet_length,
+    input  logic                  env_request_active,
+    input  logic [TERM_IDX_W-1:0] env_request_terminal,
+    input  logic                  env_request_report_req,
+    input  logic [     BIN_W-1:0] env_request_bin,
+    input  logic [  BUDGET_W-1:0] env_request_poll,
+    input  logic [  BUDGET_W-1:0] env_request_budget,
+    input  logic [  BUDGET_W-1:0] env_request_assured_budget,
+    input  logic [    BUDGET_W:0] env_request_guaranteed,
+    input  logic [  BUDGET_W-1:0] env_request_non_assured,
+    input  logic [  BUDGET_W-1:0] env_request_best_effort,
+    input  logic [  WEIGHT_W-1:0] env_request_weight,
+    input  logic [  BUDGET_W-1:0] env_request_maximum,
+    output logic                  proof_pass_start,
+    output logic                  proof_map_done,
+    output logic                  proof_grant_seen,
+    output logic                  proof_extension_seen
 );
 
   // ENGINE UNDER PROOF
@@ -245,12 +245,12 @@ module ask_grant_map_proof
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
-      opened_q <= '0;
-      tally_q <= '0;
+      opened_q  <= '0;
+      tally_q   <= '0;
     end else if (place_clear) begin
       written_q <= '0;
-      opened_q <= '0;
-      tally_q <= '0;
+      opened_q  <= '0;
+      tally_q   <= '0;
     end else if (grant_valid) begin
       written_q[grant_alloc] <= 1'b1;
       tally_q <= tally_q + tally_add;
@@ -498,9 +498,9 @@ module ask_grant_map_proof
 
   assign share_held_closed = u_dba.u_share.valid_p3 && u_dba.u_share.mode_fill &&
       (u_dba.u_share.got_p3 != '0) && !fill_open[u_dba.u_share.terminal_p3[TERM_IDX_W-1:0]];
-  assign share_over_room = u_dba.u_share.u_fill.share_fill_start &&
-      ($signed(u_dba.u_share.u_fill.start_room) < 0) &&
-      ((u_dba.u_share.u_fill.port_granted != '0) || (fill_open != '0));
+  assign share_over_room = u_dba.u_share.u_fill.share_fill_start && ($signed(
+      u_dba.u_share.u_fill.start_room
+  ) < 0) && ((u_dba.u_share.u_fill.port_granted != '0) || (fill_open != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

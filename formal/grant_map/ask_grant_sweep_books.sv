@@ -10,27 +10,27 @@ module ask_grant_sweep_books
     localparam int unsigned OH_W = OVERHEAD_W + 2,
     localparam int unsigned ACC_W = 26
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           sweep_start,
-    input  logic        [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] row_terminal,
-    input  logic        [ALLOCS_PER_PORT-1:0][     SUM_W-1:0] row_guaranteed,
-    input  logic        [                        OH_W-1:0] overhead,
-    input  logic        [ALLOCS_PER_PORT-1:0][     SUM_W-1:0] cut_expected,
-    input  logic        [                   NUM_TERMS-1:0] cut_funded,
-    input  logic signed [                       ACC_W-1:0] cut_total,
-    input  logic                                           grant_valid,
-    input  logic        [                 ALLOC_IDX_W-1:0] grant_alloc,
-    input  logic        [                  TERM_IDX_W-1:0] grant_terminal,
-    input  logic        [               GRANT_WORDS_W-1:0] grant_size,
-    input  logic        [                       SUM_W-1:0] sweep_left,  // words left at the cut
-    input  logic                                           sweep_opened_last,  // last item opened its terminal
-    output logic signed [                       ACC_W-1:0] tally,
-    output logic                                           books_wrong,
-    output logic                                           over_room,
-    output logic                                           grant_twice,
-    output logic                                           grant_over_request,
-    output logic                                           grant_row_wrong
+    input logic clk,
+    input logic rst_n,
+    input logic sweep_start,
+    input logic [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] row_terminal,
+    input logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] row_guaranteed,
+    input logic [OH_W-1:0] overhead,
+    input logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] cut_expected,
+    input logic [NUM_TERMS-1:0] cut_funded,
+    input logic signed [ACC_W-1:0] cut_total,
+    input logic grant_valid,
+    input logic [ALLOC_IDX_W-1:0] grant_alloc,
+    input logic [TERM_IDX_W-1:0] grant_terminal,
+    input logic [GRANT_WORDS_W-1:0] grant_size,
+    input logic [SUM_W-1:0] sweep_left,  // words left at the cut
+    input logic sweep_opened_last,  // last item opened its terminal
+    output logic signed [ACC_W-1:0] tally,
+    output logic books_wrong,
+    output logic over_room,
+    output logic grant_twice,
+    output logic grant_over_request,
+    output logic grant_row_wrong
 );
 
   // TALLY OF THE FALLBACK MAP
@@ -43,13 +43,13 @@ module ask_grant_sweep_books
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      opened_q <= '0;
+      opened_q  <= '0;
       granted_q <= '0;
-      tally_q <= '0;
+      tally_q   <= '0;
     end else if (sweep_start) begin
-      opened_q <= '0;
+      opened_q  <= '0;
       granted_q <= '0;
-      tally_q <= '0;
+      tally_q   <= '0;
     end else if (grant_valid) begin
       granted_q[grant_alloc] <= 1'b1;
       tally_q <= tally_q + ACC_W'(grant_size) + (grant_opens ? ACC_W'(overhead) : '0);

@@ -16,24 +16,24 @@ module ask_grant_sweep_proof
     localparam int unsigned OH_W = OVERHEAD_W + 2,
     localparam int unsigned ACC_W = 26
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        env_start,
-    input logic                                        env_place_idle,
-    input logic [ALLOC_IDX_W-1:0]                      env_rotate,
-    input logic [ALLOCS_PER_PORT-1:0][ TERM_IDX_W-1:0] env_row_terminal,
-    input logic [ALLOCS_PER_PORT-1:0][      BIN_W-1:0] env_row_bin,
-    input logic [ALLOCS_PER_PORT-1:0][ WORDS_BITS-1:0] env_row_guaranteed,
-    input logic [ALLOCS_PER_PORT-1:0][ WORDS_BITS-1:0] env_row_first,
-    input logic [   OVERHEAD_BITS-1:0]                 env_overhead,
-    input logic                                        env_cut_fits,
-    input logic [BIN_W-1:0]                            env_cut_level,
-    input logic                                        env_cut_assured,
-    input logic [WORDS_BITS+1:0]                       env_cut_left,
-    input logic [NUM_TERMS-1:0]                        env_cut_open,
-    input logic [GRANT_WORDS_W-1:0]                    env_poll,
-    input logic [BUDGET_W-1:0]                         env_budget,
-    input logic [BUDGET_W-1:0]                         env_assured_budget
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       env_start,
+    input logic                                       env_place_idle,
+    input logic [    ALLOC_IDX_W-1:0]                 env_rotate,
+    input logic [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] env_row_terminal,
+    input logic [ALLOCS_PER_PORT-1:0][     BIN_W-1:0] env_row_bin,
+    input logic [ALLOCS_PER_PORT-1:0][WORDS_BITS-1:0] env_row_guaranteed,
+    input logic [ALLOCS_PER_PORT-1:0][WORDS_BITS-1:0] env_row_first,
+    input logic [  OVERHEAD_BITS-1:0]                 env_overhead,
+    input logic                                       env_cut_fits,
+    input logic [          BIN_W-1:0]                 env_cut_level,
+    input logic                                       env_cut_assured,
+    input logic [     WORDS_BITS+1:0]                 env_cut_left,
+    input logic [      NUM_TERMS-1:0]                 env_cut_open,
+    input logic [  GRANT_WORDS_W-1:0]                 env_poll,
+    input logic [       BUDGET_W-1:0]                 env_budget,
+    input logic [       BUDGET_W-1:0]                 env_assured_budget
 );
 
   // ROWS AND THE CUT
@@ -58,8 +58,8 @@ module ask_grant_sweep_proof
     assign row_first[i] = SUM_W'(env_row_first[i]);
   end
 
-  assign overhead = OH_W'(env_overhead);
-  assign cut_left = SUM_W'(env_cut_left);
+  assign overhead  = OH_W'(env_overhead);
+  assign cut_left  = SUM_W'(env_cut_left);
   assign cut_level = FL_IDX_W'(env_cut_level);
 
   ask_grant_cut_total #(
