@@ -62,9 +62,9 @@ target                         unit              size                           
 ``formal-grant-map-cut``       ``ask_dba_cut``   2 rows, 2 terminals, ``frames_left`` 1, words   6
                                                  up to 15, overhead up to 7, frame and quiet
                                                  window up to 63 words
-``formal-grant-map-sweep``     ``ask_dba_grant`` 2 rows, 2 terminals, ``frames_left`` 1, words   7
-                                                 up to 7, overhead up to 3, words left at the
-                                                 cut up to 31, any cut level and serving order
+``formal-grant-map-sweep``     ``ask_dba_grant`` 2 rows, 2 terminals, ``frames_left`` 1 or 2,    7
+                                                 words up to 7, overhead up to 3, words left at
+                                                 the cut up to 31, any cut and serving order
 ``formal-grant-map-fill``      ``ask_dba_fill``  4 IDs, 4 terminals, words up to 15, overhead    8
                                                  up to 7, frame and quiet window up to 63 words
 ============================== ================= =============================================== =====
@@ -417,9 +417,9 @@ check                                        method and size                    
 ``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth      pass                           52 s
                                              6, cut, 2 rows, 2 terminals
 ``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 12 9 s
-``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth      pass                           150 s
+``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth      pass                           67 s
                                              7, guaranteed sweep, 2 rows, 2
-                                             terminals
+                                             terminals, 2 ``frames_left`` values
 ``formal-grant-map-sweep-cover``             cover to depth 16, same size               pass, 2 of 2 points            3 s
 ``formal-grant-map-fill``                    k-induction (smtbmc, bitwuzla), depth      pass                           93 s
                                              8, fill, 4 IDs, 4 terminals
@@ -450,9 +450,12 @@ check                                        method and size                    
 ``make formal`` took 17 minutes with ``JOBS=2``, set by the time limits of
 the whole-engine map check and the unbounded cell proof, which ran side by
 side, and it reports 16 passed and 2 failed, both listed. The run times of the
-map rows are from that run, with the whole-engine check beside them, and the
-cell rows are from their own runs on a loaded machine. The twin builds take
-under a minute each.
+map rows are from that run, with the whole-engine check beside them, but for
+``formal-grant-map-sweep`` and its cover, which were run again with
+``make formal-grant-map-sweep formal-grant-map-sweep-cover`` once the sweep
+was set to two ``frames_left`` values (the cover reached its points at steps
+5 and 8). The cell rows are from their own runs on a loaded machine. The twin
+builds take under a minute each.
 
 The engine's twin runs also bind its own checker (``ask_dba_check``), and the
 cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
@@ -474,15 +477,15 @@ Known issues
   tied to its inputs (``k * Wt <= R * 65,536``) and the tally's weight and
   request sums tied to the rows the share reads, neither of which has been
   written.
-- The lemmas are proved at the smallest useful sizes: two rows, two
-  terminals and one ``frames_left`` value for the cut and the sweep, and four
-  IDs and four terminals for the fill. At two ``frames_left`` values (four
-  parts) the cut's base case stayed in step 5 and its induction step ran for
-  more than five minutes, and the sweep's induction step passed in 93 s while
-  its base case needed about a minute for each step from step 6 on, so both
-  runs were ended. With one value, no row lies below the cut level, so the
-  cut proof does not cover rows served whole. The sweep proof does, because
-  its cut level is a free input.
+- The lemmas are proved at small sizes: two rows and two terminals for the
+  cut (one ``frames_left`` value) and the sweep (two values), and four IDs
+  and four terminals for the fill. At two ``frames_left`` values (four parts)
+  the cut's base case stayed in step 5 and its induction step ran for more
+  than five minutes before the run was ended, so the cut proof does not cover
+  rows below the cut level, which are served whole. The sweep proof does. At
+  four rows and four terminals the cut's induction step ran for more than a
+  minute, and the sweep's base case needed more than a minute to reach step
+  6, and neither was run to its end.
 - The whole-engine bounded check (``formal-grant-map``) still stops after step
   25, where the first guaranteed grant can reach placement, far short of the
   190 steps of a full pass, within its 480 s limit. Runs with two IDs and two

@@ -12,7 +12,6 @@ module ask_grant_sweep_proof
     localparam int unsigned BIN_W = (MAX_FRAMES_LEFT > 1) ? $clog2(MAX_FRAMES_LEFT) : 1,
     localparam int unsigned FL_IDX_W = 6,
     localparam int unsigned SUM_W = 17,
-    localparam int unsigned CAP_W = 19,
     localparam int unsigned OH_W = OVERHEAD_W + 2,
     localparam int unsigned ACC_W = 26
 ) (

@@ -13,7 +13,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL ask_pkg.sv ask_dba_grant.sv ask_grant_cut_total.sv ask_grant_sweep_books.sv ask_grant_sweep_proof.sv --top ask_grant_sweep_proof -G ALLOCS_PER_PORT=2 -G NUM_TERMS=2 -G MAX_FRAMES_LEFT=1 -G WORDS_BITS=3 -G OVERHEAD_BITS=2
+read_slang -D FORMAL ask_pkg.sv ask_dba_grant.sv ask_grant_cut_total.sv ask_grant_sweep_books.sv ask_grant_sweep_proof.sv --top ask_grant_sweep_proof -G ALLOCS_PER_PORT=2 -G NUM_TERMS=2 -G MAX_FRAMES_LEFT=2 -G WORDS_BITS=3 -G OVERHEAD_BITS=2
 prep -top ask_grant_sweep_proof
 
 [files]
