@@ -484,8 +484,11 @@ Known issues
   than five minutes before the run was ended, so the cut proof does not cover
   rows below the cut level, which are served whole. The sweep proof does. At
   four rows and four terminals the cut's induction step ran for more than a
-  minute, and the sweep's base case needed more than a minute to reach step
-  6, and neither was run to its end.
+  minute before the run was ended. The sweep's base case did not pass step 6
+  within 480 s, and its induction step failed at depth 7 from a state in the
+  middle of a sweep that no start leads to, because a sweep of four rows is
+  longer than the depth and the books alone are not inductive. A proof at
+  that size would need the pipeline's items tied to the books as well.
 - The whole-engine bounded check (``formal-grant-map``) still stops after step
   25, where the first guaranteed grant can reach placement, far short of the
   190 steps of a full pass, within its 480 s limit. Runs with two IDs and two
@@ -495,7 +498,10 @@ Known issues
   index order, the cut and the port registers held through the sweep, items
   one cycle apart from the read of their terminal to the full grant, and the
   extension read a cycle after the last sweep has drained. The twin runs
-  check these on the engine for the loads they draw.
+  check the rows and the cut on the engine. The item timing and the cycle of
+  the extension are those of the share's pipeline and are not checked on
+  their own, although the fill's books in the twin runs would fail if they
+  differed.
 - The placement part is bounded at one map of the smallest useful size. The
   same reordered sums make it slow: grants are added to terminal totals in
   arrival order, and records are laid out in index order. With grants wider
