@@ -79,11 +79,12 @@ fill words given in the cycle after an item opened its terminal, at step 4.
 
 Each harness drives its unit from a stand-in that keeps the order of the
 engine, holds the rows and the port registers free but fixed, and keeps ghost
-books next to the unit. Every operation of these units ends within a few
-cycles of its start and is started only when the unit is idle, so an
-induction window that ends in a violation holds the start of that operation,
-and the books hold in every state the unit can reach. The books are written
-as assertions, which makes them the strengthening that k-induction needs.
+books next to the unit. The books are written as assertions, which makes them
+the strengthening that k-induction needs. The books of the cut and the fill
+are inductive at their depth. Those of the sweep are not on their own, so its
+depth covers a whole sweep instead: a sweep of two rows hands out its last
+grant within seven cycles of its start, and it starts only when the unit is
+idle, so an induction window that ends in a violation holds the start.
 
 The books are shared modules, so that the same logic checks the units inside
 the whole engine in the twin runs:
