@@ -257,6 +257,11 @@ unit                 fault planted in the copy                result
                                                               scan at step 8
 ==================== ======================================== ======================================
 
+Two of the copies were also run in the Verilator twin of the whole engine
+(seed 2). The sweep without the overhead fails the sweep's books at cycle
+4,759, and the fill without the overhead fails the engine's own checker
+(fill words within the words left) at cycle 62,613.
+
 Placement
 ~~~~~~~~~
 
