@@ -65,8 +65,9 @@ target                         unit              size                           
 ``formal-grant-map-sweep``     ``ask_dba_grant`` 2 rows, 2 terminals, ``frames_left`` 1 or 2,    7
                                                  words up to 7, overhead up to 3, words left at
                                                  the cut up to 31, any cut and serving order
-``formal-grant-map-fill``      ``ask_dba_fill``  4 IDs, 4 terminals, words up to 15, overhead    8
-                                                 up to 7, frame and quiet window up to 63 words
+``formal-grant-map-fill``      ``ask_dba_fill``  one port, 4 IDs, 4 terminals, words up to 15,   8
+                                                 overhead up to 7, frame and quiet window up to
+                                                 63 words
 ============================== ================= =============================================== =====
 
 The depth is that of both the base case and the induction step. Each target
