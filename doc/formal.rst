@@ -93,6 +93,8 @@ the whole engine in the twin runs:
 ===================================== ==========================================================
 module                                contents
 ===================================== ==========================================================
+``ask_grant_cut_books``               the steps of the cut, and its sums, counts and scan against
+                                      the rows added so far and the cut of the rows
 ``ask_grant_cut_spec``                the cut of a set of rows, worked out row by row from the
                                       unit note: the first part whose load with the load ahead
                                       passes the room, the words left there and the terminals
@@ -253,15 +255,16 @@ unit                 fault planted in the copy                result
                      overhead in the words left               step 5 (books of the sweep), 6 s
 ``ask_dba_cut``      The part loads leave out the overheads   ``formal-grant-map-cut`` passes the
                      of their terminals                       base case to depth 6 and fails the
-                                                              induction step (scan), 17 s. BMC of
+                                                              induction step (scan), 11 s. BMC of
                                                               the same copy to depth 16 fails the
                                                               scan at step 8
 ==================== ======================================== ======================================
 
-Two of the copies were also run in the Verilator twin of the whole engine
-(seed 2). The sweep without the overhead fails the sweep's books at cycle
-4,759, and the fill without the overhead fails the engine's own checker
-(fill words within the words left) at cycle 62,613.
+Three of the copies were also run in the Verilator twin of the whole engine
+(seed 2). The cut without the overheads fails the cut's books (scan), the
+sweep without the overhead fails the sweep's books at cycle 4,759, and the
+fill without the overhead fails the engine's own checker (fill words within
+the words left) at cycle 62,613.
 
 Placement
 ~~~~~~~~~
@@ -421,9 +424,9 @@ check                                        method and size                    
 ============================================ ========================================== ============================== ========
 ``formal-grant-map``                         BMC (abc bmc3) to depth 190, whole         undecided, time-out after step 480 s
                                              engine, 4 IDs, 4 terminals, every class    25
-``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth      pass                           52 s
+``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth      pass                           21 s
                                              6, cut, 2 rows, 2 terminals
-``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 12 9 s
+``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 12 8 s
 ``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth      pass                           67 s
                                              7, guaranteed sweep, 2 rows, 2
                                              terminals, 2 ``frames_left`` values
@@ -439,10 +442,10 @@ check                                        method and size                    
 ``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           71 s
                                              2 queues
 ``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            26 s
-``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     18 s
+``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     15 s
                                              books, 4 IDs, 4 terminals, 4,000,000       grants, 466 extensions
                                              cycles
-``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 60,071 maps, 130,558     26 s
+``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 60,071 maps, 130,558     13 s
                                                                                         grants, 491 extensions
 ``formal-grant-map-place-twin``              simulator, placement, 4 IDs, 4             pass, 67,701 maps, 25,092      5 s
                                              terminals, 4,000,000 cycles                pairs checked
@@ -458,10 +461,11 @@ check                                        method and size                    
 the whole-engine map check and the unbounded cell proof, which ran side by
 side, and it reports 16 passed and 2 failed, both listed. The run times of the
 map rows are from that run, with the whole-engine check beside them, but for
-``formal-grant-map-sweep`` and its cover, which were run again with
-``make formal-grant-map-sweep formal-grant-map-sweep-cover`` once the sweep
-was set to two ``frames_left`` values (the cover reached its points at steps
-5 and 8). The cell rows are from their own runs on a loaded machine. The twin
+the sweep and the cut with their covers and the whole-engine twins. The sweep
+was run again (``make formal-grant-map-sweep formal-grant-map-sweep-cover``)
+once it was set to two ``frames_left`` values, and its cover reached its
+points at steps 5 and 8. The cut and the twins were run again alone once the
+cut's books had moved into a module of their own. The cell rows are from their own runs on a loaded machine. The twin
 builds take under a minute each.
 
 The engine's twin runs also bind its own checker (``ask_dba_check``), and the

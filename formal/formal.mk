@@ -12,7 +12,7 @@ TWIN_VERILATE := verilator
 FORMAL_MAP_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_cut.sv \
 	rtl/dba/ask_dba_place.sv rtl/dba/ask_dba_tally.sv rtl/dba/ask_dba_grant.sv \
 	rtl/dba/ask_dba_divide.sv rtl/dba/ask_dba_share.sv rtl/dba/ask_dba_fill.sv rtl/dba/ask_dba.sv
-FORMAL_MAP_LEMMAS := formal/grant_map/ask_grant_cut_spec.sv formal/grant_map/ask_grant_cut_total.sv \
+FORMAL_MAP_LEMMAS := formal/grant_map/ask_grant_cut_spec.sv formal/grant_map/ask_grant_cut_total.sv formal/grant_map/ask_grant_cut_books.sv \
 	formal/grant_map/ask_grant_sweep_books.sv formal/grant_map/ask_grant_fill_books.sv
 FORMAL_MAP_TWIN_SRC := $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv $(FORMAL_MAP_LEMMAS) formal/grant_map/ask_grant_map_proof.sv \
 	formal/twins/ask_grant_map_proof_check.sv formal/twins/tb_grant_map.cpp

@@ -291,6 +291,108 @@ module ask_grant_map_proof
     end
   end
 
+  // Books of the cut, on the rows as they are added
+  localparam int unsigned CUT_PARTS = 2 * MAX_FRAMES_LEFT;
+  localparam int unsigned CUT_PART_W = FL_IDX_W + 1;
+  localparam int unsigned CUT_COUNT_W = TERM_W + 1;
+  logic [CUT_PARTS-1:0][SUM_W-1:0] cut_part_sum;
+  logic [CUT_PARTS-1:0][CUT_COUNT_W-1:0] cut_part_count;
+  logic [NUM_TERMS-1:0][CUT_PART_W-1:0] cut_term_part;
+  logic signed [18:0] cut_plan_room;
+  logic cut_adding;
+  logic cut_scanning;
+  logic [ALLOC_IDX_W:0] cut_added;
+  logic cut_added_last;
+  logic cut_check;
+  logic cut_sums_wrong;
+  logic cut_counts_wrong;
+  logic cut_terminals_wrong;
+  logic cut_scan_wrong;
+  logic cut_loads_wrong;
+  logic cut_fetch_wrong;
+  logic cut_fits_wrong;
+  logic cut_level_wrong;
+  logic cut_left_wrong;
+  logic cut_open_wrong;
+  logic cut_room_wrong;
+  logic cut_books_over_room;
+
+  always_comb begin
+    for (int p = 0; p < CUT_PARTS; p++) begin
+      cut_part_sum[p]   = u_dba.u_cut.part_sum_q[p];
+      cut_part_count[p] = u_dba.u_cut.part_count_q[p];
+    end
+    for (int t = 0; t < NUM_TERMS; t++) begin
+      cut_term_part[t] = u_dba.u_cut.term_part_q[t];
+    end
+  end
+
+  assign cut_plan_room = $signed(
+      19'(u_dba.port_plan.frame_words)
+  ) - $signed(
+      19'(u_dba.port_plan.quiet_words)
+  );
+
+  ask_grant_cut_books #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS),
+      .MAX_FRAMES_LEFT(MAX_FRAMES_LEFT)
+  ) u_cut_books (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (u_dba.enter_request),
+      .add            (u_dba.answer_valid_s2),
+      .start          (u_dba.enter_cut),
+      .row_terminal   (captured_terminal_q),
+      .row_bin        (captured_bin_q),
+      .row_guaranteed (captured_guaranteed_q),
+      .row_first      (captured_first_q),
+      .overhead       (overhead),
+      .room           (cut_plan_room),
+      .part_sum       (cut_part_sum),
+      .part_count     (cut_part_count),
+      .term_seen      (u_dba.u_cut.term_seen_q),
+      .term_part      (cut_term_part),
+      .move_s3        (u_dba.u_cut.move_s3),
+      .leave_s3       (u_dba.u_cut.leave_s3),
+      .new_part_s3    (u_dba.u_cut.new_part_s3),
+      .old_part_s3    (u_dba.u_cut.old_part_s3),
+      .fetch_active   (u_dba.u_cut.fetch_active_q),
+      .fetch_part     (u_dba.u_cut.fetch_part_q),
+      .load_valid     (u_dba.u_cut.load_valid_q),
+      .load_part      (u_dba.u_cut.load_part_q),
+      .load_sum       (u_dba.u_cut.load_sum_q),
+      .load_count     (u_dba.u_cut.load_count_q),
+      .scan_valid     (u_dba.u_cut.scan_valid_q),
+      .scan_part      (u_dba.u_cut.scan_part_q),
+      .scan_sum       (u_dba.u_cut.scan_sum_q),
+      .running        (u_dba.u_cut.running_q),
+      .cut_busy       (u_dba.cut_busy),
+      .cut_fits       (u_dba.cut_fits),
+      .cut_level      (u_dba.cut_level),
+      .cut_assured    (u_dba.cut_assured),
+      .cut_left       (u_dba.cut_left),
+      .cut_room       (u_dba.cut_room),
+      .cut_open       (u_dba.cut_open),
+      .adding         (cut_adding),
+      .scanning       (cut_scanning),
+      .added          (cut_added),
+      .added_last     (cut_added_last),
+      .check          (cut_check),
+      .sums_wrong     (cut_sums_wrong),
+      .counts_wrong   (cut_counts_wrong),
+      .terminals_wrong(cut_terminals_wrong),
+      .scan_wrong     (cut_scan_wrong),
+      .loads_wrong    (cut_loads_wrong),
+      .fetch_wrong    (cut_fetch_wrong),
+      .fits_wrong     (cut_fits_wrong),
+      .level_wrong    (cut_level_wrong),
+      .left_wrong     (cut_left_wrong),
+      .open_wrong     (cut_open_wrong),
+      .room_wrong     (cut_room_wrong),
+      .cut_over_room  (cut_books_over_room)
+  );
+
   // Cut of the rows, against the cut unit's results at the sweep start
   logic spec_fits;
   logic [FL_IDX_W-1:0] spec_level;

@@ -28,7 +28,19 @@ module ask_grant_map_proof_check (
     input logic fill_map_over_room,
     input logic share_held_closed,
     input logic share_over_room,
-    input logic full_tally_wrong
+    input logic full_tally_wrong,
+    input logic cut_sums_wrong,
+    input logic cut_counts_wrong,
+    input logic cut_terminals_wrong,
+    input logic cut_scan_wrong,
+    input logic cut_loads_wrong,
+    input logic cut_fetch_wrong,
+    input logic cut_fits_wrong,
+    input logic cut_level_wrong,
+    input logic cut_left_wrong,
+    input logic cut_open_wrong,
+    input logic cut_room_wrong,
+    input logic cut_books_over_room
 );
 
   // ROOM
@@ -44,6 +56,18 @@ module ask_grant_map_proof_check (
   assert property (@(posedge clk) disable iff (!rst_n) !clear_out_of_step);
 
   // CUT
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_sums_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_counts_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_terminals_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_scan_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_loads_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_fetch_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_fits_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_level_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_left_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_open_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_room_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !cut_books_over_room);
   assert property (@(posedge clk) disable iff (!rst_n) !cut_wrong);
   assert property (@(posedge clk) disable iff (!rst_n) !row_read_wrong);
   assert property (@(posedge clk) disable iff (!rst_n) !cut_over_room);
@@ -101,5 +125,17 @@ bind ask_grant_map_proof ask_grant_map_proof_check u_ask_grant_map_proof_check (
     .fill_map_over_room(fill_map_over_room),
     .share_held_closed(share_held_closed),
     .share_over_room(share_over_room),
-    .full_tally_wrong(full_tally_wrong)
+    .full_tally_wrong(full_tally_wrong),
+    .cut_sums_wrong(cut_sums_wrong),
+    .cut_counts_wrong(cut_counts_wrong),
+    .cut_terminals_wrong(cut_terminals_wrong),
+    .cut_scan_wrong(cut_scan_wrong),
+    .cut_loads_wrong(cut_loads_wrong),
+    .cut_fetch_wrong(cut_fetch_wrong),
+    .cut_fits_wrong(cut_fits_wrong),
+    .cut_level_wrong(cut_level_wrong),
+    .cut_left_wrong(cut_left_wrong),
+    .cut_open_wrong(cut_open_wrong),
+    .cut_room_wrong(cut_room_wrong),
+    .cut_books_over_room(cut_books_over_room)
 );
