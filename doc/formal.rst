@@ -172,8 +172,9 @@ cut                      each row added once, in index order, between a clear  t
                          and the scan; port registers held                     request sweep writes and adds the same row
 sweep                    the rows read are the rows added; the cut holds and   cut proof (what the cut leaves); twin runs
                          counts every terminal with words ahead of it          (``cut_wrong``, ``row_read_wrong``)
-fill                     an item holding words before the fill sits on an      twin runs only (``share_held_closed``)
-                         open terminal; registers change only after a clear
+fill                     an item holding words before the fill sits on an      twin runs only (``share_held_closed``,
+                         open terminal; granted words below 65,536; registers  ``share_granted_wide``)
+                         change only after a clear
 full map (composition)   grants of the class steps with their overheads fit    twin runs only (``share_over_room``,
                          the room at the fill start; the full map handed to    ``full_tally_wrong``)
                          placement is exactly the granted and filled words

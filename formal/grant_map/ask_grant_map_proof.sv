@@ -579,13 +579,15 @@ module ask_grant_map_proof
   );
 
   // What the fill proof assumes of the share: an item holding words before
-  // the fill sits on an open terminal, the class steps leave the granted
+  // the fill sits on an open terminal and the granted words stay below
+  // 65,536. What the full map rests on: the class steps leave the granted
   // words and overheads within the room, and the full map placed is exactly
   // the granted and filled words with one overhead per open terminal and the
   // extension.
   logic [FILL_ACC_W-1:0] fill_open_overheads;
   logic [FILL_ACC_W-1:0] full_handed_q;
   logic share_held_closed;
+  logic share_granted_wide;
   logic share_over_room;
   logic full_tally_wrong;
 
@@ -600,6 +602,7 @@ module ask_grant_map_proof
 
   assign share_held_closed = u_dba.u_share.valid_p3 && u_dba.u_share.mode_fill &&
       (u_dba.u_share.got_p3 != '0) && !fill_open[u_dba.u_share.terminal_p3[TERM_IDX_W-1:0]];
+  assign share_granted_wide = u_dba.u_share.u_fill.granted_q[0][16];
   assign share_over_room = u_dba.u_share.u_fill.share_fill_start && ($signed(
       u_dba.u_share.u_fill.start_room
   ) < 0) && ((u_dba.u_share.u_fill.port_granted != '0) || (fill_open != '0));

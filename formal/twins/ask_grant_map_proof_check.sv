@@ -27,6 +27,7 @@ module ask_grant_map_proof_check (
     input logic fill_last_wrong,
     input logic fill_map_over_room,
     input logic share_held_closed,
+    input logic share_granted_wide,
     input logic share_over_room,
     input logic full_tally_wrong,
     input logic cut_sums_wrong,
@@ -91,6 +92,7 @@ module ask_grant_map_proof_check (
 
   // CLASS STEPS AS THE FILL PROOF ASSUMES THEM
   assert property (@(posedge clk) disable iff (!rst_n) !share_held_closed);
+  assert property (@(posedge clk) disable iff (!rst_n) !share_granted_wide);
   assert property (@(posedge clk) disable iff (!rst_n) !share_over_room);
   assert property (@(posedge clk) disable iff (!rst_n) !full_tally_wrong);
 
@@ -124,6 +126,7 @@ bind ask_grant_map_proof ask_grant_map_proof_check u_ask_grant_map_proof_check (
     .fill_last_wrong(fill_last_wrong),
     .fill_map_over_room(fill_map_over_room),
     .share_held_closed(share_held_closed),
+    .share_granted_wide(share_granted_wide),
     .share_over_room(share_over_room),
     .full_tally_wrong(full_tally_wrong),
     .cut_sums_wrong(cut_sums_wrong),
