@@ -37,9 +37,9 @@ placement part assumes only what the room part asserts.
 
 All harnesses are built at small sizes through parameters (the engine's
 ``NUM_TERMS``, ``MAX_FRAMES_LEFT``, ``FRAME_WORDS_FULL`` and
-``FRAME_WORDS_LOW``, and each unit's ``ALLOCS_PER_PORT`` and ``NUM_TERMS``,
-whose defaults are the full build's values), so no copy of the package is
-needed and the RTL is read unchanged.
+``FRAME_WORDS_LOW``, and each unit's own ``ALLOCS_PER_PORT``, ``NUM_TERMS``
+and ``MAX_FRAMES_LEFT``, whose defaults are the full build's values), so no
+copy of the package is needed and the RTL is read unchanged.
 
 Room of the maps
 ~~~~~~~~~~~~~~~~
@@ -186,8 +186,8 @@ The fallback map is therefore proved fit at the lemmas' sizes, given the
 request store, whose link is checked in the twin runs only. The full map
 rests on the class steps of ``ask_dba_share`` (the non-assured and
 best-effort shares, their weighted rounds with the divider and the release
-of reservations), which no proof covers: their three facts in the last row
-are checked in the twin runs only (see Known issues).
+of reservations), which no proof covers: the facts of theirs in the last two
+rows are checked in the twin runs only (see Known issues).
 
 The harness ``ask_grant_map_proof`` runs ``ask_dba`` whole with one port,
 four allocation IDs, four terminals, ``frames_left`` from 1 to 2 and frames of
