@@ -425,32 +425,32 @@ check                                        method and size                    
 ============================================ ========================================== ============================== ========
 ``formal-grant-map``                         BMC (abc bmc3) to depth 190, whole         undecided, time-out after step 480 s
                                              engine, 4 IDs, 4 terminals, every class    25
-``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth      pass                           21 s
+``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth      pass                           38 s
                                              6, cut, 2 rows, 2 terminals
-``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 12 8 s
-``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth      pass                           67 s
+``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 12 11 s
+``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth      pass                           85 s
                                              7, guaranteed sweep, 2 rows, 2
                                              terminals, 2 ``frames_left`` values
 ``formal-grant-map-sweep-cover``             cover to depth 16, same size               pass, 2 of 2 points            3 s
-``formal-grant-map-fill``                    k-induction (smtbmc, bitwuzla), depth      pass                           93 s
+``formal-grant-map-fill``                    k-induction (smtbmc, bitwuzla), depth      pass                           56 s
                                              8, fill, 4 IDs, 4 terminals
-``formal-grant-map-fill-cover``              cover to depth 12, same size               pass, 2 of 2 points            4 s
-``formal-grant-map-place``                   BMC (smtbmc, yices) to depth 23,           pass                           88 s
+``formal-grant-map-fill-cover``              cover to depth 12, same size               pass, 2 of 2 points            3 s
+``formal-grant-map-place``                   BMC (smtbmc, yices) to depth 23,           pass                           44 s
                                              placement, 2 IDs, 2 terminals
-``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   28 s
+``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   18 s
                                                                                         step 22
 ``formal-cells-prove``                       PDR (abc pdr), 4 cells, 2 queues           undecided, time-out            480 s
 ``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           71 s
                                              2 queues
 ``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            26 s
-``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     15 s
+``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     17 s
                                              books, 4 IDs, 4 terminals, 4,000,000       grants, 466 extensions
                                              cycles
-``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 60,071 maps, 130,558     13 s
+``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 60,071 maps, 130,558     18 s
                                                                                         grants, 491 extensions
-``formal-grant-map-place-twin``              simulator, placement, 4 IDs, 4             pass, 67,701 maps, 25,092      5 s
+``formal-grant-map-place-twin``              simulator, placement, 4 IDs, 4             pass, 67,701 maps, 25,092      4 s
                                              terminals, 4,000,000 cycles                pairs checked
-``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      10 s
+``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      7 s
                                                                                         pairs checked
 ``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   37 s
                                              1,000,000 cycles                           picked cell, 18,589 frame pops
@@ -458,16 +458,12 @@ check                                        method and size                    
                                                                                         18,589 frame pops
 ============================================ ========================================== ============================== ========
 
-``make formal`` took 17 minutes with ``JOBS=2``, set by the time limits of
+``make formal`` took 13.5 minutes with ``JOBS=2``, set by the time limits of
 the whole-engine map check and the unbounded cell proof, which ran side by
-side, and it reports 16 passed and 2 failed, both listed. The run times of the
-map rows are from that run, with the whole-engine check beside them, but for
-the sweep and the cut with their covers and the whole-engine twins. The sweep
-was run again (``make formal-grant-map-sweep formal-grant-map-sweep-cover``)
-once it was set to two ``frames_left`` values, and its cover reached its
-points at steps 5 and 8. The cut and the twins were run again alone once the
-cut's books had moved into a module of their own. The cell rows are from their own runs on a loaded machine. The twin
-builds take under a minute each.
+side, and it reported 16 passed and 2 failed, both listed. The run times of
+the map rows are from that run, with the whole-engine check beside them. The
+cell rows are from their own runs on a loaded machine. The twin builds take
+under a minute each.
 
 The engine's twin runs also bind its own checker (``ask_dba_check``), and the
 cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
