@@ -16,33 +16,33 @@ module ask_grant_map_proof
     localparam int unsigned END_W = WORD_POS_W + 2,
     localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   env_frame_start,
-    input  logic [ FRAME_NO_W-1:0] env_frame_number,
-    input  logic                   env_rate_low,
-    input  logic [ OVERHEAD_W-1:0] env_guard_words,
-    input  logic [ OVERHEAD_W-1:0] env_preamble_words,
-    input  logic [ OVERHEAD_W-1:0] env_delimiter_words,
-    input  logic [            2:0] env_quiet_period_log,
-    input  logic [            6:0] env_quiet_phase,
-    input  logic [ WORD_POS_W-1:0] env_quiet_length,
-    input  logic                   env_request_active,
-    input  logic [ TERM_IDX_W-1:0] env_request_terminal,
-    input  logic                   env_request_report_req,
-    input  logic [      BIN_W-1:0] env_request_bin,
-    input  logic [   BUDGET_W-1:0] env_request_poll,
-    input  logic [   BUDGET_W-1:0] env_request_budget,
-    input  logic [   BUDGET_W-1:0] env_request_assured_budget,
-    input  logic [     BUDGET_W:0] env_request_guaranteed,
-    input  logic [   BUDGET_W-1:0] env_request_non_assured,
-    input  logic [   BUDGET_W-1:0] env_request_best_effort,
-    input  logic [   WEIGHT_W-1:0] env_request_weight,
-    input  logic [   BUDGET_W-1:0] env_request_maximum,
-    output logic                   proof_pass_start,
-    output logic                   proof_map_done,
-    output logic                   proof_grant_seen,
-    output logic                   proof_extension_seen
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  env_frame_start,
+    input  logic [FRAME_NO_W-1:0] env_frame_number,
+    input  logic                  env_rate_low,
+    input  logic [OVERHEAD_W-1:0] env_guard_words,
+    input  logic [OVERHEAD_W-1:0] env_preamble_words,
+    input  logic [OVERHEAD_W-1:0] env_delimiter_words,
+    input  logic [           2:0] env_quiet_period_log,
+    input  logic [           6:0] env_quiet_phase,
+    input  logic [WORD_POS_W-1:0] env_quiet_length,
+    input  logic                  env_request_active,
+    input  logic [TERM_IDX_W-1:0] env_request_terminal,
+    input  logic                  env_request_report_req,
+    input  logic [     BIN_W-1:0] env_request_bin,
+    input  logic [  BUDGET_W-1:0] env_request_poll,
+    input  logic [  BUDGET_W-1:0] env_request_budget,
+    input  logic [  BUDGET_W-1:0] env_request_assured_budget,
+    input  logic [    BUDGET_W:0] env_request_guaranteed,
+    input  logic [  BUDGET_W-1:0] env_request_non_assured,
+    input  logic [  BUDGET_W-1:0] env_request_best_effort,
+    input  logic [  WEIGHT_W-1:0] env_request_weight,
+    input  logic [  BUDGET_W-1:0] env_request_maximum,
+    output logic                  proof_pass_start,
+    output logic                  proof_map_done,
+    output logic                  proof_grant_seen,
+    output logic                  proof_extension_seen
 );
 
   // ENGINE UNDER PROOF
@@ -245,12 +245,12 @@ module ask_grant_map_proof
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
-      opened_q <= '0;
-      tally_q <= '0;
+      opened_q  <= '0;
+      tally_q   <= '0;
     end else if (place_clear) begin
       written_q <= '0;
-      opened_q <= '0;
-      tally_q <= '0;
+      opened_q  <= '0;
+      tally_q   <= '0;
     end else if (grant_valid) begin
       written_q[grant_alloc] <= 1'b1;
       tally_q <= tally_q + tally_add;
@@ -266,6 +266,361 @@ module ask_grant_map_proof
       row_terminal_q[grant_alloc] <= grant_terminal;
     end
   end
+
+  // LEMMAS ON THE ENGINE
+  // The books of the cut, the guaranteed sweep and the fill, each proved on
+  // its unit alone, are kept here on the whole engine, with the facts that
+  // those proofs assume of the units that drive them.
+  localparam int unsigned FL_IDX_W = 6;
+  localparam int unsigned SUM_W = 17;
+  localparam int unsigned ACC_W = 26;
+  localparam int unsigned FILL_ACC_W = 22;
+
+  logic [ALLOCS_PER_PORT-1:0][TERM_IDX_W-1:0] captured_terminal_q;
+  logic [ALLOCS_PER_PORT-1:0][FL_IDX_W-1:0] captured_bin_q;
+  logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] captured_guaranteed_q;
+  logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] captured_first_q;
+
+  // Rows as the request sweep writes them
+  always_ff @(posedge clk) begin
+    if (u_dba.answer_valid_s2) begin
+      captured_terminal_q[u_dba.answer_alloc_s2] <= u_dba.answer_row_s2.terminal[TERM_IDX_W-1:0];
+      captured_bin_q[u_dba.answer_alloc_s2] <= u_dba.answer_row_s2.bin;
+      captured_guaranteed_q[u_dba.answer_alloc_s2] <= u_dba.answer_row_s2.guaranteed;
+      captured_first_q[u_dba.answer_alloc_s2] <= u_dba.answer_row_s2.first;
+    end
+  end
+
+  // Books of the cut, on the rows as they are added
+  localparam int unsigned CUT_PARTS = 2 * MAX_FRAMES_LEFT;
+  localparam int unsigned CUT_PART_W = FL_IDX_W + 1;
+  localparam int unsigned CUT_COUNT_W = TERM_W + 1;
+  logic [CUT_PARTS-1:0][SUM_W-1:0] cut_part_sum;
+  logic [CUT_PARTS-1:0][CUT_COUNT_W-1:0] cut_part_count;
+  logic [NUM_TERMS-1:0][CUT_PART_W-1:0] cut_term_part;
+  logic signed [18:0] cut_plan_room;
+  logic cut_adding;
+  logic cut_scanning;
+  logic [ALLOC_IDX_W:0] cut_added;
+  logic cut_added_last;
+  logic cut_check;
+  logic cut_sums_wrong;
+  logic cut_counts_wrong;
+  logic cut_terminals_wrong;
+  logic cut_scan_wrong;
+  logic cut_loads_wrong;
+  logic cut_fetch_wrong;
+  logic cut_fits_wrong;
+  logic cut_level_wrong;
+  logic cut_left_wrong;
+  logic cut_open_wrong;
+  logic cut_room_wrong;
+  logic cut_books_over_room;
+
+  always_comb begin
+    for (int p = 0; p < CUT_PARTS; p++) begin
+      cut_part_sum[p]   = u_dba.u_cut.part_sum_q[p];
+      cut_part_count[p] = u_dba.u_cut.part_count_q[p];
+    end
+    for (int t = 0; t < NUM_TERMS; t++) begin
+      cut_term_part[t] = u_dba.u_cut.term_part_q[t];
+    end
+  end
+
+  assign cut_plan_room = $signed(
+      19'(u_dba.port_plan.frame_words)
+  ) - $signed(
+      19'(u_dba.port_plan.quiet_words)
+  );
+
+  ask_grant_cut_books #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS),
+      .MAX_FRAMES_LEFT(MAX_FRAMES_LEFT)
+  ) u_cut_books (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (u_dba.enter_request),
+      .add            (u_dba.answer_valid_s2),
+      .start          (u_dba.enter_cut),
+      .row_terminal   (captured_terminal_q),
+      .row_bin        (captured_bin_q),
+      .row_guaranteed (captured_guaranteed_q),
+      .row_first      (captured_first_q),
+      .overhead       (overhead),
+      .room           (cut_plan_room),
+      .part_sum       (cut_part_sum),
+      .part_count     (cut_part_count),
+      .term_seen      (u_dba.u_cut.term_seen_q),
+      .term_part      (cut_term_part),
+      .move_s3        (u_dba.u_cut.move_s3),
+      .leave_s3       (u_dba.u_cut.leave_s3),
+      .new_part_s3    (u_dba.u_cut.new_part_s3),
+      .old_part_s3    (u_dba.u_cut.old_part_s3),
+      .fetch_active   (u_dba.u_cut.fetch_active_q),
+      .fetch_part     (u_dba.u_cut.fetch_part_q),
+      .load_valid     (u_dba.u_cut.load_valid_q),
+      .load_part      (u_dba.u_cut.load_part_q),
+      .load_sum       (u_dba.u_cut.load_sum_q),
+      .load_count     (u_dba.u_cut.load_count_q),
+      .scan_valid     (u_dba.u_cut.scan_valid_q),
+      .scan_part      (u_dba.u_cut.scan_part_q),
+      .scan_sum       (u_dba.u_cut.scan_sum_q),
+      .running        (u_dba.u_cut.running_q),
+      .cut_busy       (u_dba.cut_busy),
+      .cut_fits       (u_dba.cut_fits),
+      .cut_level      (u_dba.cut_level),
+      .cut_assured    (u_dba.cut_assured),
+      .cut_left       (u_dba.cut_left),
+      .cut_room       (u_dba.cut_room),
+      .cut_open       (u_dba.cut_open),
+      .adding         (cut_adding),
+      .scanning       (cut_scanning),
+      .added          (cut_added),
+      .added_last     (cut_added_last),
+      .check          (cut_check),
+      .sums_wrong     (cut_sums_wrong),
+      .counts_wrong   (cut_counts_wrong),
+      .terminals_wrong(cut_terminals_wrong),
+      .scan_wrong     (cut_scan_wrong),
+      .loads_wrong    (cut_loads_wrong),
+      .fetch_wrong    (cut_fetch_wrong),
+      .fits_wrong     (cut_fits_wrong),
+      .level_wrong    (cut_level_wrong),
+      .left_wrong     (cut_left_wrong),
+      .open_wrong     (cut_open_wrong),
+      .room_wrong     (cut_room_wrong),
+      .cut_over_room  (cut_books_over_room)
+  );
+
+  // Cut of the rows, against the cut unit's results at the sweep start
+  logic spec_fits;
+  logic [FL_IDX_W-1:0] spec_level;
+  logic spec_assured;
+  logic [SUM_W-1:0] spec_left;
+  logic [NUM_TERMS-1:0] spec_open;
+  logic [NUM_TERMS-1:0] spec_seen;
+  logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] spec_expected;
+  logic [NUM_TERMS-1:0] spec_funded;
+  logic signed [ACC_W-1:0] spec_total;
+  logic signed [2*MAX_FRAMES_LEFT:0][ACC_W-1:0] spec_ahead;
+
+  ask_grant_cut_spec #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS),
+      .MAX_FRAMES_LEFT(MAX_FRAMES_LEFT)
+  ) u_spec (
+      .row_terminal  (captured_terminal_q),
+      .row_bin       (captured_bin_q),
+      .row_guaranteed(captured_guaranteed_q),
+      .row_first     (captured_first_q),
+      .overhead      (overhead),
+      .room          (u_dba.cut_room),
+      .spec_fits     (spec_fits),
+      .spec_level    (spec_level),
+      .spec_assured  (spec_assured),
+      .spec_left     (spec_left),
+      .spec_open     (spec_open),
+      .spec_seen     (spec_seen),
+      .spec_expected (spec_expected),
+      .spec_funded   (spec_funded),
+      .spec_total    (spec_total),
+      .spec_ahead    (spec_ahead)
+  );
+
+  // The open flags are registered in the cycle that starts the sweep, so the
+  // cut is compared a cycle later, before the first grant is formed.
+  logic sweep_start;
+  logic cut_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_start <= 1'b0;
+    end else begin
+      sweep_start <= u_dba.enter_grant;
+    end
+  end
+
+  assign cut_wrong = u_dba.pass_grant && ((u_dba.cut_fits != spec_fits) || (u_dba.cut_left != spec_left) ||
+      (u_dba.cut_open != spec_open) ||
+      (!spec_fits && ((u_dba.cut_level != spec_level) || (u_dba.cut_assured != spec_assured))));
+
+  // The sweep reads back the rows the cut was given, and the cut holds
+  // while the sweep runs.
+  logic row_read_wrong;
+
+  assign row_read_wrong = u_dba.u_grant.grant_valid_g1 && (
+      (u_dba.request_ram_rdata.terminal[TERM_IDX_W-1:0] != captured_terminal_q[u_dba.u_grant.grant_alloc_g1]) ||
+      (u_dba.request_ram_rdata.bin != captured_bin_q[u_dba.u_grant.grant_alloc_g1]) ||
+      (u_dba.request_ram_rdata.guaranteed != captured_guaranteed_q[u_dba.u_grant.grant_alloc_g1]) ||
+      (u_dba.request_ram_rdata.first != captured_first_q[u_dba.u_grant.grant_alloc_g1]));
+
+  // What the cut left to hand out
+  logic [ALLOCS_PER_PORT-1:0][SUM_W-1:0] cut_expected;
+  logic [NUM_TERMS-1:0] cut_funded;
+  logic cut_unfunded;
+  logic signed [ACC_W-1:0] cut_total;
+  logic cut_over_room;
+
+  ask_grant_cut_total #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS)
+  ) u_cut_total (
+      .row_terminal  (captured_terminal_q),
+      .row_bin       (captured_bin_q),
+      .row_guaranteed(captured_guaranteed_q),
+      .row_first     (captured_first_q),
+      .overhead      (overhead),
+      .cut_fits      (u_dba.cut_fits),
+      .cut_level     (u_dba.cut_level),
+      .cut_assured   (u_dba.cut_assured),
+      .cut_left      (u_dba.cut_left),
+      .cut_open      (u_dba.cut_open),
+      .cut_expected  (cut_expected),
+      .cut_funded    (cut_funded),
+      .cut_unfunded  (cut_unfunded),
+      .cut_total     (cut_total)
+  );
+
+  assign cut_over_room = u_dba.pass_grant && (cut_unfunded ||
+      ((cut_total != '0) && (cut_total > ACC_W'(u_dba.cut_room))));
+
+  // Books of the guaranteed sweep
+  logic signed [ACC_W-1:0] sweep_tally;
+  logic sweep_books_wrong;
+  logic sweep_books_broken;
+  logic sweep_over_room;
+  logic sweep_grant_twice;
+  logic sweep_over_request;
+  logic sweep_row_wrong;
+
+  ask_grant_sweep_books #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS)
+  ) u_sweep_books (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sweep_start       (sweep_start),
+      .row_terminal      (captured_terminal_q),
+      .row_guaranteed    (captured_guaranteed_q),
+      .overhead          (overhead),
+      .cut_expected      (cut_expected),
+      .cut_funded        (cut_funded),
+      .cut_total         (cut_total),
+      .grant_valid       (u_dba.grant_valid_g3),
+      .grant_alloc       (u_dba.grant_alloc_g3),
+      .grant_terminal    (u_dba.grant_terminal_g3[TERM_IDX_W-1:0]),
+      .grant_size        (u_dba.grant_size_g3),
+      .sweep_left        (u_dba.u_grant.grant_left_q),
+      .sweep_opened_last (u_dba.u_grant.grant_opened_last_q),
+      .tally             (sweep_tally),
+      .books_wrong       (sweep_books_broken),
+      .over_room         (sweep_over_room),
+      .grant_twice       (sweep_grant_twice),
+      .grant_over_request(sweep_over_request),
+      .grant_row_wrong   (sweep_row_wrong)
+  );
+
+  // The books hold while the sweep runs, and the cut may change once it has
+  // ended.
+  assign sweep_books_wrong = u_dba.pass_grant && !sweep_start && sweep_books_broken;
+
+  // Books of the fill
+  logic [NUM_TERMS-1:0] fill_open;
+  logic fill_filling;
+  logic fill_books_differ;
+  logic fill_reserve_wrong;
+  logic fill_room_broken;
+  logic fill_over_unmet;
+  logic fill_extension_over_room;
+  logic fill_extension_wrong;
+  logic fill_last_wrong;
+  logic fill_map_over_room;
+
+  ask_grant_fill_books #(
+      .NUM_TERMS(NUM_TERMS)
+  ) u_fill_books (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fill_clear         (u_dba.u_share.u_fill.share_fill_clear),
+      .overhead           (overhead),
+      .frame_words        (u_dba.port_plan.frame_words),
+      .quiet_words        (u_dba.port_plan.quiet_words),
+      .grant_valid        (u_dba.u_share.u_fill.share_fill_grant_valid),
+      .grant_terminal     (u_dba.u_share.u_fill.share_fill_grant_terminal[TERM_IDX_W-1:0]),
+      .grant_words        (u_dba.u_share.u_fill.share_fill_grant_words),
+      .fill_start         (u_dba.u_share.u_fill.share_fill_start),
+      .item_valid_p3      (u_dba.u_share.u_fill.share_fill_item_valid_p3),
+      .item_terminal_p3   (u_dba.u_share.u_fill.share_fill_item_terminal_p3[TERM_IDX_W-1:0]),
+      .item_unmet_p3      (u_dba.u_share.u_fill.share_fill_item_unmet_p3),
+      .fill_words_p3      (u_dba.u_share.u_fill.fill_share_words_p3),
+      .extend             (u_dba.u_share.in_extend),
+      .extend_words       (u_dba.u_share.u_fill.fill_share_extend_words),
+      .extend_size        (u_dba.u_share.u_fill.fill_share_extend_size),
+      .extend_terminal    (u_dba.u_share.u_fill.fill_share_extend_terminal[TERM_IDX_W-1:0]),
+      .fill_open          (u_dba.u_share.u_fill.open_q[0]),
+      .fill_granted       (u_dba.u_share.u_fill.granted_q[0]),
+      .fill_reserve       (u_dba.u_share.u_fill.fill_share_reserve),
+      .fill_room          (u_dba.u_share.u_fill.room_q),
+      .fill_last_valid    (u_dba.u_share.u_fill.last_valid_q),
+      .fill_last_words    (u_dba.u_share.u_fill.last_words_q),
+      .fill_last_maximum  (u_dba.u_share.u_fill.last_maximum_q),
+      .fill_last_terminal (u_dba.u_share.u_fill.last_terminal_q[TERM_IDX_W-1:0]),
+      .open               (fill_open),
+      .filling            (fill_filling),
+      .books_differ       (fill_books_differ),
+      .reserve_wrong      (fill_reserve_wrong),
+      .room_broken        (fill_room_broken),
+      .fill_over_unmet    (fill_over_unmet),
+      .extension_over_room(fill_extension_over_room),
+      .extension_wrong    (fill_extension_wrong),
+      .last_wrong         (fill_last_wrong),
+      .map_over_room      (fill_map_over_room)
+  );
+
+  // What the fill proof assumes of the share: an item holding words before
+  // the fill sits on an open terminal and the granted words stay below
+  // 65,536. What the full map rests on: the class steps leave the granted
+  // words and overheads within the room, and the full map placed is exactly
+  // the granted and filled words with one overhead per open terminal and the
+  // extension.
+  logic [FILL_ACC_W-1:0] fill_open_overheads;
+  logic [FILL_ACC_W-1:0] full_handed_q;
+  logic share_held_closed;
+  logic share_granted_wide;
+  logic share_over_room;
+  logic full_tally_wrong;
+
+  always_comb begin
+    fill_open_overheads = '0;
+    for (int t = 0; t < NUM_TERMS; t++) begin
+      if (fill_open[t]) begin
+        fill_open_overheads = fill_open_overheads + FILL_ACC_W'(overhead);
+      end
+    end
+  end
+
+  assign share_held_closed = u_dba.u_share.valid_p3 && u_dba.u_share.mode_fill &&
+      (u_dba.u_share.got_p3 != '0) && !fill_open[u_dba.u_share.terminal_p3[TERM_IDX_W-1:0]];
+  assign share_granted_wide = u_dba.u_share.u_fill.granted_q[0][16];
+  assign share_over_room = u_dba.u_share.u_fill.share_fill_start && ($signed(
+      u_dba.u_share.u_fill.start_room
+  ) < 0) && ((u_dba.u_share.u_fill.port_granted != '0) || (fill_open != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_handed_q <= '0;
+    end else if (u_dba.u_share.u_fill.share_fill_clear) begin
+      full_handed_q <= '0;
+    end else if (u_dba.u_share.in_extend) begin
+      full_handed_q <= FILL_ACC_W'(u_dba.u_share.u_fill.granted_q[0]) +
+          FILL_ACC_W'(u_fill_books.filled_q) + fill_open_overheads +
+          FILL_ACC_W'(u_dba.u_share.u_fill.fill_share_extend_words);
+    end
+  end
+
+  assign full_tally_wrong = place_scan && (u_dba.kind_q == MAP_FULL) &&
+      (FILL_ACC_W'(tally_q) != full_handed_q);
 
   // PROPERTIES
   logic over_room;
