@@ -2,7 +2,8 @@ SYNTH_DIR := $(BUILD)/synth
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_SDC := syn/ask_top.sdc
 SYNTH_REPORTS := results.txt paths.txt endpoints.txt reset_paths.txt estimate.txt cells.txt memories.txt \
-  self_check.txt ask_top.v
+  self_check.txt units.txt ask_top.v
+SYNTH_UNITS := ing cls pol buf qm sch dem map dba tl csr stat top
 
 .PHONY: synth synth-full synth-layout
 
@@ -22,11 +23,23 @@ synth-full synth-layout: synth-%:
 	  test -s $(SYNTH_DIR)/$*/$$report || { echo "synth-$*: $$report is missing or empty"; exit 1; }; \
 	done
 
+	@# UNIT REPORT
+	@# Every unit has its row, and the rows add up to the cells and registers of the whole build.
+	@awk -v units="$(SYNTH_UNITS)" ' \
+	  FILENAME == ARGV[1] { if ($$1 == "cells") cells = $$2; if ($$1 == "registers") registers = $$2; next } \
+	  NF == 5 && $$1 != "unit" && $$1 != "macro" { seen[$$1] = 1; sum_cells += $$2; sum_flops += $$3 } \
+	  END { n = split(units, list, " "); for (i = 1; i <= n; i++) if (!(list[i] in seen)) { print "no row for " list[i]; bad = 1 } \
+	    if (cells == "" || sum_cells != cells) { print "unit cells " sum_cells " against " cells; bad = 1 } \
+	    if (registers == "" || sum_flops != registers) { print "unit flops " sum_flops " against " registers; bad = 1 } \
+	    exit bad }' $(SYNTH_DIR)/$*/results.txt $(SYNTH_DIR)/$*/units.txt \
+	  || { echo "FAIL synth-$*: the unit report does not match the build (units.txt)"; exit 1; }
+
 	@# SUMMARY
 	@grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(SYNTH_DIR)/$*/results.txt \
 	  | sed 's/^/synth-$*: /' | tee $(SYNTH_DIR)/$*/summary.txt
 	@grep -E 'fake(ram|regfile)' $(SYNTH_DIR)/$*/cells.txt | awk '{ print "synth-$*: macro " $$3 " " $$1 }' \
 	  | tee -a $(SYNTH_DIR)/$*/summary.txt
+	@sed 's/^/synth-$*: /' $(SYNTH_DIR)/$*/units.txt | tee -a $(SYNTH_DIR)/$*/summary.txt
 	@grep -o 'FLOW-040\] .*' $(SYNTH_DIR)/$*/synth.log | sed 's/^/synth-$*: /' | tee -a $(SYNTH_DIR)/$*/summary.txt
 
 	@# SETUP CHECKS

@@ -45,6 +45,12 @@ foreach line [split [read $handle] \n] {
   }
 }
 close $handle
+
+# UNIT BORDERS
+# Every module keeps its place in the hierarchy, but logic is still optimised across the
+# borders and only then grouped into the modules, so that the unit report can name the unit of
+# every cell without the cost of hard borders in timing.
+set_keep_hierarchy -all -across
 read_rtl -top ask_top {*}$parameters {*}$sources
 
 # SETTINGS
@@ -71,4 +77,57 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_self_check > $out_dir/self_check.txt
-write_netlist $out_dir/ask_top.v
+
+# UNIT REPORT
+# A cell belongs to the unit named by the first level of its path. Cells without one, and the
+# frame timer's, are top-level glue. Port instances (g_port[n].u_ing) add up under one unit.
+set flop_patterns {DFF* ASYNC_DFF* DHL* DLL* SDF* ICG*}
+set unit_names {ing cls pol buf qm sch dem map dba tl csr stat top}
+foreach unit $unit_names {
+  set unit_cells($unit) 0
+  set unit_flops($unit) 0
+  set unit_macros($unit) 0
+  set unit_area($unit) 0.0
+}
+set macro_counts [dict create]
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set slash [string first / $name]
+  if {$slash < 0} {
+    set unit top
+  } else {
+    set unit [regsub {^u_} [regsub {^g_port\[[0-9]+\]\.} [string range $name 0 [expr {$slash - 1}]] {}] {}]
+    if {$unit eq "timer"} {
+      set unit top
+    }
+  }
+  if {![info exists unit_cells($unit)]} {
+    error "unit report: cell $name is in no known unit"
+  }
+  set ref [get_property $cell ref_name]
+  incr unit_cells($unit)
+  set unit_area($unit) [expr {$unit_area($unit) + [get_property $cell area]}]
+  if {[get_property $cell is_macro] || [string match fake* $ref]} {
+    incr unit_macros($unit)
+    dict incr macro_counts "$unit $ref"
+  } else {
+    foreach pattern $flop_patterns {
+      if {[string match $pattern $ref]} {
+        incr unit_flops($unit)
+        break
+      }
+    }
+  }
+}
+set handle [open $out_dir/units.txt w]
+puts $handle [format "%-6s %10s %10s %8s %14s" unit cells flops macros area]
+foreach unit $unit_names {
+  puts $handle [format "%-6s %10d %10d %8d %14.1f" $unit $unit_cells($unit) $unit_flops($unit) \
+                  $unit_macros($unit) $unit_area($unit)]
+}
+puts $handle ""
+foreach key [lsort [dict keys $macro_counts]] {
+  puts $handle [format "macro %-6s %-22s %6d" {*}$key [dict get $macro_counts $key]]
+}
+close $handle
+write_netlist -flat -paths $out_dir/ask_top.v
