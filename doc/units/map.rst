@@ -77,26 +77,30 @@ c + 1        interval position, budgets opened, poll and probe chosen and the
              group's scale looked up, all from the RAM outputs. Beside them,
              the three demand offsets ``bf - p``, ``bf + ba - p`` and
              ``bf + ba + non_assured - p``, with ``p`` the probe, each formed
-             for the opening and the stored budgets and then selected
+             for the opening and the stored budgets and then selected, and
+             ``room_full = maximum - q - bf - ba``
 c + 2        ``d`` arrives; the three differences of ``d`` and the offsets and
              the three candidates for ``G``, side by side; the signs then select
              ``G``, the words to be scaled into ``N`` and the best-effort cap.
-             Beside them, ``room = maximum - q - bf - ba - S(non_assured)``
-c + 3        ``N``, ``S(room)`` and ``S(cap)`` side by side, the compare picks
-             ``B``
+             Beside them, ``S(non_assured)``, compared with ``room_full`` and
+             with ``room_full - cap``, which picks ``min(room, cap)`` with
+             ``room = room_full - S(non_assured)``
+c + 3        ``N`` and ``B``, two products side by side
 c + 4        ``map_dba_request_valid`` and the request, from flops
 ============ ==================================================================
 
 We never chain the demand subtraction and a multiply. The demand reaches no
 multiplier in cycle ``c + 2``, where the only product, ``S(non_assured)``, is
-taken from flops and followed by one 16-bit subtraction. Each difference of
-``d`` is a single subtraction of a registered offset, because the probe is
-folded into the offsets in ``c + 1``. Cycle ``c + 3`` multiplies flop outputs
-only. The room assumes that ``d`` covers ``bf + ba + non_assured``. When it
-does not, the cap is zero and ``B`` is zero for any room, so the room never
-waits for ``d``. Because ``S`` is monotonic, ``S(min(a, b))`` is ``S(a)`` or
-``S(b)`` as ``a < b`` decides, so the compare runs beside the multipliers. The
-four multipliers are 16 by 17 bits.
+taken from flops and followed by a compare. Each difference of ``d`` is a
+single subtraction of a registered offset, because the probe is folded into
+the offsets in ``c + 1``. The room assumes that ``d`` covers
+``bf + ba + non_assured``. When it does not, the cap is zero and ``B`` is zero
+for any room, so the room never waits for ``d``. Because ``S`` is monotonic,
+``S(min(room, cap))`` is the product of whichever of the two is smaller. The
+two tests on the room (``room > 0`` and ``room < cap``) compare the product
+with values formed beside the multiplier, so no subtraction waits for it, and
+the chosen words are registered for one product in ``c + 3``. Cycle ``c + 3``
+multiplies flop outputs only. The three multipliers are 16 by 17 bits.
 
 The budget RAM has one read and one write port. A sweep read and an engine
 write can meet in one cycle on different IDs. The engine writes an ID only

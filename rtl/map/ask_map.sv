@@ -292,6 +292,13 @@ module ask_map
   assign stored_non_assured_offset_s1 = OFFSET_W'(budget_rdata_s1.fixed) +
       OFFSET_W'(budget_rdata_s1.assured) + OFFSET_W'(profile_rdata_s1.non_assured);
 
+  // SWEEP STAGE 1, ROOM UNDER THE MAXIMUM
+  logic [ROOM_W-1:0] room_full_s1;
+
+  assign room_full_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(poll_s1) -
+      (opens_s1 ? ROOM_W'(profile_rdata_s1.fixed) : ROOM_W'(budget_rdata_s1.fixed)) -
+      (opens_s1 ? ROOM_W'(profile_rdata_s1.assured) : ROOM_W'(budget_rdata_s1.assured));
+
   // SWEEP STAGE 2, OPERANDS REGISTERED
   logic sweep_valid_s2;
   logic sweep_live_s2;
@@ -311,6 +318,7 @@ module ask_map
   logic [GRANT_WORDS_W-1:0] non_assured_s2;
   logic [GRANT_WORDS_W-1:0] maximum_s2;
   logic [SCALE_W-1:0] scale_s2;
+  logic [ROOM_W-1:0] room_full_s2;  // maximum - q - bf - ba, signed
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,6 +347,7 @@ module ask_map
       non_assured_s2 <= profile_rdata_s1.non_assured;
       maximum_s2 <= profile_rdata_s1.maximum;
       scale_s2 <= group_scale[profile_rdata_s1.group];
+      room_full_s2 <= room_full_s1;
     end
   end
 
@@ -420,26 +429,40 @@ module ask_map
     end
   end
 
-  // SWEEP STAGE 2, ROOM
+  // SWEEP STAGE 2, BEST-EFFORT WORDS
   // The room is formed as if the demand covered every budget and the full non-assured words.
   // Any shorter demand sets the cap to zero, and then the best-effort request is zero whatever
-  // the room, so the room needs no demand and is complete before stage 3.
-  // The high part is a carry select on the borrow of the low 16 bits, which keeps the
-  // subtraction from rippling behind the multiplier.
-  logic [ROOM_W-1:0] room_full_s2;
-  logic [ROOM_W-GRANT_WORDS_W-1:0] room_full_high_less_s2;  // room_full_s2 high bits less one
+  // the room, so the room needs no demand. S is monotonic, so S(min(room, cap)) is S of the
+  // smaller one, and the choice is made here so that stage 3 has a single product.
+  // Both tests on the room compare S(non_assured) with a value formed beside the multiplier, so
+  // no subtraction waits for the product. A cap of 65,536 is never chosen, as the room is below.
   logic [GRANT_WORDS_W-1:0] scaled_non_assured_s2;
-  logic [GRANT_WORDS_W:0] room_low_s2;  // borrow on top
-  logic [ROOM_W-1:0] room_s2;
+  logic [ROOM_W:0] room_less_cap_s2;  // room_full_s2 - cap, signed
+  logic [GRANT_WORDS_W-1:0] room_low_s2;
+  logic room_positive_s2;
+  logic room_below_cap_s2;
+  logic [GRANT_WORDS_W-1:0] best_effort_words_s2;  // words before scaling
 
-  assign room_full_s2 = ROOM_W'(maximum_s2) - ROOM_W'(poll_s2) - ROOM_W'(fixed_s2) -
-      ROOM_W'(assured_s2);
-  assign room_full_high_less_s2 = room_full_s2[ROOM_W-1:GRANT_WORDS_W] - 1'b1;
   assign scaled_non_assured_s2 = scaled(non_assured_s2, scale_s2);
-  assign room_low_s2 = {1'b0, room_full_s2[GRANT_WORDS_W-1:0]} - {1'b0, scaled_non_assured_s2};
-  assign room_s2[GRANT_WORDS_W-1:0] = room_low_s2[GRANT_WORDS_W-1:0];
-  assign room_s2[ROOM_W-1:GRANT_WORDS_W] = room_low_s2[GRANT_WORDS_W] ?
-      room_full_high_less_s2 : room_full_s2[ROOM_W-1:GRANT_WORDS_W];
+  assign room_less_cap_s2 = {room_full_s2[ROOM_W-1], room_full_s2} -
+      (ROOM_W + 1)'(best_effort_cap_s2);
+  assign room_low_s2 = room_full_s2[GRANT_WORDS_W-1:0] - scaled_non_assured_s2;
+  assign room_positive_s2 = $signed(room_full_s2) > $signed(ROOM_W'(scaled_non_assured_s2));
+  assign room_below_cap_s2 = $signed(
+      room_less_cap_s2
+  ) < $signed(
+      (ROOM_W + 1)'(scaled_non_assured_s2)
+  );
+
+  always_comb begin
+    if (!room_positive_s2) begin
+      best_effort_words_s2 = '0;
+    end else if (room_below_cap_s2) begin
+      best_effort_words_s2 = room_low_s2;
+    end else begin
+      best_effort_words_s2 = best_effort_cap_s2[GRANT_WORDS_W-1:0];
+    end
+  end
 
   // SWEEP STAGE 3
   logic sweep_valid_s3;
@@ -455,9 +478,8 @@ module ask_map
   logic [GRANT_WORDS_W-1:0] maximum_s3;
   logic [SCALE_W-1:0] scale_s3;
   logic [GUARANTEED_W-1:0] guaranteed_s3;
-  logic [ROOM_W-1:0] room_s3;
   logic [GRANT_WORDS_W-1:0] non_assured_words_s3;
-  logic [SCALE_W-1:0] best_effort_cap_s3;
+  logic [GRANT_WORDS_W-1:0] best_effort_words_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -481,40 +503,17 @@ module ask_map
       maximum_s3 <= maximum_s2;
       scale_s3 <= scale_s2;
       guaranteed_s3 <= guaranteed_s2;
-      room_s3 <= room_s2;
       non_assured_words_s3 <= non_assured_words_s2;
-      best_effort_cap_s3 <= best_effort_cap_s2;
+      best_effort_words_s3 <= best_effort_words_s2;
     end
   end
 
-  // SWEEP STAGE 3, NON-ASSURED
+  // SWEEP STAGE 3, SCALED REQUESTS
   logic [GRANT_WORDS_W-1:0] non_assured_s3;
-
-  assign non_assured_s3 = scaled(non_assured_words_s3, scale_s3);
-
-  // SWEEP STAGE 3, BEST EFFORT
-  // S(min(room, cap)) is taken as whichever of S(room) and S(cap) the compare picks, so the
-  // compare runs beside the multiplier instead of ahead of it.
-  logic room_positive_s3;
-  logic room_below_cap_s3;
-  logic [GRANT_WORDS_W-1:0] scaled_room_s3;
-  logic [GRANT_WORDS_W-1:0] scaled_cap_s3;
   logic [GRANT_WORDS_W-1:0] best_effort_s3;
 
-  assign room_positive_s3 = !room_s3[ROOM_W-1] && (room_s3 != '0);
-  assign room_below_cap_s3 = room_s3 < ROOM_W'(best_effort_cap_s3);
-  assign scaled_room_s3 = scaled(room_s3[GRANT_WORDS_W-1:0], scale_s3);
-  assign scaled_cap_s3 = scaled(best_effort_cap_s3[GRANT_WORDS_W-1:0], scale_s3);
-
-  always_comb begin
-    if (!room_positive_s3) begin
-      best_effort_s3 = '0;
-    end else if (room_below_cap_s3) begin
-      best_effort_s3 = scaled_room_s3;
-    end else begin
-      best_effort_s3 = scaled_cap_s3;
-    end
-  end
+  assign non_assured_s3 = scaled(non_assured_words_s3, scale_s3);
+  assign best_effort_s3 = scaled(best_effort_words_s3, scale_s3);
 
   // SWEEP STAGE 3, REQUEST
   request_t request_s3;
