@@ -283,6 +283,28 @@ ranging queue   16                       32      flops
 A bank row is ``alloc``, ``start``, ``size`` and ``report_req``. Terminal and
 ``burst_first`` live only in the burst tables.
 
+Only the map banks sit behind the RAM wrapper. The tables in flops stay there
+for these reasons:
+
+- Burst tables. The delimiter split compares the start words of all 128
+  terminals of a table with the report in one cycle. Besides, every valid bit
+  of the active table is searched in each cycle by the priority trees of the
+  strobe, window and newer outcome walkers, whose start words are read at
+  three terminals of the table in the same cycle, and the handed-over table
+  is searched and read by the head pipeline and the start walker. At the
+  rotation every table is copied to the next role in one cycle. A RAM offers
+  none of these parallel accesses.
+- Outcome bits. Both bit sets are read by the outcome walkers, and a set is
+  cleared as a whole at the rotation that makes it active.
+- Outcome offsets. The record stage writes one offset a cycle while both
+  outcome walkers read, and each set of 128 x 9 bits is well below the
+  4,096 bits at which the wrapper maps a RAM to a macro, so the wrapper would
+  build the same flops.
+- Terminal rows. The suppressed bits of all 128 rows leave the unit in
+  parallel on ``tl_map_suppressed``, and two outcomes and a table write can
+  change rows in one cycle.
+- Queues. Sixteen entries each, too small for a macro.
+
 Reset
 -----
 
