@@ -37,8 +37,8 @@ synth-full synth-layout: synth-%:
 	@# SUMMARY
 	@grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(SYNTH_DIR)/$*/results.txt \
 	  | sed 's/^/synth-$*: /' | tee $(SYNTH_DIR)/$*/summary.txt
-	@grep -E 'fake(ram|regfile)' $(SYNTH_DIR)/$*/cells.txt | awk '{ print "synth-$*: macro " $$3 " " $$1 }' \
-	  | tee -a $(SYNTH_DIR)/$*/summary.txt
+	@awk '$$1 == "macro" { total[$$3] += $$4 } END { for (macro in total) print "synth-$*: macro " macro " " total[macro] }' \
+	  $(SYNTH_DIR)/$*/units.txt | sort | tee -a $(SYNTH_DIR)/$*/summary.txt
 	@sed 's/^/synth-$*: /' $(SYNTH_DIR)/$*/units.txt | tee -a $(SYNTH_DIR)/$*/summary.txt
 	@grep -o 'FLOW-040\] .*' $(SYNTH_DIR)/$*/synth.log | sed 's/^/synth-$*: /' | tee -a $(SYNTH_DIR)/$*/summary.txt
 
