@@ -172,8 +172,8 @@ is at least 15 words long, so all sources together stay below one pulse a
 cycle and a source queue holds one or two chains. The checker still flags a
 pulse into a full source queue.
 
-The price is a RAM of ``NUM_CELLS`` rows, 64 register-file macros at full
-size with 21 of their 64 bits used.
+The price is a list entry for every cell, three entries to a register-file
+row, which comes to 22 macros at full size.
 
 Pipeline
 --------
@@ -211,24 +211,32 @@ RAMs
 All RAMs sit behind the project's wrappers. Contents are never cleared: a link
 is always written before it is read, and a row before it is read out.
 
-================= =============== ===================== ============ ==========================================
-RAM               rows            width                 wrapper      macros (full size / layout build)
-================= =============== ===================== ============ ==========================================
-data, per bank    ``2*NUM_CELLS`` 256                   ask_ram_1p   fakeram7_256x256, 64 / 8 per bank
-link              ``NUM_CELLS``   log2(``NUM_CELLS``)   ask_ram_2p   fakeregfile_128x64, 64 / 8
-returned cells,   ``NUM_CELLS/2`` log2(``NUM_CELLS``)-1 ask_ram_2p   fakeregfile_128x64, 32 / 4 per bank
+================= =============== ===================== ============ ===== =============================================
+RAM               entries         width                 wrapper      lanes macros (full size / layout build)
+================= =============== ===================== ============ ===== =============================================
+data, per bank    ``2*NUM_CELLS`` 256                   ask_ram_1p   1     fakeram7_256x256, 64 / 8 per bank
+link              ``NUM_CELLS``   log2(``NUM_CELLS``)   ask_ram_2p   4     fakeregfile_128x64, 16 / 2
+returned cells,   ``NUM_CELLS/2`` log2(``NUM_CELLS``)-1 ask_ram_2p   5 / 7 fakeregfile_128x64, 7 / 1 per bank
 per bank
-chain list        ``NUM_CELLS``   log2(``NUM_CELLS``)+8 ask_ram_2p   fakeregfile_128x64, 64 / 8
-================= =============== ===================== ============ ==========================================
+chain list        ``NUM_CELLS``   log2(``NUM_CELLS``)+8 ask_ram_2p   3     fakeregfile_128x64, 22 / 3
+================= =============== ===================== ============ ===== =============================================
 
 The link RAM takes allocation writes and walker or reader reads in the same
-cycle, and the returned-cell FIFOs and the chain queue take a push and a
-refill in the same cycle, so all of them use the 1R1W wrapper. The chain list
-takes an append and a read of the next head in the same cycle and uses it too.
-At full size that is 192 register-file macros with only 12 to 21 of their 64
-bits used. If the area matters, the link RAM
-can become two one-port banks by cell parity, with the allocation write held
-back a cycle on a conflict.
+cycle, and the returned-cell FIFOs and the chain list take a write and a read
+in the same cycle, so all three use the 1R1W wrapper. Their entries are
+narrow, so the wrapper packs several into one 64-bit register-file row (the
+lanes above) and writes one entry through the macro's write mask. A read of
+one entry while another entry of the same row is written returns the stored
+entry, so the packing changes no timing. The link RAM packs a power of two,
+because its read address comes late from the walker and the reader and must
+split into row and lane without a divider. The returned-cell FIFOs read and
+write at register pointers, so they fill their rows with five or seven lanes.
+The chain list reads at the head, which can come straight from its own read
+data through the lane select, and a division by three follows. That path had
+568 ps to spare in the full build (``make synth``). At full size the three take 52 register-file macros, against 192 with
+one entry to a row. ``unit-ram-lanes-*`` runs the packed wrapper at each of
+these shapes against a model, and ``unit-buf-macro-*`` runs the unit with
+every RAM mapped to its macro model.
 
 The small queues are flops: the prefetch queues (2 x 4 x 12 bits), the reclaim
 queues (5 x 4 x 21), the list head (21), the read command queue (2 x 23) and
@@ -277,21 +285,32 @@ after reset, stalls the queue manager until frames are truncated, then drains.
 After the drain, every cell must be free, and allocating until ``none`` must
 hand out every cell exactly once.
 
-================================ ====================== ==========================================
-test                             build                  result
-================================ ====================== ==========================================
-``unit-buf-traffic``             4 ports, 8,192 cells   pass, data, ownership, drain, truncation
-``unit-buf-traffic-random-init`` 4 ports, 8,192 cells   pass from a random initial state
-``unit-buf-exhaust``             4 ports, 8,192 cells   pass, ``none`` when empty, then recovery
-``unit-buf-reclaim-rate``        4 ports, 8,192 cells   300 cells in 598 cycles, 0.502 cells/cycle
-``unit-buf-read-rate``           4 ports, 8,192 cells   2,032 rows in 2,032 cycles with no writes,
-                                                        first row 1 cycle after the first command
-``unit-buf-small-traffic``       1 port, 1,024 cells    pass
-``unit-buf-small-exhaust``       1 port, 1,024 cells    pass
-``unit-buf-small-random-init``   1 port, 1,024 cells    pass from a random initial state
-``unit-buf-reclaim-backlog``     4 ports, 8,192 cells   pass, 7,557 chains, at least 1,273 waiting
-``unit-buf-small-reclaim-backlog`` 1 port, 1,024 cells  pass, 770 chains, at least 255 waiting
-================================ ====================== ==========================================
+=================================== ====================== ==========================================
+test                                build                  result
+=================================== ====================== ==========================================
+``unit-buf-traffic``                4 ports, 8,192 cells   pass, data, ownership, drain, truncation
+``unit-buf-traffic-random-init``    4 ports, 8,192 cells   pass from a random initial state
+``unit-buf-exhaust``                4 ports, 8,192 cells   pass, ``none`` when empty, then recovery
+``unit-buf-reclaim-rate``           4 ports, 8,192 cells   300 cells in 598 cycles, 0.502 cells/cycle
+``unit-buf-read-rate``              4 ports, 8,192 cells   2,032 rows in 2,032 cycles with no writes,
+                                                           first row 1 cycle after the first command
+``unit-buf-small-traffic``          1 port, 1,024 cells    pass
+``unit-buf-small-exhaust``          1 port, 1,024 cells    pass
+``unit-buf-small-random-init``      1 port, 1,024 cells    pass from a random initial state
+``unit-buf-reclaim-backlog``        4 ports, 8,192 cells   pass, 7,557 chains, at least 1,273 waiting
+``unit-buf-small-reclaim-backlog``  1 port, 1,024 cells    pass, 770 chains, at least 255 waiting
+``unit-buf-macro-traffic``          4 ports, 8,192 cells,  pass, as ``unit-buf-traffic`` on another
+                                    macro models           seed
+``unit-buf-macro-backlog``          4 ports, 8,192 cells,  pass, 7,557 chains, at least 1,273 waiting
+                                    macro models
+``unit-buf-small-macro-traffic``    1 port, 1,024 cells,   pass
+                                    macro models
+=================================== ====================== ==========================================
+
+The macro builds define ``SYNTHESIS``, so every RAM wrapper maps its RAM to
+the macros and packed lanes that synthesis uses, with the macro models of
+``rtl/ram/macros`` behind them. The other builds use the wrappers' flop
+models.
 
 The reclaim rate test frees one 60-cell chain from each of the five sources at
 once. The read rate test writes 60 frames and then reads them all back with

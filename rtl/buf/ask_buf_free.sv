@@ -17,6 +17,7 @@ module ask_buf_free #(
 );
 
   localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned REGFILE_W = 64;  // row of the register-file macro
 
   // RETURN PATH
   // A returned cell skips the RAM when the RAM holds nothing and no fill is landing, so that a
@@ -37,7 +38,8 @@ module ask_buf_free #(
 
   ask_ram_2p #(
       .WIDTH(BANK_CELL_W),
-      .DEPTH(BANK_CELLS)
+      .DEPTH(BANK_CELLS),
+      .LANES(REGFILE_W / BANK_CELL_W)
   ) u_returned (
       .clk  (clk),
       .ren  (ram_read),

@@ -28,6 +28,8 @@ module ask_buf_reclaim
     logic [CELL_COUNT_W-1:0] cell_count;
   } chain_t;
 
+  localparam int unsigned REGFILE_W = 64;  // row of the register-file macro
+
   // SOURCE QUEUES
   reclaim_req_t [NUM_SOURCES-1:0] queue_head;
   logic [NUM_SOURCES-1:0][2:0] queue_count;
@@ -106,7 +108,8 @@ module ask_buf_reclaim
 
   ask_ram_2p #(
       .WIDTH($bits(chain_t)),
-      .DEPTH(NUM_CELLS)
+      .DEPTH(NUM_CELLS),
+      .LANES(REGFILE_W / $bits(chain_t))
   ) u_list_ram (
       .clk  (clk),
       .ren  (list_ram_read),
