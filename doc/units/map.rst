@@ -77,13 +77,14 @@ c + 1        interval position, budgets opened, poll and probe chosen and the
              group's scale looked up, all from the RAM outputs. Beside them,
              the three demand offsets ``bf - p``, ``bf + ba - p`` and
              ``bf + ba + non_assured - p``, with ``p`` the probe, each formed
-             for the opening and the stored budgets and then selected, and
-             ``room_full = maximum - q - bf - ba``
+             for the opening and the stored budgets and then selected.
+             Beside them, ``room_full = maximum - q - bf - ba`` and
+             ``room_offset = maximum - q + non_assured - p``
 c + 2        ``d`` arrives; the three differences of ``d`` and the offsets and
              the three candidates for ``G``, side by side; the signs then select
              ``G``, the words to be scaled into ``N`` and the best-effort cap.
-             Beside them, ``S(non_assured)``, compared with ``room_full`` and
-             with ``room_full - cap``, which picks ``min(room, cap)`` with
+             Beside them, ``S(non_assured)``, and with it the two tests that
+             choose the best-effort words ``min(room, cap)``, where
              ``room = room_full - S(non_assured)``
 c + 3        ``N`` and ``B``, two products side by side
 c + 4        ``map_dba_request_valid`` and the request, from flops
@@ -97,10 +98,13 @@ the offsets in ``c + 1``. The room assumes that ``d`` covers
 ``bf + ba + non_assured``. When it does not, the cap is zero and ``B`` is zero
 for any room, so the room never waits for ``d``. Because ``S`` is monotonic,
 ``S(min(room, cap))`` is the product of whichever of the two is smaller. The
-two tests on the room (``room > 0`` and ``room < cap``) compare the product
-with values formed beside the multiplier, so no subtraction waits for it, and
-the chosen words are registered for one product in ``c + 3``. Cycle ``c + 3``
-multiplies flop outputs only. The three multipliers are 16 by 17 bits.
+two tests on the room are ``room_full > S(non_assured)`` for a room above
+zero and ``S(non_assured) + d > room_offset`` for ``room < cap``, because the
+budgets cancel in ``room_full`` plus the demand offset. Each is one sum and
+compare behind the product and the demand, and a cap held at 65,536 always
+picks the room. The chosen words are registered for one product in
+``c + 3``, and cycle ``c + 3`` multiplies flop outputs only. The three
+multipliers are 16 by 17 bits.
 
 The budget RAM has one read and one write port. A sweep read and an engine
 write can meet in one cycle on different IDs. The engine writes an ID only

@@ -293,11 +293,15 @@ module ask_map
       OFFSET_W'(budget_rdata_s1.assured) + OFFSET_W'(profile_rdata_s1.non_assured);
 
   // SWEEP STAGE 1, ROOM UNDER THE MAXIMUM
+  // The room offset is room_full plus the non-assured demand offset, in which the budgets cancel.
   logic [ROOM_W-1:0] room_full_s1;
+  logic [ROOM_W-1:0] room_offset_s1;
 
   assign room_full_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(poll_s1) -
       (opens_s1 ? ROOM_W'(profile_rdata_s1.fixed) : ROOM_W'(budget_rdata_s1.fixed)) -
       (opens_s1 ? ROOM_W'(profile_rdata_s1.assured) : ROOM_W'(budget_rdata_s1.assured));
+  assign room_offset_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(poll_s1) +
+      ROOM_W'(profile_rdata_s1.non_assured) - ROOM_W'(probe_s1);
 
   // SWEEP STAGE 2, OPERANDS REGISTERED
   logic sweep_valid_s2;
@@ -319,6 +323,7 @@ module ask_map
   logic [GRANT_WORDS_W-1:0] maximum_s2;
   logic [SCALE_W-1:0] scale_s2;
   logic [ROOM_W-1:0] room_full_s2;  // maximum - q - bf - ba, signed
+  logic [ROOM_W-1:0] room_offset_s2;  // maximum - q + non_assured - p, signed
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +353,7 @@ module ask_map
       maximum_s2 <= profile_rdata_s1.maximum;
       scale_s2 <= group_scale[profile_rdata_s1.group];
       room_full_s2 <= room_full_s1;
+      room_offset_s2 <= room_offset_s1;
     end
   end
 
@@ -430,34 +436,32 @@ module ask_map
   end
 
   // SWEEP STAGE 2, BEST-EFFORT WORDS
-  // The room is formed as if the demand covered every budget and the full non-assured words.
-  // Any shorter demand sets the cap to zero, and then the best-effort request is zero whatever
-  // the room, so the room needs no demand. S is monotonic, so S(min(room, cap)) is S of the
-  // smaller one, and the choice is made here so that stage 3 has a single product.
-  // Both tests on the room compare S(non_assured) with a value formed beside the multiplier, so
-  // no subtraction waits for the product. A cap of 65,536 is never chosen, as the room is below.
+  // S is monotonic, so S(min(room, cap)) is S of the smaller one, and the choice is made here so
+  // that stage 3 has a single product. With room = room_full - S(non_assured) and
+  // cap = d - (bf + ba + non_assured - p), room < cap is S(non_assured) + d > room_offset, one
+  // sum and compare behind the demand and the product. A short demand gives a zero cap and a
+  // zero request, and a cap held at 65,536 is above any room.
   logic [GRANT_WORDS_W-1:0] scaled_non_assured_s2;
-  logic [ROOM_W:0] room_less_cap_s2;  // room_full_s2 - cap, signed
   logic [GRANT_WORDS_W-1:0] room_low_s2;
   logic room_positive_s2;
-  logic room_below_cap_s2;
+  logic cap_held_s2;
+  logic [LEFT_W-1:0] demand_with_scaled_s2;  // S(non_assured) + d
+  logic [LEFT_W-1:0] room_offset_wide_s2;  // signed
+  logic room_below_demand_s2;
   logic [GRANT_WORDS_W-1:0] best_effort_words_s2;  // words before scaling
 
   assign scaled_non_assured_s2 = scaled(non_assured_s2, scale_s2);
-  assign room_less_cap_s2 = {room_full_s2[ROOM_W-1], room_full_s2} -
-      (ROOM_W + 1)'(best_effort_cap_s2);
   assign room_low_s2 = room_full_s2[GRANT_WORDS_W-1:0] - scaled_non_assured_s2;
   assign room_positive_s2 = $signed(room_full_s2) > $signed(ROOM_W'(scaled_non_assured_s2));
-  assign room_below_cap_s2 = $signed(
-      room_less_cap_s2
-  ) < $signed(
-      (ROOM_W + 1)'(scaled_non_assured_s2)
-  );
+  assign cap_held_s2 = best_effort_cap_s2[GRANT_WORDS_W];
+  assign demand_with_scaled_s2 = LEFT_W'(scaled_non_assured_s2) + demand_s2;
+  assign room_offset_wide_s2 = LEFT_W'($signed(room_offset_s2));
+  assign room_below_demand_s2 = $signed(demand_with_scaled_s2) > $signed(room_offset_wide_s2);
 
   always_comb begin
-    if (!room_positive_s2) begin
+    if (!room_positive_s2 || short_of_non_assured_s2) begin
       best_effort_words_s2 = '0;
-    end else if (room_below_cap_s2) begin
+    end else if (cap_held_s2 || room_below_demand_s2) begin
       best_effort_words_s2 = room_low_s2;
     end else begin
       best_effort_words_s2 = best_effort_cap_s2[GRANT_WORDS_W-1:0];
