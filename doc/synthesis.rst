@@ -53,40 +53,109 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           706,715        343,523
-registers                       143,341        75,325
-area                            874,775        218,103
+cells                           724,919        347,556
+registers                       149,010        76,035
+area                            844,202        214,530
 ``fakeram7_256x256``            197            47
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
-``fakeregfile_128x64``          538            68
-worst setup slack               -142 ps        -13 ps
-total negative slack            -337 ps        -13 ps
-slack by the layout estimate    +4 ps          +15 ps
+``fakeregfile_128x64``          414            53
+worst setup slack               +1 ps          -42 ps
+total negative slack            0 ps           -138 ps
+slack by the layout estimate    0 ps           +5 ps
 =============================== ============== ==============
 
-These figures are from the run after the fixes of review cases C1, C8 and
-C15 in the allocation engine. Both builds miss the clock, the full build by
-142 ps on three endpoints and the layout build by 13 ps on one, in paths
-whose RTL those fixes did not touch. The allocation engine's latest endpoint
-has 204 ps to spare in the full build and 300 ps in the layout build. The
-remaining paths are:
+The full build meets the clock and the layout build misses it by 42 ps on
+32 endpoints, all of them bits of ``dem_map_demand``. The mapper's latest
+path has 258 ps to spare in the full build and 229 ps in the layout build.
 
-- full build, the demand read (-142 ps on ``dem_map_demand[31]``, -134 ps
-  and -61 ps on bits 30 and 29; -46 ps in the run before). The path starts
-  at a bank's ``read_slot_s1``, selects the report slot and its forwarded copy
-  and runs through the demand sum into ``dem_map_demand``. The demand unit's
-  RTL did not change since the run in which this path had at least 290 ps to
-  spare, so the loss is the synthesis tool's own variation. A fix would
-  register the slot select earlier or split the demand sum.
-- layout build, the mapper's best-effort choice in ``c + 3`` (-13 ps, +13 ps
-  in the run before, from ``best_effort_cap_s3`` through the room compare
-  into ``map_dba_request``).
+Synthesis keeps every module in the hierarchy but optimises logic across the
+module borders before it groups the cells into modules, so the unit figures
+below come from the same netlist as the figures above. A run with hard borders
+on the units gave the layout build -65 ps, against -13 ps in the last run
+without kept modules, on a path from the queue manager through the scheduler
+into the buffer, which is why the borders are soft. Each cell is counted against the first level of its path,
+so the rows add up to the whole build, and ``make synth`` fails when they do
+not. Cells that synthesis placed at the top level, such as buffers on nets
+that reach several units, count as top-level glue, together with the frame
+timer.
 
-The margins stay small because the synthesis tool spends spare time on area
-and builds ripple adders where they still fit, and they move between runs.
-The layout build has 330,504 cells, well above the 40,000 cells at which a
-block is laid out unit by unit.
+====== ========= ======== ====== ========= ======== ======
+unit   full build                layout build
+------ ------------------------- -------------------------
+\      cells     flops    macros cells     flops    macros
+====== ========= ======== ====== ========= ======== ======
+ing    20,351    6,484    4      5,404     1,585    1
+cls    1,124     392      2      629       227      2
+pol    16,587    3,229    32     14,722    3,187    4
+buf    10,778    1,765    180    5,352     1,339    23
+qm     49,409    10,648   12     46,108    9,853    16
+sch    26,432    6,632    2      26,876    6,629    2
+dem    104,472   21,093   304    31,631    7,433    36
+map    33,363    5,540    24     32,673    5,533    3
+dba    51,166    11,972   18     72,846    18,407   9
+tl     355,619   74,820   64     88,966    18,695   8
+csr    15,260    3,046    1      6,887     1,416    1
+stat   19,263    3,309    56     10,975    1,651    28
+top    21,095    80       0      4,487     80       0
+====== ========= ======== ====== ========= ======== ======
+
+The demand tracker (``dem``) is measured on this tree's RTL. Its row will
+change with the tracker's own rework. The cells column counts every cell,
+macros and flops included. ``build/synth/*/units.txt`` also gives the area of
+each unit and its macros by type.
+
+Buffer storage
+~~~~~~~~~~~~~~
+
+The buffer's link RAM, returned-cell FIFOs and reclaim chain list now pack
+several entries into each row of ``fakeregfile_128x64``, writing one entry
+through the macro's write mask (see the buffer note, RAMs). Against a run of
+``make synth`` on the tree before that change and the mapper change below,
+with the same script:
+
+=============================== ====================== ======================
+figure                          full build             layout build
+=============================== ====================== ======================
+``fakeregfile_128x64``, buffer  192 before, 52 after   24 before, 7 after
+``fakeregfile_128x64``, total   554 before, 414 after  70 before, 53 after
+registers                       148,981 before,        76,016 before,
+                                149,010 after          76,035 after
+area                            882,581 before,        219,147 before,
+                                844,202 after          214,530 after
+=============================== ====================== ======================
+
+Of the 29 and 19 added registers, 3 are the lane and row selects of the
+packed RAMs and 16 the mapper's new stage registers less those it dropped. The
+other 10 in the full build sit in the register block, whose RTL did not
+change, and come from the synthesis tool's merging of equal registers.
+The timelines' burst tables, outcome state and terminal rows stay in flops,
+for the reasons given in the timeline note (RAMs and flops).
+
+Timing paths
+~~~~~~~~~~~~
+
+The worst path moves from run to run among a few long paths, because the
+synthesis tool spends spare time on area, builds ripple adders where they
+still fit by its own estimate, and times against that estimate rather than the
+netlist slack reported here. In the runs behind this note these were:
+
+- the demand read (``dem_map_demand``), from a bank's slot select (full
+  build) or its traffic-monitoring estimate row (layout build) through the
+  demand sum. It sets the worst slack of both builds above
+  (+1 ps full, -42 ps layout), and it had +145 ps in the full build of the
+  run before the changes.
+- the allocation engine's share divider (``u_dba/u_share/u_divide``), which
+  missed by 65 ps in the layout build of the run before the changes and has
+  488 ps to spare now.
+- a path from the queue manager's descriptor RAM through the scheduler's read
+  command into the buffer's reader, free lists and chain list count
+  (``free_ram_count``, ``list_count``, ``never_used``). It missed by 82 ps in
+  one layout run with the packed buffer and the first mapper change, and by
+  65 ps in the run with hard unit borders, and has 126 ps to spare now. The
+  read command of an idle reader is taken, its first row read and, for a
+  one-row frame, its cell returned in the handshake cycle, so the whole chain
+  is combinational across three units.
 
 Paths closed
 ------------
@@ -127,6 +196,16 @@ The fixes of review cases C1, C8 and C15 broke one more, closed the same way:
   taken a cycle ahead, with a bypass for the item just before, and the grant
   with its first part added is formed beside the subtractions.
 
+The mapper's best-effort choice then missed by 13 ps in the layout build,
+in a run that still flattened the units. Synthesis had shared one multiplier
+between ``S(room)`` and ``S(cap)`` and put the room compare in front of it.
+The words are now chosen in ``c + 2`` and scaled once in ``c + 3``, and both
+tests on the room compare ``S(non_assured)`` with values formed a cycle
+earlier, so the compare is one sum behind the product and the demand. The
+path has 229 ps to spare in the layout build and the mapper's latest path 258
+ps in the full build, against 142 ps and 175 ps in the run before the change
+with the same script.
+
 What was not run
 ----------------
 
@@ -138,4 +217,6 @@ What was not run
 - Reset recovery, which is left to layout as described above.
 - Higher synthesis effort. Both builds use the default effort, since the
   failing paths need an RTL change rather than a longer search.
-- Layout, equivalence checking and simulation of the netlists.
+- Layout, equivalence checking and simulation of the netlists. The packed
+  register files are simulated at RTL only, with the macro models behind the
+  wrapper (``unit-ram-lanes-*`` and ``unit-buf-macro-*``).

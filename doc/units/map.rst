@@ -199,12 +199,10 @@ sample of 23 bits per group, about 4,400 flops at both sizes, and 16
 multipliers of 21 by 33 bits. The divider that fed the reciprocals now sits
 in the register block.
 
-Synthesized on its own at the slow corner, with 100 ps at its ports for the
-neighbouring flops, the mapper met the clock with 74 ps to spare, with the
-latest paths in the best-effort stage in ``c + 3`` and the scale products.
-That run predates the demand offsets in ``c + 1`` and the removal of the
-divider, and synthesis has not been rerun since. The offsets take the three
-budget sums out of the demand path in ``c + 2``.
+In ``make synth`` of the whole block the mapper's latest path had 258 ps to
+spare in the full build (the room in ``c + 1``, from the profile RAM) and 229
+ps in the layout build (the best-effort choice in ``c + 2``, through
+``S(non_assured)``).
 
 Reset
 -----
