@@ -147,10 +147,14 @@ module ask_ram_2p #(
       );
     end
 
-    if (PACKED_ROWS > 1) begin : g_row_mux
-      assign row_rdata = packed_rdata[read_row_s1];
-    end else begin : g_single_row
-      assign row_rdata = packed_rdata[0];
+    // Rows by compare, so that a row count below a power of two never reads past the last macro.
+    always_comb begin
+      row_rdata = packed_rdata[0];
+      for (int r = 1; r < PACKED_ROWS; r++) begin
+        if (read_row_s1 == PACKED_SEL_W'(r)) begin
+          row_rdata = packed_rdata[r];
+        end
+      end
     end
 
     assign rdata = WIDTH'(row_rdata >> (32'(read_lane_s1) * WIDTH));
