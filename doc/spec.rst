@@ -66,8 +66,10 @@ requests, map records) and the configuration bus. Every RAM is an instance of
 In synthesis the wrappers map arrays above 4,096 bits to ASAP7 macros:
 ``fakeram7_256x256`` for rows wider than 64 bits, ``fakeram7_2048x39`` for
 deep narrow arrays and ``fakeram7_256x32`` otherwise, and
-``fakeregfile_128x64`` for two-port arrays. Behavioural models of those macros
-sit in ``rtl/ram/macros`` for netlist simulation.
+``fakeregfile_128x64`` for two-port arrays. A two-port array of narrow
+entries can set ``LANES`` to pack that many entries into one 64-bit macro row,
+each written through the macro's write mask. Behavioural models of those
+macros sit in ``rtl/ram/macros`` for netlist simulation.
 
 Frame path
 ----------
