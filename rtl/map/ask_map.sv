@@ -294,14 +294,28 @@ module ask_map
 
   // SWEEP STAGE 1, ROOM UNDER THE MAXIMUM
   // The room offset is room_full plus the non-assured demand offset, in which the budgets cancel.
+  // As for the offsets, both budget cases are summed before the position selects one.
+  logic [GRANT_WORDS_W-1:0] open_poll_s1;
+  logic [GRANT_WORDS_W-1:0] stored_poll_s1;
+  logic [ROOM_W-1:0] open_room_full_s1;
+  logic [ROOM_W-1:0] stored_room_full_s1;
+  logic [ROOM_W-1:0] open_room_offset_s1;
+  logic [ROOM_W-1:0] stored_room_offset_s1;
   logic [ROOM_W-1:0] room_full_s1;
   logic [ROOM_W-1:0] room_offset_s1;
 
-  assign room_full_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(poll_s1) -
-      (opens_s1 ? ROOM_W'(profile_rdata_s1.fixed) : ROOM_W'(budget_rdata_s1.fixed)) -
-      (opens_s1 ? ROOM_W'(profile_rdata_s1.assured) : ROOM_W'(budget_rdata_s1.assured));
-  assign room_offset_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(poll_s1) +
-      ROOM_W'(profile_rdata_s1.non_assured) - ROOM_W'(probe_s1);
+  assign open_poll_s1 = status_mode_s1 ? GRANT_WORDS_W'(1) : '0;
+  assign stored_poll_s1 = (status_mode_s1 && budget_rdata_s1.poll_pending) ? GRANT_WORDS_W'(1) : '0;
+  assign open_room_full_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(open_poll_s1) -
+      ROOM_W'(profile_rdata_s1.fixed) - ROOM_W'(profile_rdata_s1.assured);
+  assign stored_room_full_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(stored_poll_s1) -
+      ROOM_W'(budget_rdata_s1.fixed) - ROOM_W'(budget_rdata_s1.assured);
+  assign open_room_offset_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(open_poll_s1) +
+      ROOM_W'(profile_rdata_s1.non_assured) - ROOM_W'(open_probe_s1);
+  assign stored_room_offset_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(stored_poll_s1) +
+      ROOM_W'(profile_rdata_s1.non_assured);
+  assign room_full_s1 = opens_s1 ? open_room_full_s1 : stored_room_full_s1;
+  assign room_offset_s1 = opens_s1 ? open_room_offset_s1 : stored_room_offset_s1;
 
   // SWEEP STAGE 2, OPERANDS REGISTERED
   logic sweep_valid_s2;
