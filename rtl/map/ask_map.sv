@@ -294,15 +294,15 @@ module ask_map
 
   // SWEEP STAGE 1, ROOM UNDER THE MAXIMUM
   // The room offset is room_full plus the non-assured demand offset, in which the budgets cancel.
-  // As for the offsets, both budget cases are summed before the position selects one.
+  // Both budget cases are summed and registered, and the position selects one in stage 2.
+  // Selected here, synthesis moved the choice in front of one shared adder behind the late
+  // position test.
   logic [GRANT_WORDS_W-1:0] open_poll_s1;
   logic [GRANT_WORDS_W-1:0] stored_poll_s1;
   logic [ROOM_W-1:0] open_room_full_s1;
   logic [ROOM_W-1:0] stored_room_full_s1;
   logic [ROOM_W-1:0] open_room_offset_s1;
   logic [ROOM_W-1:0] stored_room_offset_s1;
-  logic [ROOM_W-1:0] room_full_s1;
-  logic [ROOM_W-1:0] room_offset_s1;
 
   assign open_poll_s1 = status_mode_s1 ? GRANT_WORDS_W'(1) : '0;
   assign stored_poll_s1 = (status_mode_s1 && budget_rdata_s1.poll_pending) ? GRANT_WORDS_W'(1) : '0;
@@ -314,8 +314,6 @@ module ask_map
       ROOM_W'(profile_rdata_s1.non_assured) - ROOM_W'(open_probe_s1);
   assign stored_room_offset_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(stored_poll_s1) +
       ROOM_W'(profile_rdata_s1.non_assured);
-  assign room_full_s1 = opens_s1 ? open_room_full_s1 : stored_room_full_s1;
-  assign room_offset_s1 = opens_s1 ? open_room_offset_s1 : stored_room_offset_s1;
 
   // SWEEP STAGE 2, OPERANDS REGISTERED
   logic sweep_valid_s2;
@@ -336,8 +334,11 @@ module ask_map
   logic [GRANT_WORDS_W-1:0] non_assured_s2;
   logic [GRANT_WORDS_W-1:0] maximum_s2;
   logic [SCALE_W-1:0] scale_s2;
-  logic [ROOM_W-1:0] room_full_s2;  // maximum - q - bf - ba, signed
-  logic [ROOM_W-1:0] room_offset_s2;  // maximum - q + non_assured - p, signed
+  logic opens_s2;
+  logic [ROOM_W-1:0] open_room_full_s2;
+  logic [ROOM_W-1:0] stored_room_full_s2;
+  logic [ROOM_W-1:0] open_room_offset_s2;
+  logic [ROOM_W-1:0] stored_room_offset_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,8 +367,11 @@ module ask_map
       non_assured_s2 <= profile_rdata_s1.non_assured;
       maximum_s2 <= profile_rdata_s1.maximum;
       scale_s2 <= group_scale[profile_rdata_s1.group];
-      room_full_s2 <= room_full_s1;
-      room_offset_s2 <= room_offset_s1;
+      opens_s2 <= opens_s1;
+      open_room_full_s2 <= open_room_full_s1;
+      stored_room_full_s2 <= stored_room_full_s1;
+      open_room_offset_s2 <= open_room_offset_s1;
+      stored_room_offset_s2 <= stored_room_offset_s1;
     end
   end
 
@@ -448,6 +452,13 @@ module ask_map
       best_effort_cap_s2 = SCALE_W'(after_non_assured_s2[GRANT_WORDS_W-1:0]);
     end
   end
+
+  // SWEEP STAGE 2, ROOM UNDER THE MAXIMUM
+  logic [ROOM_W-1:0] room_full_s2;  // maximum - q - bf - ba, signed
+  logic [ROOM_W-1:0] room_offset_s2;  // maximum - q + non_assured - p, signed
+
+  assign room_full_s2   = opens_s2 ? open_room_full_s2 : stored_room_full_s2;
+  assign room_offset_s2 = opens_s2 ? open_room_offset_s2 : stored_room_offset_s2;
 
   // SWEEP STAGE 2, BEST-EFFORT WORDS
   // S is monotonic, so S(min(room, cap)) is S of the smaller one, and the choice is made here so
