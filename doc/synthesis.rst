@@ -53,51 +53,54 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           724,919        347,556
-registers                       149,010        76,035
-area                            844,202        214,530
+cells                           727,509        347,017
+registers                       149,053        76,078
+area                            844,343        214,543
 ``fakeram7_256x256``            197            47
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
 ``fakeregfile_128x64``          414            53
-worst setup slack               +1 ps          -42 ps
-total negative slack            0 ps           -138 ps
-slack by the layout estimate    0 ps           +5 ps
+worst setup slack               +108 ps        +93 ps
+total negative slack            0 ps           0 ps
+slack by the layout estimate    +45 ps         +31 ps
 =============================== ============== ==============
 
-The full build meets the clock and the layout build misses it by 42 ps on
-32 endpoints, all of them bits of ``dem_map_demand``. The mapper's latest
-path has 258 ps to spare in the full build and 229 ps in the layout build.
+Both builds meet the clock. The latest path of the full build is in the
+policer's multiplier (``u_pol/u_mul_c``), and that of the layout build runs
+from the queue manager's descriptor RAM through the scheduler's read command
+into the buffer's free-list count. The mapper's latest path, its best-effort
+choice in ``c + 2``, has 278 ps to spare in the full build and 258 ps in the
+layout build.
 
 Synthesis keeps every module in the hierarchy but optimises logic across the
 module borders before it groups the cells into modules, so the unit figures
 below come from the same netlist as the figures above. A run with hard borders
 on the units gave the layout build -65 ps, against -13 ps in the last run
-without kept modules, on a path from the queue manager through the scheduler
-into the buffer, which is why the borders are soft. Each cell is counted against the first level of its path,
-so the rows add up to the whole build, and ``make synth`` fails when they do
-not. Cells that synthesis placed at the top level, such as buffers on nets
-that reach several units, count as top-level glue, together with the frame
-timer.
+without kept modules, on the path from the queue manager through the scheduler
+into the buffer, which is why the borders are soft. Each cell is counted
+against the first level of its path, so the rows add up to the whole build,
+and ``make synth`` fails when they do not. Cells that synthesis placed at the
+top level, such as buffers on nets that reach several units, count as
+top-level glue, together with the frame timer.
 
 ====== ========= ======== ====== ========= ======== ======
 unit   full build                layout build
 ------ ------------------------- -------------------------
 \      cells     flops    macros cells     flops    macros
 ====== ========= ======== ====== ========= ======== ======
-ing    20,351    6,484    4      5,404     1,585    1
-cls    1,124     392      2      629       227      2
-pol    16,587    3,229    32     14,722    3,187    4
-buf    10,778    1,765    180    5,352     1,339    23
-qm     49,409    10,648   12     46,108    9,853    16
-sch    26,432    6,632    2      26,876    6,629    2
-dem    104,472   21,093   304    31,631    7,433    36
-map    33,363    5,540    24     32,673    5,533    3
-dba    51,166    11,972   18     72,846    18,407   9
-tl     355,619   74,820   64     88,966    18,695   8
-csr    15,260    3,046    1      6,887     1,416    1
-stat   19,263    3,309    56     10,975    1,651    28
-top    21,095    80       0      4,487     80       0
+ing    20,041    6,484    4      5,403     1,585    1
+cls    1,148     392      2      632       227      2
+pol    16,728    3,229    32     14,677    3,187    4
+buf    10,967    1,765    180    5,335     1,339    23
+qm     50,941    10,648   12     46,110    9,853    16
+sch    26,591    6,632    2      27,037    6,629    2
+dem    104,427   21,093   304    31,583    7,433    36
+map    33,666    5,583    24     32,838    5,576    3
+dba    51,228    11,972   18     72,688    18,407   9
+tl     355,601   74,820   64     88,383    18,695   8
+csr    15,225    3,046    1      6,787     1,416    1
+stat   19,384    3,309    56     10,961    1,651    28
+top    21,562    80       0      4,583     80       0
 ====== ========= ======== ====== ========= ======== ======
 
 The demand tracker (``dem``) is measured on this tree's RTL. Its row will
@@ -111,7 +114,7 @@ Buffer storage
 The buffer's link RAM, returned-cell FIFOs and reclaim chain list now pack
 several entries into each row of ``fakeregfile_128x64``, writing one entry
 through the macro's write mask (see the buffer note, RAMs). Against a run of
-``make synth`` on the tree before that change and the mapper change below,
+``make synth`` on the tree before that change and the mapper changes below,
 with the same script:
 
 =============================== ====================== ======================
@@ -120,17 +123,17 @@ figure                          full build             layout build
 ``fakeregfile_128x64``, buffer  192 before, 52 after   24 before, 7 after
 ``fakeregfile_128x64``, total   554 before, 414 after  70 before, 53 after
 registers                       148,981 before,        76,016 before,
-                                149,010 after          76,035 after
+                                149,053 after          76,078 after
 area                            882,581 before,        219,147 before,
-                                844,202 after          214,530 after
+                                844,343 after          214,543 after
 =============================== ====================== ======================
 
-Of the 29 and 19 added registers, 3 are the lane and row selects of the
-packed RAMs and 16 the mapper's new stage registers less those it dropped. The
-other 10 in the full build sit in the register block, whose RTL did not
-change, and come from the synthesis tool's merging of equal registers.
-The timelines' burst tables, outcome state and terminal rows stay in flops,
-for the reasons given in the timeline note (RAMs and flops).
+Of the 72 and 62 added registers, 3 are the lane and row selects of the
+packed RAMs and 59 the mapper's new stage registers less those it dropped.
+The other 10 in the full build sit in the register block, whose RTL did not
+change, and come from the synthesis tool's merging of equal registers. The
+timelines' burst tables, outcome state and terminal rows stay in flops, for
+the reasons given in the timeline note (RAMs and flops).
 
 Timing paths
 ~~~~~~~~~~~~
@@ -138,24 +141,27 @@ Timing paths
 The worst path moves from run to run among a few long paths, because the
 synthesis tool spends spare time on area, builds ripple adders where they
 still fit by its own estimate, and times against that estimate rather than the
-netlist slack reported here. In the runs behind this note these were:
+netlist slack reported here. A small change anywhere moves these paths by
+100 ps or more. In the runs made for this note (eight of the layout build and
+seven of the full build), the worst paths were:
 
-- the demand read (``dem_map_demand``), from a bank's slot select (full
-  build) or its traffic-monitoring estimate row (layout build) through the
-  demand sum. It sets the worst slack of both builds above
-  (+1 ps full, -42 ps layout), and it had +145 ps in the full build of the
-  run before the changes.
-- the allocation engine's share divider (``u_dba/u_share/u_divide``), which
-  missed by 65 ps in the layout build of the run before the changes and has
-  488 ps to spare now.
+- the demand read (``dem_map_demand``), from a bank's slot select, report
+  state or traffic-monitoring estimate row through the demand sum: between
+  -44 ps and +145 ps in the full build and between -42 ps and +323 ps in the
+  layout build.
 - a path from the queue manager's descriptor RAM through the scheduler's read
   command into the buffer's reader, free lists and chain list count
-  (``free_ram_count``, ``list_count``, ``never_used``). It missed by 82 ps in
-  one layout run with the packed buffer and the first mapper change, and by
-  65 ps in the run with hard unit borders, and has 126 ps to spare now. The
-  read command of an idle reader is taken, its first row read and, for a
-  one-row frame, its cell returned in the handshake cycle, so the whole chain
-  is combinational across three units.
+  (``free_ram_count``, ``list_count``, ``never_used``): between -82 ps and
+  +406 ps in the layout build, +93 ps in the run above. The read command of an
+  idle reader is taken, its first row read and, for a one-row frame, its cell
+  returned in the handshake cycle, so the whole chain is combinational across
+  three units. Keeping each count's neighbours in registers of their own, so
+  that the late return only selects, made it worse (-157 ps), because the
+  return then drove the next value of three registers, and that change was
+  dropped.
+- the allocation engine's share divider (``u_dba/u_share/u_divide``), which
+  missed by 65 ps in the layout build of the run before the changes and had
+  between 149 ps and 545 ps to spare in the later runs.
 
 Paths closed
 ------------
@@ -201,10 +207,13 @@ in a run that still flattened the units. Synthesis had shared one multiplier
 between ``S(room)`` and ``S(cap)`` and put the room compare in front of it.
 The words are now chosen in ``c + 2`` and scaled once in ``c + 3``, and both
 tests on the room compare ``S(non_assured)`` with values formed a cycle
-earlier, so the compare is one sum behind the product and the demand. The
-path has 229 ps to spare in the layout build and the mapper's latest path 258
-ps in the full build, against 142 ps and 175 ps in the run before the change
-with the same script.
+earlier, so the compare is one sum behind the product and the demand. The room
+and the room offset are summed for both budget cases in ``c + 1`` and selected
+in ``c + 2``, because a choice made in ``c + 1`` was moved by synthesis in
+front of one shared adder behind the interval position test (17 ps in one full
+run). The mapper's latest path has 278 ps to spare in the full build and 258
+ps in the layout build, against 175 ps and 142 ps in the run before the
+changes with the same script.
 
 What was not run
 ----------------

@@ -79,11 +79,13 @@ c + 1        interval position, budgets opened, poll and probe chosen and the
              ``bf + ba + non_assured - p``, with ``p`` the probe, each formed
              for the opening and the stored budgets and then selected.
              Beside them, ``room_full = maximum - q - bf - ba`` and
-             ``room_offset = maximum - q + non_assured - p``
+             ``room_offset = maximum - q + non_assured - p`` for both budget
+             cases, all registered
 c + 2        ``d`` arrives; the three differences of ``d`` and the offsets and
              the three candidates for ``G``, side by side; the signs then select
              ``G``, the words to be scaled into ``N`` and the best-effort cap.
-             Beside them, ``S(non_assured)``, and with it the two tests that
+             Beside them, the registered position picks ``room_full`` and
+             ``room_offset``, and ``S(non_assured)`` feeds the two tests that
              choose the best-effort words ``min(room, cap)``, where
              ``room = room_full - S(non_assured)``
 c + 3        ``N`` and ``B``, two products side by side
@@ -199,10 +201,9 @@ sample of 23 bits per group, about 4,400 flops at both sizes, and 16
 multipliers of 21 by 33 bits. The divider that fed the reciprocals now sits
 in the register block.
 
-In ``make synth`` of the whole block the mapper's latest path had 258 ps to
-spare in the full build (the room in ``c + 1``, from the profile RAM) and 229
-ps in the layout build (the best-effort choice in ``c + 2``, through
-``S(non_assured)``).
+In ``make synth`` of the whole block the mapper's latest path, the
+best-effort choice in ``c + 2`` through ``S(non_assured)``, had 278 ps to
+spare in the full build and 258 ps in the layout build.
 
 Reset
 -----
