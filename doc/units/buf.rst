@@ -233,10 +233,11 @@ split into row and lane without a divider. The returned-cell FIFOs read and
 write at register pointers, so they fill their rows with five or seven lanes.
 The chain list reads at the head, which can come straight from its own read
 data through the lane select, and a division by three follows. That path had
-513 ps to spare in the full build (``make synth``). At full size the three take 52 register-file macros, against 192 with
-one entry to a row. ``unit-ram-lanes-*`` runs the packed wrapper at each of
-these shapes against a model, and ``unit-buf-macro-*`` runs the unit with
-every RAM mapped to its macro model.
+513 ps to spare in the full build (``make synth``). At full size the three
+take 52 register-file macros, against 192 with one entry to a row.
+``unit-ram-lanes-*`` runs the packed wrapper at each of these shapes against
+a model, and ``unit-buf-macro-*`` runs the unit with every RAM mapped to its
+macro model.
 
 The small queues are flops: the prefetch queues (2 x 4 x 12 bits), the reclaim
 queues (5 x 4 x 21), the list head (21), the read command queue (2 x 23) and
