@@ -77,26 +77,36 @@ c + 1        interval position, budgets opened, poll and probe chosen and the
              group's scale looked up, all from the RAM outputs. Beside them,
              the three demand offsets ``bf - p``, ``bf + ba - p`` and
              ``bf + ba + non_assured - p``, with ``p`` the probe, each formed
-             for the opening and the stored budgets and then selected
+             for the opening and the stored budgets and then selected.
+             Beside them, ``room_full = maximum - q - bf - ba`` and
+             ``room_offset = maximum - q + non_assured - p`` for both budget
+             cases, all registered
 c + 2        ``d`` arrives; the three differences of ``d`` and the offsets and
              the three candidates for ``G``, side by side; the signs then select
              ``G``, the words to be scaled into ``N`` and the best-effort cap.
-             Beside them, ``room = maximum - q - bf - ba - S(non_assured)``
-c + 3        ``N``, ``S(room)`` and ``S(cap)`` side by side, the compare picks
-             ``B``
+             Beside them, the registered position picks ``room_full`` and
+             ``room_offset``, and ``S(non_assured)`` feeds the two tests that
+             choose the best-effort words ``min(room, cap)``, where
+             ``room = room_full - S(non_assured)``
+c + 3        ``N`` and ``B``, two products side by side
 c + 4        ``map_dba_request_valid`` and the request, from flops
 ============ ==================================================================
 
 We never chain the demand subtraction and a multiply. The demand reaches no
 multiplier in cycle ``c + 2``, where the only product, ``S(non_assured)``, is
-taken from flops and followed by one 16-bit subtraction. Each difference of
-``d`` is a single subtraction of a registered offset, because the probe is
-folded into the offsets in ``c + 1``. Cycle ``c + 3`` multiplies flop outputs
-only. The room assumes that ``d`` covers ``bf + ba + non_assured``. When it
-does not, the cap is zero and ``B`` is zero for any room, so the room never
-waits for ``d``. Because ``S`` is monotonic, ``S(min(a, b))`` is ``S(a)`` or
-``S(b)`` as ``a < b`` decides, so the compare runs beside the multipliers. The
-four multipliers are 16 by 17 bits.
+taken from flops and followed by a compare. Each difference of ``d`` is a
+single subtraction of a registered offset, because the probe is folded into
+the offsets in ``c + 1``. The room assumes that ``d`` covers
+``bf + ba + non_assured``. When it does not, the cap is zero and ``B`` is zero
+for any room, so the room never waits for ``d``. Because ``S`` is monotonic,
+``S(min(room, cap))`` is the product of whichever of the two is smaller. The
+two tests on the room are ``room_full > S(non_assured)`` for a room above
+zero and ``S(non_assured) + d > room_offset`` for ``room < cap``, because the
+budgets cancel in ``room_full`` plus the demand offset. Each is one sum and
+compare behind the product and the demand, and a cap held at 65,536 always
+picks the room. The chosen words are registered for one product in
+``c + 3``, and cycle ``c + 3`` multiplies flop outputs only. The three
+multipliers are 16 by 17 bits.
 
 The budget RAM has one read and one write port. A sweep read and an engine
 write can meet in one cycle on different IDs. The engine writes an ID only
@@ -191,12 +201,9 @@ sample of 23 bits per group, about 4,400 flops at both sizes, and 16
 multipliers of 21 by 33 bits. The divider that fed the reciprocals now sits
 in the register block.
 
-Synthesized on its own at the slow corner, with 100 ps at its ports for the
-neighbouring flops, the mapper met the clock with 74 ps to spare, with the
-latest paths in the best-effort stage in ``c + 3`` and the scale products.
-That run predates the demand offsets in ``c + 1`` and the removal of the
-divider, and synthesis has not been rerun since. The offsets take the three
-budget sums out of the demand path in ``c + 2``.
+In ``make synth`` of the whole block the mapper's latest path, the
+best-effort choice in ``c + 2`` through ``S(non_assured)``, had 278 ps to
+spare in the full build and 258 ps in the layout build.
 
 Reset
 -----

@@ -3,6 +3,7 @@ module ask_ram_2p #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned PACKED = 0,
+    parameter  int unsigned LANES  = 1,                               // entries per macro row
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -35,7 +36,7 @@ module ask_ram_2p #(
   localparam int unsigned ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // PACKED SHAPE
-  // Whole columns hold the low bits. The remaining REST_W bits of LANES consecutive rows share
+  // Whole columns hold the low bits. The remaining REST_W bits of REST_LANES consecutive rows share
   // one macro row and are written through the macro's mask. A packed RAM reads zero in the cycle
   // after no read, so its rows and lanes are picked by one-hot flops alone, and RAMs read one at
   // a time can be merged with an OR.
@@ -68,12 +69,12 @@ module ask_ram_2p #(
   localparam int unsigned REST_MACRO_W = REST_SMALL ? SMALL_W : MACRO_W;
   localparam int unsigned REST_MACRO_A = REST_SMALL ? SMALL_A : MACRO_A;
 
-  localparam int unsigned LANES = REST_SMALL ? SMALL_LANES : WIDE_LANES;
-  localparam int unsigned LANE_SHIFT = $clog2(LANES);
-  localparam int unsigned LANE_W = (LANES > 1) ? LANE_SHIFT : 1;
+  localparam int unsigned REST_LANES = REST_SMALL ? SMALL_LANES : WIDE_LANES;
+  localparam int unsigned REST_LANE_SHIFT = $clog2(REST_LANES);
+  localparam int unsigned REST_LANE_W = (REST_LANES > 1) ? REST_LANE_SHIFT : 1;
   localparam int unsigned REST_ROWS = REST_SMALL ? SMALL_ROWS : WIDE_ROWS;
   localparam int unsigned REST_SEL_W = (REST_ROWS > 1) ? $clog2(REST_ROWS) : 1;
-  localparam int unsigned REST_ADDR_W = (ADDR_W > LANE_SHIFT) ? ADDR_W - LANE_SHIFT : 1;
+  localparam int unsigned REST_ADDR_W = (ADDR_W > REST_LANE_SHIFT) ? ADDR_W - REST_LANE_SHIFT : 1;
 
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
@@ -95,7 +96,7 @@ module ask_ram_2p #(
         mem[waddr] <= wdata;
       end
     end
-  end else if (PACKED == 0) begin : g_macro
+  end else if (PACKED == 0 && REST_LANES == 1) begin : g_macro
     logic [COLS*MACRO_W-1:0] wide_wdata;
     logic [COLS*MACRO_W-1:0] wide_rdata[ROWS];
     logic [ROW_SEL_W-1:0] rrow_sel;
@@ -138,7 +139,7 @@ module ask_ram_2p #(
     end else begin : g_single_row
       assign rdata = WIDTH'(wide_rdata[0]);
     end
-  end else begin : g_packed
+  end else if (PACKED != 0) begin : g_packed
     // WHOLE COLUMNS
     if (FULL_COLS > 0) begin : g_full
       logic [FULL_COLS*MACRO_W-1:0] full_rdata[ROWS];
@@ -189,20 +190,20 @@ module ask_ram_2p #(
     if (REST_W > 0) begin : g_rest
       logic [REST_ADDR_W-1:0] rest_raddr;
       logic [REST_ADDR_W-1:0] rest_waddr;
-      logic [LANE_W-1:0] rlane;
-      logic [LANE_W-1:0] wlane;
+      logic [REST_LANE_W-1:0] rlane;
+      logic [REST_LANE_W-1:0] wlane;
       logic [REST_SEL_W-1:0] rrow_sel;
       logic [REST_SEL_W-1:0] wrow_sel;
       logic [REST_MACRO_W-1:0] rest_wdata;
       logic [REST_MACRO_W-1:0] rest_wmask;
       logic [REST_MACRO_W-1:0] rest_rdata[REST_ROWS];
-      logic [REST_ROWS*LANES-1:0] rlane_hot_s1;  // one-hot row and lane read, zero after no read
-      logic [REST_ROWS*LANES-1:0][REST_W-1:0] rest_lanes_s1;  // zero but for the lane read
+      logic [REST_ROWS*REST_LANES-1:0] rlane_hot_s1;  // one-hot row and lane read, zero after no read
+      logic [REST_ROWS*REST_LANES-1:0][REST_W-1:0] rest_lanes_s1;  // zero but for the lane read
 
-      assign rest_raddr = REST_ADDR_W'(raddr >> LANE_SHIFT);
-      assign rest_waddr = REST_ADDR_W'(waddr >> LANE_SHIFT);
-      assign rlane = LANE_W'(raddr) & LANE_W'(LANES - 1);
-      assign wlane = LANE_W'(waddr) & LANE_W'(LANES - 1);
+      assign rest_raddr = REST_ADDR_W'(raddr >> REST_LANE_SHIFT);
+      assign rest_waddr = REST_ADDR_W'(waddr >> REST_LANE_SHIFT);
+      assign rlane = REST_LANE_W'(raddr) & REST_LANE_W'(REST_LANES - 1);
+      assign wlane = REST_LANE_W'(waddr) & REST_LANE_W'(REST_LANES - 1);
 
       if (REST_ROWS > 1) begin : g_row_sel
         assign rrow_sel = REST_SEL_W'(rest_raddr >> REST_MACRO_A);
@@ -212,18 +213,18 @@ module ask_ram_2p #(
         assign wrow_sel = '0;
       end
 
-      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      for (genvar lane = 0; lane < REST_LANES; lane++) begin : g_lane
         assign rest_wdata[lane*REST_W+:REST_W] = wdata[WIDTH-1-:REST_W];
-        assign rest_wmask[lane*REST_W+:REST_W] = {REST_W{wlane == LANE_W'(lane)}};
+        assign rest_wmask[lane*REST_W+:REST_W] = {REST_W{wlane == REST_LANE_W'(lane)}};
       end
 
-      if (LANES * REST_W < REST_MACRO_W) begin : g_spare
-        assign rest_wdata[REST_MACRO_W-1:LANES*REST_W] = '0;
-        assign rest_wmask[REST_MACRO_W-1:LANES*REST_W] = '0;
+      if (REST_LANES * REST_W < REST_MACRO_W) begin : g_spare
+        assign rest_wdata[REST_MACRO_W-1:REST_LANES*REST_W] = '0;
+        assign rest_wmask[REST_MACRO_W-1:REST_LANES*REST_W] = '0;
       end
 
       always_ff @(posedge clk) begin
-        rlane_hot_s1 <= ren ? (REST_ROWS * LANES)'(1) << (32'(rrow_sel) * LANES + 32'(rlane)) : '0;
+        rlane_hot_s1 <= ren ? (REST_ROWS * REST_LANES)'(1) << (32'(rrow_sel) * REST_LANES + 32'(rlane)) : '0;
       end
 
       for (genvar r = 0; r < REST_ROWS; r++) begin : g_row
@@ -253,19 +254,98 @@ module ask_ram_2p #(
           );
         end
 
-        for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_out
-          assign rest_lanes_s1[r*LANES+lane] = rest_rdata[r][lane*REST_W+:REST_W] &
-              {REST_W{rlane_hot_s1[r*LANES+lane]}};
+        for (genvar lane = 0; lane < REST_LANES; lane++) begin : g_lane_out
+          assign rest_lanes_s1[r*REST_LANES+lane] = rest_rdata[r][lane*REST_W+:REST_W] &
+              {REST_W{rlane_hot_s1[r*REST_LANES+lane]}};
         end
       end
 
       always_comb begin
         rdata[WIDTH-1-:REST_W] = '0;
-        for (int hot = 0; hot < REST_ROWS * LANES; hot++) begin
+        for (int hot = 0; hot < REST_ROWS * REST_LANES; hot++) begin
           rdata[WIDTH-1-:REST_W] |= rest_lanes_s1[hot];
         end
       end
     end
+  end else begin : g_lanes
+    // Narrow entries share a macro row, and a write changes only its own lane through the write
+    // mask. A read of one lane while another lane of the row is written returns the stored
+    // lane, so the wrapper behaves as one row per entry.
+    localparam int unsigned WORDS = (DEPTH + LANES - 1) / LANES;
+    localparam int unsigned WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+    localparam int unsigned LANE_W = $clog2(LANES);
+    localparam int unsigned PACKED_ROWS = (WORDS + MACRO_D - 1) / MACRO_D;
+    localparam int unsigned PACKED_SEL_W = (PACKED_ROWS > 1) ? $clog2(PACKED_ROWS) : 1;
+
+    if (LANES * WIDTH > MACRO_W) begin : g_lanes_too_wide
+      $error("ask_ram_2p: %0d lanes of %0d bits exceed a macro row", LANES, WIDTH);
+    end
+
+    // A lane is picked by the low address bits, so the lane count must be a power of two.
+    if ((LANES & (LANES - 1)) != 0) begin : g_lanes_not_power
+      $error("ask_ram_2p: %0d lanes is not a power of two", LANES);
+    end
+
+    logic [WORD_W-1:0] read_word;
+    logic [WORD_W-1:0] write_word;
+    logic [LANE_W-1:0] read_lane;
+    logic [LANE_W-1:0] write_lane;
+    logic [LANE_W-1:0] read_lane_s1;
+    logic [PACKED_SEL_W-1:0] read_row;
+    logic [PACKED_SEL_W-1:0] write_row;
+    logic [PACKED_SEL_W-1:0] read_row_s1;
+    logic [MACRO_W-1:0] lane_wdata;
+    logic [MACRO_W-1:0] lane_mask;
+    logic [MACRO_W-1:0] packed_rdata[PACKED_ROWS];
+    logic [MACRO_W-1:0] row_rdata;
+
+    assign read_word  = WORD_W'(raddr >> LANE_W);
+    assign write_word = WORD_W'(waddr >> LANE_W);
+    assign read_lane  = LANE_W'(raddr);
+    assign write_lane = LANE_W'(waddr);
+    assign lane_wdata = MACRO_W'({LANES{wdata}});
+    assign lane_mask  = MACRO_W'({WIDTH{1'b1}}) << (32'(write_lane) * WIDTH);
+
+    if (PACKED_ROWS > 1) begin : g_row_sel
+      assign read_row  = PACKED_SEL_W'(read_word >> MACRO_A);
+      assign write_row = PACKED_SEL_W'(write_word >> MACRO_A);
+    end else begin : g_one_row
+      assign read_row  = '0;
+      assign write_row = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (ren) begin
+        read_row_s1  <= read_row;
+        read_lane_s1 <= read_lane;
+      end
+    end
+
+    for (genvar r = 0; r < PACKED_ROWS; r++) begin : g_row
+      fakeregfile_128x64 u_macro (
+          .rclk     (clk),
+          .ren_in   (ren && (read_row == PACKED_SEL_W'(r))),
+          .raddr_in (MACRO_A'(read_word)),
+          .rdata_out(packed_rdata[r]),
+          .wclk     (clk),
+          .wen_in   (wen && (write_row == PACKED_SEL_W'(r))),
+          .waddr_in (MACRO_A'(write_word)),
+          .wdata_in (lane_wdata),
+          .wmask_in (lane_mask)
+      );
+    end
+
+    // Rows by compare, so that a row count below a power of two never reads past the last macro.
+    always_comb begin
+      row_rdata = packed_rdata[0];
+      for (int r = 1; r < PACKED_ROWS; r++) begin
+        if (read_row_s1 == PACKED_SEL_W'(r)) begin
+          row_rdata = packed_rdata[r];
+        end
+      end
+    end
+
+    assign rdata = WIDTH'(row_rdata >> (32'(read_lane_s1) * WIDTH));
   end
 
 endmodule
