@@ -125,12 +125,15 @@ void check_counters(Harness& harness) {
 }
 
 void check_policer_state(Harness& harness, int policer) {
-  uint64_t now = harness.cycle();
   Row row = harness.table_read(kTablePolicerState, uint32_t(policer));
+  uint64_t now = harness.cycle();
   PolicerContext context = harness.model().policer().context(policer);
 
   // Refresh ops move last, so find the latest cycle with those low bits that is
-  // not before the model's last op, and refill the model to it.
+  // not before the model's last op and not after the read, and refill the model
+  // to it. The state op runs a few cycles after the command, so the search must
+  // end after the read, or a context idle for over 2^16 cycles is checked one
+  // wrap of last too early.
   uint64_t seen_last = row.get(112, 16);
   uint64_t model_last = now - uint32_t(uint32_t(now) - context.last);
   uint64_t at = model_last + ((seen_last - model_last) & 0xFFFF);
