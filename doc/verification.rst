@@ -1226,12 +1226,16 @@ the staged tables read them at ``P + 1``, while the policer rows now replay
 after ``P``. With both fixed, the seven passed when run again. In that run
 the random mode tests made 10 and 12 commits with 52 and 54 rows replayed.
 
-``top-layout-modes-random-1`` fails and is listed in
-``dv/known_failures.txt``. At cycle 661,831 it reads policer 7 with ``Tp``
-at ``0x16dd00000000``, a full bucket, where the model expects
-``0x161cbef9cce0`` from the policer's last operation in cycle 596,276. The
-same case with seed 2 passes at the layout size. The difference has not been
-analysed, so it is not yet known whether the design or the model is at fault.
+``top-layout-modes-random-1`` first failed on a fault of the testbench. The
+policer state table gives only bits 15:0 of ``last``, so the check finds the
+cycle of the op that served the read from those bits. It searched up to the
+cycle of the table command, while that op runs a few cycles later, so for a
+context idle over 2^16 cycles it took the cycle one wrap too early. Policer
+7, idle from cycle 594,082, was read by the op of cycle 661,812 and held a
+full ``Tp`` (``0x16dd00000000``), which the design gives and the model agrees
+with at that cycle, but the check compared it with the model refilled only
+to cycle 596,276. The search now ends at the cycle after the read, and the
+test passes (``make top-layout-modes-random-1``, 4,477 checks).
 
 While the grant tests were moved to the commit, the grant model
 was found to take delimiter reports presented in the outcome's own cycle
@@ -1286,7 +1290,7 @@ target                    case                               what it checks
                                                              window and outcome against the models
 ========================= ================================== ====================================================
 
-The mode case runs seed 2 because seed 1 fails on the RTL at the layout size
+The mode case runs seed 2, and seed 1 runs on the RTL at the layout size
 (``top-layout-modes-random-1``, under the commit tests above). The test
 leaves out the bound checkers' assertions, the full build, every other
 top-level case and timing, because the cells run without delays. It
@@ -1395,8 +1399,9 @@ grant case on the netlist                ``make netlist-test-grants``    passed,
 mode case on the netlist                 ``make netlist-test-modes``     passed, 662,203 cycles, 4,657 checks, 12
                                                                          commits, 874 frames out, 17 maps with 76
                                                                          grants compared, 814 processor-seconds
-mode case seed 1 on the RTL              ``make                          failed on a policer bucket, see the commit
-                                         top-layout-modes-random-1``     tests above, 125 processor-seconds
+mode case seed 1 on the RTL              ``make                          passed, 662,203 cycles, 4,477 checks, 12
+                                         top-layout-modes-random-1``     commits, 646 frames out, 17 maps with 77
+                                                                         grants compared, 128 processor-seconds
 reset from unknown state                 ``make netlist-reset-x``        passed, 40,000 cycles after reset with no
                                                                          unknown sample, 931 reads, 1 grant record,
                                                                          ``init_done`` seen, 141 processor-seconds
