@@ -8,7 +8,8 @@ GRANT_TESTS += top-grant-delimiter-late-short top-grant-delimiter-missing
 GRANT_TESTS += top-grant-delimiter-ranging top-grant-delimiter-suppress
 GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
 GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
-GRANT_TESTS += top-grant-intervals-assured top-grant-pass-time top-layout-pass-time
+GRANT_TESTS += top-grant-intervals-assured-short top-layout-intervals-assured
+GRANT_TESTS += top-layout-intervals-assured-low-rate top-grant-pass-time top-layout-pass-time
 GRANT_TESTS += top-layout-report-sweep
 GRANT_TESTS += top-commit-rate top-commit-pass-start
 GRANT_TESTS += top-grant-overhead-order top-grant-fill-order top-grant-clip-rotation
@@ -63,10 +64,14 @@ top-grant-report-collision-classes: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_report_collision_classes +seed=1
 top-grant-unallocated: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_unallocated +seed=3
-# Some 70 frames, so that the 64-frame intervals close, which takes longer than the default limit.
-top-grant-intervals-assured: export TEST_TIMEOUT = 2700
-top-grant-intervals-assured: $(GRANT_BUILD)/Vtop
+# Intervals of up to 16 frames on four ports, and of up to 64 frames on the layout build's one
+# port at each rate, which simulates the 72 frames of the long intervals four times as fast.
+top-grant-intervals-assured-short: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_intervals_assured_short +seed=5
+top-layout-intervals-assured: $(TOP_LAYOUT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_intervals_assured +seed=5
+top-layout-intervals-assured-low-rate: $(TOP_LAYOUT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_intervals_assured_low_rate +seed=6
 top-grant-pass-time: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_pass_time +seed=2
 top-layout-pass-time: $(TOP_LAYOUT_BUILD)/Vtop

@@ -58,7 +58,7 @@ Profile fixed_only(int terminal, uint32_t fixed, uint32_t maximum = 0) {
   return class_profile(request, 1, 0, 0);
 }
 
-uint32_t quiet_value(uint32_t period_log, uint32_t phase, uint32_t length) {
+constexpr uint32_t quiet_value(uint32_t period_log, uint32_t phase, uint32_t length) {
   return period_log | (phase << 8) | (length << 16);
 }
 
@@ -457,21 +457,36 @@ int test_unallocated(Harness& harness) {
 }
 
 // FIXED AND ASSURED SERVICE
+struct PortSetting {
+  bool low_rate;
+  uint32_t quiet;
+};
+
+constexpr PortSetting kServiceSettings[] = {
+    {false, 0},
+    {true, 0},
+    {false, quiet_value(1, 0, 900)},
+    {true, quiet_value(0, 0, 300)},
+};
+
 // Budgets per port stay within 90% of the smallest room, so the IDs in the last frame of an
-// interval always fit, while the long intervals that open together still clip.
-int test_intervals_assured(Harness& harness) {
+// interval always fit, while the long intervals that open together still clip. The window is
+// two frames longer than the longest interval. Port p takes setting (p + setting_shift) % 4,
+// so the one port of the layout build can run at the low rate with a quiet window.
+int intervals_assured(Harness& harness, const char* name, int longest_log, int setting_shift) {
   GrantBench bench(harness);
   bench.set_ready_percent(80);
   bench.reset();
-  const uint64_t frames = 66;
+  const uint64_t frames = (uint64_t(1) << longest_log) + 2;
   harness.set_watchdog((frames + 10) * kFrameCycles);
   std::mt19937& random = harness.random();
   int allocs = harness.sizes().allocs_per_port;
 
-  bench.write_port(1, kPortCtrl, 3);
-  bench.write_port(2, kPortQuiet, quiet_value(1, 0, 900));
-  bench.write_port(3, kPortCtrl, 3);
-  bench.write_port(3, kPortQuiet, quiet_value(0, 0, 300));
+  for (int p = 0; p < bench.ports(); p++) {
+    const PortSetting& setting = kServiceSettings[(p + setting_shift) % 4];
+    if (setting.low_rate) bench.write_port(p, kPortCtrl, 3);
+    if (setting.quiet != 0) bench.write_port(p, kPortQuiet, setting.quiet);
+  }
 
   // The long intervals open one after another from the first frame checked.
   uint64_t start = bench.frame();
@@ -488,7 +503,7 @@ int test_intervals_assured(Harness& harness) {
     for (int k = 0; k < 40; k++) {
       int index = int(random() % uint32_t(allocs));
       if (!used.insert(index).second) continue;
-      int interval_log = k < 6 ? 6 : int(random() % 7);
+      int interval_log = k < 6 ? longest_log : int(random() % uint32_t(longest_log + 1));
       double interval = double(1 << interval_log);
       double budget = interval * room * (k < 6 ? 0.1 : 0.01 + 0.02 * (random() % 100) / 100.0);
       ClassRequest request;
@@ -528,8 +543,20 @@ int test_intervals_assured(Harness& harness) {
   harness.check(intervals > 0, "no whole service interval was checked");
   char note[64];
   snprintf(note, sizeof(note), "%d service intervals checked, ", intervals);
-  return harness.finish("grant_intervals_assured",
-                        note + compared_note(bench) + ", " + worst_note(bench));
+  return harness.finish(name, note + compared_note(bench) + ", " + worst_note(bench));
+}
+
+// Intervals of up to 64 frames, and up to 16 frames on the full build
+int test_intervals_assured(Harness& harness) {
+  return intervals_assured(harness, "grant_intervals_assured", 6, 0);
+}
+
+int test_intervals_assured_short(Harness& harness) {
+  return intervals_assured(harness, "grant_intervals_assured_short", 4, 0);
+}
+
+int test_intervals_assured_low_rate(Harness& harness) {
+  return intervals_assured(harness, "grant_intervals_assured_low_rate", 6, 3);
 }
 
 // PASS TIME
@@ -713,6 +740,8 @@ bool run_grant_class_test(const std::string& name, Harness& harness, int* status
       {"grant_classes", test_classes},
       {"grant_unallocated", test_unallocated},
       {"grant_intervals_assured", test_intervals_assured},
+      {"grant_intervals_assured_short", test_intervals_assured_short},
+      {"grant_intervals_assured_low_rate", test_intervals_assured_low_rate},
       {"grant_pass_time", test_pass_time},
       {"grant_report_sweep", test_report_sweep},
       {"grant_report_collision_classes", test_report_collision_classes},
