@@ -8,6 +8,9 @@ CHECK_F := rtl/ask_check.f
 RESULTS := $(BUILD)/results
 TEST_SECONDS := dv/test_seconds.txt
 
+# A sub-make takes JOBS slots of its own, unless it runs under a make that already shares its slots.
+PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 LINT_VERILATOR := verilator --lint-only -Wall --top-module ask_top rtl/lint_waivers.vlt
 LINT_SLANG := slang --top ask_top
 
@@ -55,16 +58,19 @@ ifneq ($(words $(TESTS_BY_LENGTH)),$(words $(UNIT_TESTS) $(TOP_TESTS)))
 $(error the tests could not be put in order of length)
 endif
 
-# The binaries named on the run lines of a dry run
+# The binaries named on the run lines of a dry run, the top-level ones first because they take
+# longest to build
 test_binaries = $$($(MAKE) --no-print-directory -n -k $(1) 2>/dev/null \
-	| awk '$$1 == "dv/run_test.sh" { print $$4 }' | sort -u)
+	| awk '$$1 == "dv/run_test.sh" { print $$4 }' | sort -u | $(TOP_FIRST))
+TOP_FIRST = awk '/Vtop$$/ { print; next } { rest[++count] = $$0 } \
+	END { for (i = 1; i <= count; i++) print rest[i] }'
 
 # Every binary is built before the first test starts. While a test waits for its binary, make
 # starts the tests after it in the list and returns to it only at the end.
 test:
 	rm -rf $(RESULTS)
-	-$(MAKE) -k -j$(JOBS) $(call test_binaries,test-run)
-	-$(MAKE) -k -j$(JOBS) test-run
+	-$(MAKE) -k $(PARALLEL) $(call test_binaries,test-run)
+	-$(MAKE) -k $(PARALLEL) test-run
 	dv/summary.sh $(RESULTS) dv/known_failures.txt $(UNIT_TESTS) $(TOP_TESTS)
 
 test-run: $(TESTS_BY_LENGTH)
@@ -73,6 +79,24 @@ test-run: $(TESTS_BY_LENGTH)
 test-seconds:
 	dv/summary.sh --seconds $(RESULTS) $(TEST_SECONDS) $(UNIT_TESTS) $(TOP_TESTS) >$(TEST_SECONDS).tmp
 	mv $(TEST_SECONDS).tmp $(TEST_SECONDS)
+
+# CI STEPS
+# .ci/run starts the long targets under one make, so they share its job slots. Each writes its
+# output and exit status to the build folder. The proofs run their own sub-make with CI_FORMAL_JOBS
+# slots of their own, because their make file asks for a fixed number of jobs.
+CI_STEPS := ci-formal ci-test ci-coverage ci-mutants
+CI_FORMAL_JOBS ?= 2
+
+.PHONY: ci-steps $(CI_STEPS)
+
+ci-steps: $(CI_STEPS)
+
+ci-formal: CI_STEP_FLAGS = JOBS=$(CI_FORMAL_JOBS)
+
+$(CI_STEPS): ci-%:
+	mkdir -p $(BUILD)
+	$(MAKE) --no-print-directory $(CI_STEP_FLAGS) $* >$(BUILD)/$*-output.txt 2>&1; \
+		echo $$? >$(BUILD)/$*-status.txt
 
 # SYNTHESIS FRONT END
 elab: elab-full elab-layout

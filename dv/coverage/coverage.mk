@@ -40,9 +40,9 @@ coverage-run:
 	test "$$(wc -l <$(COVERAGE_BUILD)/runs.txt)" -eq $(words $(COVERAGE_TESTS))
 	mkdir -p $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | xargs -n 1 dirname | sort -u)
 
-# builds, then runs with the longest test first
-	$(COVERAGE_MAKE) -k -j$(JOBS) $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | sort -u) \
+# builds, the top-level ones first, then runs with the longest test first
+	$(COVERAGE_MAKE) -k $(PARALLEL) $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | sort -u | $(TOP_FIRST)) \
 		>$(COVERAGE_BUILD)/build.log 2>&1 || (tail -n 40 $(COVERAGE_BUILD)/build.log; false)
-	$(COVERAGE_MAKE) -k -j$(JOBS) $(call longest_first,$(COVERAGE_TESTS)) >$(COVERAGE_BUILD)/run.log 2>&1 \
+	$(COVERAGE_MAKE) -k $(PARALLEL) $(call longest_first,$(COVERAGE_TESTS)) >$(COVERAGE_BUILD)/run.log 2>&1 \
 		|| (tail -n 40 $(COVERAGE_BUILD)/run.log; false)
 	dv/summary.sh $(COVERAGE_RESULTS) dv/known_failures.txt $(COVERAGE_TESTS) | tail -n 2 | sed "s/^tests:/coverage runs:/"

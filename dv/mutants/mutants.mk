@@ -3,6 +3,7 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_UNITS ?=
 MUTANT_JOBS ?= $(JOBS)
+MUTANT_PARALLEL = $(if $(filter command line environment,$(origin MUTANT_JOBS)),-j$(MUTANT_JOBS),$(PARALLEL))
 MUTANT_TIMEOUT ?= 300
 MUTANT_TOOL := dv/mutants/mutant.py --table $(MUTANT_TABLE) --work $(MUTANT_BUILD) --units "$(MUTANT_UNITS)"
 MUTANT_IDS := $(shell dv/mutants/mutant.py ids --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)")
@@ -12,7 +13,7 @@ MUTANT_ROWS := $(addprefix mutant-,$(MUTANT_IDS))
 
 mutants:
 	rm -rf $(MUTANT_BUILD)
-	-$(MAKE) -k -j$(MUTANT_JOBS) mutants-run
+	-$(MAKE) -k $(MUTANT_PARALLEL) mutants-run
 	$(MUTANT_TOOL) --known dv/known_failures.txt summary
 
 mutants-run: mutant-baseline $(MUTANT_ROWS)
