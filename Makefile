@@ -82,10 +82,11 @@ test-seconds:
 
 # CI STEPS
 # .ci/run starts the long targets under one make, so they share its job slots. Each writes its
-# output and exit status to the build folder. The proofs run their own sub-make with CI_FORMAL_JOBS
-# slots of their own, because their make file asks for a fixed number of jobs.
+# output and exit status to the build folder. The proofs go first, so that their time limits run
+# out early, and keep a sub-make with CI_FORMAL_JOBS slots of its own, because their make file asks
+# for a fixed number of jobs. On two cores they take one, so every proof keeps a whole core.
 CI_STEPS := ci-formal ci-test ci-coverage ci-mutants
-CI_FORMAL_JOBS ?= 2
+CI_FORMAL_JOBS ?= $(if $(filter 1 2,$(JOBS)),1,2)
 
 .PHONY: ci-steps $(CI_STEPS)
 
