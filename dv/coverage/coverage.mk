@@ -9,9 +9,10 @@ COVERAGE_RANDOM_INIT := +verilator+rand+reset+2 +verilator+seed+$$(1)
 # Long top-level runs that add no line or branch beyond the others, skipped to keep the target short
 COVERAGE_SKIP := top-grant-intervals top-grant-maps top-grant-all-ids top-grant-strobes \
 	top-random-2 top-random-rinit-4
-# The interval test alone runs 2.8 million cycles of the whole block, about half an hour with
-# coverage on, so it is left out to keep the target within its time and its lines are not counted
-COVERAGE_SKIP += top-grant-intervals-assured
+# The service-interval tests run 72 frames of the layout build twice and 25 frames of the whole
+# block, so they are left out to keep the target within its time and their lines are not counted
+COVERAGE_SKIP += top-grant-intervals-assured-short top-layout-intervals-assured \
+	top-layout-intervals-low-rate
 COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
 
 # Every testbench is built and run by its own rule, pointed at the coverage build folder. The

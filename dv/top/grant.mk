@@ -9,7 +9,7 @@ GRANT_TESTS += top-grant-delimiter-ranging top-grant-delimiter-suppress
 GRANT_TESTS += top-grant-classes top-grant-congestion top-grant-monitor
 GRANT_TESTS += top-grant-report-collision-classes top-grant-unallocated
 GRANT_TESTS += top-grant-intervals-assured-short top-layout-intervals-assured
-GRANT_TESTS += top-layout-intervals-assured-low-rate top-grant-pass-time top-layout-pass-time
+GRANT_TESTS += top-layout-intervals-low-rate top-grant-pass-time top-layout-pass-time
 GRANT_TESTS += top-layout-report-sweep
 GRANT_TESTS += top-commit-rate top-commit-pass-start
 GRANT_TESTS += top-grant-overhead-order top-grant-fill-order top-grant-clip-rotation
@@ -70,7 +70,7 @@ top-grant-intervals-assured-short: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_intervals_assured_short +seed=5
 top-layout-intervals-assured: $(TOP_LAYOUT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_intervals_assured +seed=5
-top-layout-intervals-assured-low-rate: $(TOP_LAYOUT_BUILD)/Vtop
+top-layout-intervals-low-rate: $(TOP_LAYOUT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_intervals_assured_low_rate +seed=6
 top-grant-pass-time: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_pass_time +seed=2
