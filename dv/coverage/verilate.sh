@@ -21,5 +21,8 @@ if [ -z "$top" ]; then
   exit 1
 fi
 here=$(dirname "$0")
-exec verilator "${arguments[@]}" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" +define+COVERAGE_TOP="$top" \
-  "$here/coverage_writer.sv" "$here/coverage_writer.cpp"
+
+# Generated functions are split at 1,000 statements. Unsplit, the top level's sequential block is
+# one function of some 11,000 lines, and the top-level build took 16.5 processor-minutes, not 5.5.
+exec verilator "${arguments[@]}" --output-split-cfuncs 1000 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" \
+  +define+COVERAGE_TOP="$top" "$here/coverage_writer.sv" "$here/coverage_writer.cpp"
