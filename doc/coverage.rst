@@ -20,9 +20,11 @@ writer module into the top module of the build. The writer saves the counters
 from a ``final`` block. A testbench must therefore call ``final()`` on its
 model before it returns.
 
-Every binary is built first, with ``make -k -j$(JOBS)``, and the tests then
-start in the order of ``dv/test_seconds.txt``, longest first, as in ``make
-test``. ``dv/run_test.sh`` adds ``+verilator+coverage+file+`` with the test's
+Every binary is built first, with ``make -k -j$(JOBS)`` and the two
+top-level binaries first, because they take longest. The tests then start in
+the order of ``dv/test_seconds.txt``, longest first, as in ``make test``.
+Under ``make ci-steps`` the builds and runs take their jobs from the job slots
+that the four long CI steps share. ``dv/run_test.sh`` adds ``+verilator+coverage+file+`` with the test's
 own data file to each run when the coverage make file sets
 ``COVERAGE_RUN_DATA``. A dry run first checks that every test in the target
 runs through ``dv/run_test.sh``, because a test that did not would write no
@@ -76,9 +78,11 @@ These figures come from the ``make coverage`` step of one ``.ci/run`` in a
 clean clone of the tree with the allocation fixes, the report age limit and
 the shorter apply, with the checkers' cover properties in place. Each unit was
 measured from its own unit tests (named below) together with every top-level
-test that was run. ``top-grant-intervals-assured`` is left out of the target,
-because it alone runs 2.8 million cycles of the whole block, so its lines are
-not counted. The coverage and mutation steps together took about 20 minutes
+test that was run. ``top-grant-intervals-assured`` was left out of the
+target, because it alone ran 2.8 million cycles of the whole block, so its
+lines are not counted. The three tests that replace it
+(``top-grant-intervals-assured-short``, ``top-layout-intervals-assured`` and
+``top-layout-intervals-low-rate``) are left out in the same way. The coverage and mutation steps together took about 20 minutes
 on an 8-core machine, side by side.
 
 ======== ============================== ================= =================
@@ -240,8 +244,9 @@ What was not run
   ``top-grant-intervals``, ``top-grant-maps``, ``top-grant-all-ids``,
   ``top-grant-strobes``, ``top-random-2`` and ``top-random-rinit-4``. In an earlier run
   with them, none of them hit a line or branch that the other tests missed.
-  ``top-grant-intervals-assured`` is skipped too, and it was never run with
-  coverage.
+  ``top-grant-intervals-assured`` was skipped too, and it was never run with
+  coverage. The three service-interval tests that replaced it are skipped in
+  the same way.
 - ``top-grant-drift-corners``, ``top-grant-event-wrap`` and
   ``top-layout-event-wrap`` were written for the missed points. They send
   on-time, window-edge, out-of-window and missing delimiters on every port,

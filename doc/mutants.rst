@@ -252,7 +252,8 @@ The variables below can be set on the make command line.
 variable           default                 use
 ================== ======================= ============================================
 ``MUTANT_UNITS``   all units               units whose rows run, such as ``"cls csr"``
-``MUTANT_JOBS``    ``JOBS``                rows run at once
+``MUTANT_JOBS``    ``JOBS``                rows run at once, unless a calling make shares
+                                           its job slots, as ``make ci-steps`` does
 ``MUTANT_TIMEOUT`` 300                     wall-clock limit of one test in seconds
 ================== ======================= ============================================
 

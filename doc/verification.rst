@@ -72,64 +72,97 @@ and the sizes of that build (one port, 256 allocation IDs, 512 policers and
 full-size binary as the others.
 
 ``make test`` runs every test in ``UNIT_TESTS`` and ``TOP_TESTS`` with ``make
--k -j$(JOBS)``, and ``JOBS`` defaults to the number of cores. Make starts the
-tests in the order of ``dv/test_seconds.txt``, longest first, so that a long
-test never starts last and holds up the end of the run. A test that is not in
-that file yet is placed as if it took 300 s. Every test binary is built before
-the first test starts, because make would otherwise start the tests further
-down the list while a long test waits for its binary, and come back to it only
-at the end. ``dv/run_test.sh`` writes the wall seconds and the processor
+-k -j$(JOBS)``, and ``JOBS`` defaults to the number of cores. Under a make that
+shares its job slots, such as ``make ci-steps`` in CI, the sub-makes take their
+jobs from those slots instead. Make starts the tests in the order of
+``dv/test_seconds.txt``, longest first, so that a long test never starts last
+and holds up the end of the run. A test that is not in that file yet is placed
+as if it took 300 s. Every test binary is built before the first test starts,
+the two top-level binaries first, because make would otherwise start the tests
+further down the list while a long test waits for its binary, and come back to
+it only at the end. ``dv/run_test.sh`` writes the wall seconds and the processor
 seconds (user and system time) of every test beside its result and log, and
 the summary prints both sums before its closing line. ``make test-seconds``
 rewrites the order file from the processor seconds of the last run, and a test
 that did not run keeps its earlier figure. We order by processor time because
 it moves far less than wall time when the machine is shared.
 
-``top-grant-intervals-assured`` is the longest test, at 2.8 million cycles. It
-stays one run. Its 64-frame intervals need 64 frames of the whole block
-whatever the other intervals do, and a profile of its first 90 s put under 2%
-of the processor time in the testbench and model, so runs split by interval
-length would each simulate the same design per cycle and the 64-frame run
-would take as long as the whole test does now.
+The fixed and assured service check runs as three tests, split by the longest
+interval they draw. The earlier single test ran 2.8 million cycles of the full
+build, because its 64-frame intervals need 64 frames of the block whatever the
+other intervals do, and nearly all of its time went into simulating the design
+(see Run time below). A shorter window or a smaller build is therefore the only
+way to shorten a run.
+
+- ``top-grant-intervals-assured-short`` draws intervals of 1 to 16 frames on
+  the four ports of the full build, at both rates and with quiet windows, and
+  checks an 18-frame window.
+- ``top-layout-intervals-assured`` draws intervals of 1 to 64 frames on the one
+  port of the layout build at 9.95328 Gb/s and checks a 66-frame window. That
+  build simulates about 4.7 times as many cycles per processor-second as the
+  full build (``top-layout-pass-time`` against ``top-grant-pass-time``).
+- ``top-layout-intervals-low-rate`` does the same at 2.48832 Gb/s with
+  a quiet window of 300 words in every frame.
+
+In each, the first six IDs of a port take the longest interval and open
+together in the first frames of the window, so that they clip. Note that
+intervals of 32 and 64 frames are checked on one port of the layout build
+only, not on the four ports of the full build.
 
 Run time
 --------
 
-We measured the pieces of CI on the shared 8-core machine while seven other
-sessions ran builds and tests beside them, with the load average between 8
-and 36. Wall times on that machine stretch with the load by up to four times,
-so the processor seconds below are the better guide. They still include the
-slowdown of sharing the cores.
+CI runs the proofs, the tests, coverage and mutants side by side under ``make
+ci-steps``, which ``.ci/run`` starts with as many job slots as cores. The
+sub-makes of the four steps take their jobs from those slots, so the cores stay
+busy until the last step ends and no more jobs run than there are cores. The
+proofs start first with a sub-make of their own (two jobs, or one on two
+cores), so that their 480 s limits run out early. The top-level binaries are
+built first in ``make test`` and ``make coverage``, and coverage no longer waits
+for the tests. Lint and the synthesis front end run while the steps start.
+
+We measured the pieces on the shared 8-core machine while other sessions ran
+builds and tests beside them, with the load average between 17 and 28. Wall
+times stretch with that load by three to five times, so only processor seconds
+(user and system) are given. They still include the slowdown of sharing the
+cores.
 
 ======================================= ================================== ======================================================
 step                                    measured by                        result
 ======================================= ================================== ======================================================
-unit tests, all of them                 ``make test JOBS=4``               189 processor-seconds in all
-top-level tests that finished           ``make test JOBS=4``               about 2,414 simulated cycles per processor-second
-                                                                           (median of 37 full-size tests)
-``top-grant-intervals-assured``         ``make test JOBS=4``               1,103 processor-seconds, 2,259 s wall, 2,799,468
-                                                                           cycles
-whole test run, estimated               ``make test JOBS=4``               about 150 core-minutes, from the 125 of 148 tests
-                                                                           that finished and the cycle counts of the others
-top-level binary for the tests          ``make top-build JOBS=2``          2.0 core-minutes, 82 s wall
-top-level binary with coverage          its coverage rule, ``JOBS=2``      13.0 core-minutes, 16 minutes wall
-lint and synthesis front end            ``make lint elab``                 0.3 core-minutes, 57 s wall
-mutation table                          ``make mutants JOBS=2``            4.9 core-minutes, 10.5 minutes wall, 36 killed and
-                                                                           2 waived
+the 24 binaries of ``make test``        their build rules, ``JOBS=4``,     386 processor-seconds, of them 136 for the top-level
+                                        each build timed                   binary and 134 for the layout binary
+top-level binary with coverage          its coverage rule, ``JOBS=4``      992 processor-seconds with unsplit functions, 328
+                                                                           with functions split at 1,000 statements (``JOBS=2``)
+``top-yellow-flood`` on that binary     the binary alone                   37.5 and 34.0 processor-seconds for 141,347 cycles,
+                                                                           unsplit and split, with the same coverage file
+one row of the mutation table           ``mutant.py run``, 15 rows         1.3 to 8.0 processor-seconds, 4.5 on average,
+                                                                           each a build of one unit and its test
+unmutated copy of the table's tests     ``mutant.py baseline --jobs 1``    93 processor-seconds for 21 tests and their builds
 ======================================= ================================== ======================================================
 
-The top-level tests use nearly all of the processor time. Coverage runs them a
-second time, less the seven tests it skips, on a build that took 0.68 times
-the processor time per cycle (31 s against 46 s on ``top-line-rate``), which
-comes to about 95 core-minutes with its builds. The proofs were not measured
-here, and the map proof alone runs to its 480 s limit on one core. CI
-therefore needs at least 260 core-minutes, about 130 minutes on two cores,
-which is over the 120-minute limit of a 2-core CI machine. On eight cores the
-test run needs about 19 minutes of every core, and ``top-grant-intervals-
-assured`` alone 18 processor-minutes, so it starts first. The ``make test``
-run above had not finished when this note was written, and ``top-grant-
-monitor`` ran into the 1,200 s limit of ``dv/run_test.sh`` under the load,
-after 374 processor-seconds.
+A 60 s ``perf record`` sample of the binary running the earlier
+``top-grant-intervals-assured`` put 1.1% of the samples in the testbench and
+model and the rest in the simulator's evaluation of the design. Of the simulator's build
+options we tried only the optimization level, on the unit timeline binary built
+by hand from its build rule and run for 40 frames of ``unit-tl-drift-wrap``. At
+``-O0`` it ran 6.7 times as long as at ``-O2``, and ``-O3`` was no faster than
+``-O2``, so the tests keep ``-O2``. Cutting simulated cycles is the only other
+way to shorten a test, and no test other than the service-interval check was
+shortened.
+
+The last full CI run took 169 core-minutes for ``make test`` and 93 for the
+runs of ``make coverage`` (README, Measured results). The run times in *Formal
+proofs at small sizes* (Results) add up to about 24 core-minutes for the proofs
+and their twins, 16 of them in the two proofs that end at their 480 s limit.
+These three were not run again here. From the rows measured above, the 48 rows
+of the mutation table and its unmutated copy come to about 5 core-minutes. With
+the coverage builds and the service-interval check split, CI needs about 300
+core-minutes. On eight cores that is at least 38 minutes, over the half hour
+aimed at, and on two cores at least 150 minutes, over the 120-minute limit of a
+2-core CI machine. The half hour and the 2-core limit can only be met with
+fewer simulated cycles in the top-level tests, which use nearly all of the time
+twice, once in ``make test`` and once in ``make coverage``.
 
 Reading of the specification
 ----------------------------
@@ -537,9 +570,12 @@ test                                   what it checks                           
                                        shares), fewer unallocated words than one overhead in every
                                        map, fill words and an extension each in at least one map of
                                        the model, worst map printed
-``top-grant-intervals-assured``        random loads with intervals of 1 to 64 frames, random phases,  fixed and assured service
+``top-grant-intervals-assured-short``  random loads with intervals of 1 to 16 frames, random phases,  fixed and assured service
                                        long intervals that clip where they open, the fixed and
-                                       assured words of every whole interval
+                                       assured words of every whole interval, four ports
+``top-layout-intervals-assured``       the same with intervals of 1 to 64 frames on the layout        fixed and assured service
+                                       build's port at 9.95328 Gb/s
+``top-layout-intervals-low-rate``      the same at 2.48832 Gb/s with a quiet window                   fixed and assured service
 ``top-grant-pass-time``                all 2,048 IDs with random demand in every class, clipped       pass time in the worst case
                                        maps, quiet windows, ``PASS_CYCLES`` against 30,000 after
                                        every pass at both rates, ``DEADLINE`` at 30,000

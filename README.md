@@ -48,13 +48,14 @@ make lint test elab
 ```
 
 CI runs it through `.ci/run` together with `make coverage`, `make formal` and
-`make mutants`. The script starts `make formal` first, in the background,
-because its map proof runs to a 480 s limit on one core. It then runs lint,
-the synthesis front end and `make test`, then `make coverage` and
-`make mutants` side by side, and counts each step's result on its own. Every
-make target uses `JOBS` parallel jobs, which defaults to the number of cores.
-`make test` and `make coverage` start the longest tests first, in the order
-of `dv/test_seconds.txt` (`make test-seconds` rewrites it from the last run).
+`make mutants`. The script starts `make ci-steps`, which runs the proofs, the
+tests, coverage and mutants side by side under one make with as many job
+slots as cores, so that the four share the cores without running more jobs
+than there are. Lint and the synthesis front end run meanwhile, and each
+step's result is counted on its own. Every make target used alone takes
+`JOBS` parallel jobs, which defaults to the number of cores. `make test` and
+`make coverage` start the longest tests first, in the order of
+`dv/test_seconds.txt` (`make test-seconds` rewrites it from the last run).
 
 | target | what it does |
 |---|---|
