@@ -99,8 +99,8 @@ way to shorten a run.
   checks an 18-frame window.
 - ``top-layout-intervals-assured`` draws intervals of 1 to 64 frames on the one
   port of the layout build at 9.95328 Gb/s and checks a 66-frame window. That
-  build simulates about 4.7 times as many cycles per processor-second as the
-  full build (``top-layout-pass-time`` against ``top-grant-pass-time``).
+  build simulates about three times as many cycles per processor-second as the
+  full build.
 - ``top-layout-intervals-low-rate`` does the same at 2.48832 Gb/s with
   a quiet window of 300 words in every frame.
 
@@ -136,6 +136,9 @@ top-level binary with coverage          its coverage rule, ``JOBS=4``      992 p
                                                                            with functions split at 1,000 statements (``JOBS=2``)
 ``top-yellow-flood`` on that binary     the binary alone                   37.5 and 34.0 processor-seconds for 141,347 cycles,
                                                                            unsplit and split, with the same coverage file
+the three service-interval tests         their targets, ``JOBS=3``          460, 459 and 458 processor-seconds, 1,377 in all,
+                                                                           against 1,103 for the single test they replace
+                                                                           (measured earlier at a lighter load)
 one row of the mutation table           ``mutant.py run``, 15 rows         1.3 to 8.0 processor-seconds, 4.5 on average,
                                                                            each a build of one unit and its test
 unmutated copy of the table's tests     ``mutant.py baseline --jobs 1``    93 processor-seconds for 21 tests and their builds
@@ -682,71 +685,76 @@ frame.
 Status
 ~~~~~~
 
-=================================== ======= ==========================================================
-test                                result  note
-=================================== ======= ==========================================================
-``top-grant-maps``                  PASS    the first record of every map comes in frame cycle
-                                            ``HANDOVER_CYCLE + 3``, as the interface note now states
-``top-grant-intervals``             PASS
-``top-grant-all-ids``               PASS    ``PASS_CYCLES`` 12,469 at 9.95328 Gb/s and 12,461 at 2.48832 Gb/s
-``top-grant-report-collision``      PASS
-``top-grant-strobes``               PASS
-``top-grant-rate-switch``           PASS
-``top-grant-deadline``              PASS    one port got the fallback map, the other an empty map
-``top-grant-reset``                 PASS
-``top-grant-delimiter-on-time``     PASS
-``top-grant-delimiter-outside``     PASS
-``top-grant-delimiter-late-short``  PASS
-``top-grant-delimiter-missing``     PASS
-``top-grant-delimiter-ranging``     PASS
-``top-grant-delimiter-suppress``    PASS
-``top-grant-drift``                 PASS
-``top-grant-event-overflow``        PASS
-``top-grant-ranging-queue``         PASS
-``top-grant-handover-cut``          PASS    four maps cut, the 4-record map handed over whole
-``top-grant-classes``               FAIL    until the fixes of C8 and C15 land: the model serves
-                                            the last sweeps, the fill and the last open grant in the
-                                            new serving order; no word unallocated in the 40 maps
-                                            over capacity when it passed before
-``top-grant-congestion``            PASS    72 group maps below, 28 between and 8 above the
-                                            thresholds
-``top-grant-monitor``               FAIL    until the fix of C6 lands: the model adds the probe to
-                                            the demand
-top-grant-report-collision-classes  PASS
-``top-grant-unallocated``           PASS    no word unallocated in the 71 maps over capacity, fill
-                                            words in 6 maps and an extension in 3
-``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
-``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
-                                            clipped
-``top-layout-pass-time``            PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
-                                            2.48832 Gb/s, 12 maps compared and 5 of them clipped,
-                                            466,668 cycles (76 s of processor time)
-``top-layout-report-sweep``         PASS    4,500 reports of ID 128, 6 maps with 1,024 grants
-                                            compared, 233,388 cycles (30 s of processor time)
-``top-grant-overhead-order``        FAIL    until the fix of C1 lands: the one-frame ID gets 37,864
-                                            of its 38,001 words in the four maps that poll the other
-                                            terminals
-``top-grant-fill-order``            FAIL    until the fix of C8 lands: per map, 856 best-effort and
-                                            no non-assured words on port 0, 500 and 308 on port 1,
-                                            688 and none on port 2, 80 best-effort words on port 3
-``top-grant-clip-rotation``         FAIL    until the fix of C15 lands: the highest of the low
-                                            indices is cut short in every map
-``top-grant-poll-carry``            FAIL    until the fix of C2 lands: no poll of the unreported
-                                            IDs in any interval whose first frame clipped it
-``top-grant-congestion-probe``      FAIL    until the fix of C6 lands
-``top-grant-drift-corners``         PASS    the two drift events of port 0 due in cycle 233,684,
-                                            48 drift events read, 409,052 cycles (2 min 43 s of
-                                            processor time)
-``top-grant-event-wrap``            PASS    65,572 ranging reports per port, ``RANGING_STATUS``
-                                            0x0010000f and 0x0011000e after the wrap, 250 drift
-                                            events read, 370,042 cycles (2 min 57 s of processor
-                                            time)
-``top-layout-event-wrap``           PASS    65,572 ranging reports, 63 drift events read, the port
-                                            moved to the low rate, 369,958 cycles
-``top-grant-monitor-jumbo``         FAIL    known failure (C5): from frame 7 the design's grants stay
-                                            at 1,050 and 310 words while the model's estimate grows
-                                            by ``monitor_step`` after every filled grant
-=================================== ======= ==========================================================
+===================================== ======= ==========================================================
+test                                  result  note
+===================================== ======= ==========================================================
+``top-grant-maps``                    PASS    the first record of every map comes in frame cycle
+                                              ``HANDOVER_CYCLE + 3``, as the interface note now states
+``top-grant-intervals``               PASS
+``top-grant-all-ids``                 PASS    ``PASS_CYCLES`` 12,469 at 9.95328 Gb/s and 12,461 at 2.48832 Gb/s
+``top-grant-report-collision``        PASS
+``top-grant-strobes``                 PASS
+``top-grant-rate-switch``             PASS
+``top-grant-deadline``                PASS    one port got the fallback map, the other an empty map
+``top-grant-reset``                   PASS
+``top-grant-delimiter-on-time``       PASS
+``top-grant-delimiter-outside``       PASS
+``top-grant-delimiter-late-short``    PASS
+``top-grant-delimiter-missing``       PASS
+``top-grant-delimiter-ranging``       PASS
+``top-grant-delimiter-suppress``      PASS
+``top-grant-drift``                   PASS
+``top-grant-event-overflow``          PASS
+``top-grant-ranging-queue``           PASS
+``top-grant-handover-cut``            PASS    four maps cut, the 4-record map handed over whole
+``top-grant-classes``                 FAIL    until the fixes of C8 and C15 land: the model serves
+                                              the last sweeps, the fill and the last open grant in the
+                                              new serving order; no word unallocated in the 40 maps
+                                              over capacity when it passed before
+``top-grant-congestion``              PASS    72 group maps below, 28 between and 8 above the
+                                              thresholds
+``top-grant-monitor``                 FAIL    until the fix of C6 lands: the model adds the probe to
+                                              the demand
+top-grant-report-collision-classes    PASS
+``top-grant-unallocated``             PASS    no word unallocated in the 71 maps over capacity, fill
+                                              words in 6 maps and an extension in 3
+``top-grant-intervals-assured-short``  PASS    511 whole service intervals of 1 to 16 frames, none
+                                               short, 30 of 96 maps clipped, 933,228 cycles
+``top-layout-intervals-assured``       PASS    325 whole service intervals of 1 to 64 frames, none
+                                               short, 38 of 72 maps clipped, 2,799,468 cycles
+``top-layout-intervals-low-rate``      PASS    449 whole service intervals of 1 to 64 frames, none
+                                               short, 29 of 72 maps clipped, 2,799,468 cycles
+``top-grant-pass-time``               PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
+                                              clipped
+``top-layout-pass-time``              PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
+                                              2.48832 Gb/s, 12 maps compared and 5 of them clipped,
+                                              466,668 cycles (76 s of processor time)
+``top-layout-report-sweep``           PASS    4,500 reports of ID 128, 6 maps with 1,024 grants
+                                              compared, 233,388 cycles (30 s of processor time)
+``top-grant-overhead-order``          FAIL    until the fix of C1 lands: the one-frame ID gets 37,864
+                                              of its 38,001 words in the four maps that poll the other
+                                              terminals
+``top-grant-fill-order``              FAIL    until the fix of C8 lands: per map, 856 best-effort and
+                                              no non-assured words on port 0, 500 and 308 on port 1,
+                                              688 and none on port 2, 80 best-effort words on port 3
+``top-grant-clip-rotation``           FAIL    until the fix of C15 lands: the highest of the low
+                                              indices is cut short in every map
+``top-grant-poll-carry``              FAIL    until the fix of C2 lands: no poll of the unreported
+                                              IDs in any interval whose first frame clipped it
+``top-grant-congestion-probe``        FAIL    until the fix of C6 lands
+``top-grant-drift-corners``           PASS    the two drift events of port 0 due in cycle 233,684,
+                                              48 drift events read, 409,052 cycles (2 min 43 s of
+                                              processor time)
+``top-grant-event-wrap``              PASS    65,572 ranging reports per port, ``RANGING_STATUS``
+                                              0x0010000f and 0x0011000e after the wrap, 250 drift
+                                              events read, 370,042 cycles (2 min 57 s of processor
+                                              time)
+``top-layout-event-wrap``             PASS    65,572 ranging reports, 63 drift events read, the port
+                                              moved to the low rate, 369,958 cycles
+``top-grant-monitor-jumbo``           FAIL    known failure (C5): from frame 7 the design's grants stay
+                                              at 1,050 and 310 words while the model's estimate grows
+                                              by ``monitor_step`` after every filled grant
+===================================== ======= ==========================================================
 
 The FAIL results are from the design as of this note, with the grant model
 following the fixes of review cases C1, C2, C6, C8 and C15. Each new test

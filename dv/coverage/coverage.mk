@@ -9,7 +9,7 @@ COVERAGE_RANDOM_INIT := +verilator+rand+reset+2 +verilator+seed+$$(1)
 # Long top-level runs that add no line or branch beyond the others, skipped to keep the target short
 COVERAGE_SKIP := top-grant-intervals top-grant-maps top-grant-all-ids top-grant-strobes \
 	top-random-2 top-random-rinit-4
-# The service-interval tests run 72 frames of the layout build twice and 25 frames of the whole
+# The service-interval tests run 72 frames of the layout build twice and 24 frames of the whole
 # block, so they are left out to keep the target within its time and their lines are not counted
 COVERAGE_SKIP += top-grant-intervals-assured-short top-layout-intervals-assured \
 	top-layout-intervals-low-rate

@@ -65,7 +65,7 @@ top-grant-report-collision-classes: $(GRANT_BUILD)/Vtop
 top-grant-unallocated: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_unallocated +seed=3
 # Intervals of up to 16 frames on four ports, and of up to 64 frames on the layout build's one
-# port at each rate, which simulates the 72 frames of the long intervals four times as fast.
+# port at each rate, which simulates the 72 frames of the long intervals three times as fast.
 top-grant-intervals-assured-short: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_intervals_assured_short +seed=5
 top-layout-intervals-assured: $(TOP_LAYOUT_BUILD)/Vtop
