@@ -134,11 +134,12 @@ the 24 binaries of ``make test``        their build rules, ``JOBS=4``,     386 p
                                         each build timed                   binary and 134 for the layout binary
 top-level binary with coverage          its coverage rule, ``JOBS=4``      992 processor-seconds with unsplit functions, 328
                                                                            with functions split at 1,000 statements (``JOBS=2``)
+layout binary with coverage             its coverage rule, ``JOBS=1``      258 processor-seconds with split functions
 ``top-yellow-flood`` on that binary     the binary alone                   37.5 and 34.0 processor-seconds for 141,347 cycles,
                                                                            unsplit and split, with the same coverage file
 the three service-interval tests         their targets, ``JOBS=3``          460, 459 and 458 processor-seconds, 1,377 in all,
                                                                            against 1,103 for the single test they replace
-                                                                           (measured earlier at a lighter load)
+                                                                           (measured in an earlier run, at another load)
 one row of the mutation table           ``mutant.py run``, 15 rows         1.3 to 8.0 processor-seconds, 4.5 on average,
                                                                            each a build of one unit and its test
 unmutated copy of the table's tests     ``mutant.py baseline --jobs 1``    93 processor-seconds for 21 tests and their builds
@@ -159,13 +160,16 @@ runs of ``make coverage`` (README, Measured results). The run times in *Formal
 proofs at small sizes* (Results) add up to about 24 core-minutes for the proofs
 and their twins, 16 of them in the two proofs that end at their 480 s limit.
 These three were not run again here. From the rows measured above, the 48 rows
-of the mutation table and its unmutated copy come to about 5 core-minutes. With
-the coverage builds and the service-interval check split, CI needs about 300
-core-minutes. On eight cores that is at least 38 minutes, over the half hour
-aimed at, and on two cores at least 150 minutes, over the 120-minute limit of a
-2-core CI machine. The half hour and the 2-core limit can only be met with
-fewer simulated cycles in the top-level tests, which use nearly all of the time
-twice, once in ``make test`` and once in ``make coverage``.
+of the mutation table and its unmutated copy come to about 5 core-minutes. The
+split functions save about 11 core-minutes on the full-size coverage build and,
+we expect, a similar amount on the layout one, whose unsplit build was not
+measured. The split service-interval check costs about 5 core-minutes more. CI
+then needs about 310 core-minutes. On eight cores that is at least 39 minutes,
+over the half hour aimed at, and on two cores at least 155 minutes, over the
+120-minute limit of a 2-core CI machine. The half hour and the 2-core limit can
+only be met with fewer simulated cycles in the top-level tests, which use
+nearly all of the time twice, once in ``make test`` and once in ``make
+coverage``.
 
 Reading of the specification
 ----------------------------
