@@ -160,15 +160,16 @@ runs of ``make coverage`` (README, Measured results). The run times in *Formal
 proofs at small sizes* (Results) add up to about 24 core-minutes for the proofs
 and their twins, 16 of them in the two proofs that end at their 480 s limit.
 These three were not run again here. From the rows measured above, the 48 rows
-of the mutation table and its unmutated copy come to about 5 core-minutes. The
-split functions save about 11 core-minutes on the full-size coverage build and,
-we expect, a similar amount on the layout one, whose unsplit build was not
-measured. The split service-interval check costs about 5 core-minutes more. CI
-then needs about 310 core-minutes. On eight cores that is at least 39 minutes,
-over the half hour aimed at, and on two cores at least 155 minutes, over the
-120-minute limit of a 2-core CI machine. The half hour and the 2-core limit can
-only be met with fewer simulated cycles in the top-level tests, which use
-nearly all of the time twice, once in ``make test`` and once in ``make
+of the mutation table and its unmutated copy come to about 5 core-minutes, and
+the coverage builds to about 13. The split functions save about 11 core-minutes
+on the full-size coverage build and, we expect, a similar amount on the layout
+one, whose unsplit build was not measured. The split service-interval check
+costs about 5 core-minutes more. Added up, CI needs about 315 core-minutes,
+against about 330 by the same count before. On eight cores that is at least 40
+minutes, over the half hour aimed at, and on two cores at least 158 minutes,
+over the 120-minute limit of a 2-core CI machine. The half hour and the 2-core
+limit can only be met with fewer simulated cycles in the top-level tests, which
+use nearly all of the time twice, once in ``make test`` and once in ``make
 coverage``.
 
 Reading of the specification
