@@ -17,7 +17,10 @@ testbench's own build and test rules with the build folder set to
 ``build/coverage`` and the simulator command replaced by
 ``dv/coverage/verilate.sh``. That script calls Verilator and binds a small
 writer module into the top module of the build. The writer saves the counters
-from a ``final`` block. A testbench must therefore call ``final()`` on its
+from a ``final`` block. The script also splits generated functions at 1,000
+statements, because the unsplit sequential block of the top level is one
+function of some 11,000 lines. The full-size build then takes 328
+processor-seconds instead of 992, and runs as fast with the same counts. A testbench must therefore call ``final()`` on its
 model before it returns.
 
 Every binary is built first, with ``make -k -j$(JOBS)`` and the two
