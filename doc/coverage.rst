@@ -19,8 +19,9 @@ testbench's own build and test rules with the build folder set to
 writer module into the top module of the build. The writer saves the counters
 from a ``final`` block. The script also splits generated functions at 1,000
 statements, because the unsplit sequential block of the top level is one
-function of some 11,000 lines. The full-size build then takes 328
-processor-seconds instead of 992, and runs as fast with the same counts. A testbench must therefore call ``final()`` on its
+function of some 11,000 lines. The build then takes a third of the processor
+time and runs as fast with the same counts (*Top-level verification of the
+frame path and registers*, Run time). A testbench must therefore call ``final()`` on its
 model before it returns.
 
 Every binary is built first, with ``make -k -j$(JOBS)`` and the two
