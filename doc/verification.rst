@@ -72,64 +72,105 @@ and the sizes of that build (one port, 256 allocation IDs, 512 policers and
 full-size binary as the others.
 
 ``make test`` runs every test in ``UNIT_TESTS`` and ``TOP_TESTS`` with ``make
--k -j$(JOBS)``, and ``JOBS`` defaults to the number of cores. Make starts the
-tests in the order of ``dv/test_seconds.txt``, longest first, so that a long
-test never starts last and holds up the end of the run. A test that is not in
-that file yet is placed as if it took 300 s. Every test binary is built before
-the first test starts, because make would otherwise start the tests further
-down the list while a long test waits for its binary, and come back to it only
-at the end. ``dv/run_test.sh`` writes the wall seconds and the processor
+-k -j$(JOBS)``, and ``JOBS`` defaults to the number of cores. Under a make that
+shares its job slots, such as ``make ci-steps`` in CI, the sub-makes take their
+jobs from those slots instead. Make starts the tests in the order of
+``dv/test_seconds.txt``, longest first, so that a long test never starts last
+and holds up the end of the run. A test that is not in that file yet is placed
+as if it took 300 s. Every test binary is built before the first test starts,
+the two top-level binaries first, because make would otherwise start the tests
+further down the list while a long test waits for its binary, and come back to
+it only at the end. ``dv/run_test.sh`` writes the wall seconds and the processor
 seconds (user and system time) of every test beside its result and log, and
 the summary prints both sums before its closing line. ``make test-seconds``
 rewrites the order file from the processor seconds of the last run, and a test
 that did not run keeps its earlier figure. We order by processor time because
 it moves far less than wall time when the machine is shared.
 
-``top-grant-intervals-assured`` is the longest test, at 2.8 million cycles. It
-stays one run. Its 64-frame intervals need 64 frames of the whole block
-whatever the other intervals do, and a profile of its first 90 s put under 2%
-of the processor time in the testbench and model, so runs split by interval
-length would each simulate the same design per cycle and the 64-frame run
-would take as long as the whole test does now.
+The fixed and assured service check runs as three tests, split by the longest
+interval they draw. The earlier single test ran 2.8 million cycles of the full
+build, because its 64-frame intervals need 64 frames of the block whatever the
+other intervals do, and nearly all of its time went into simulating the design
+(see Run time below). A shorter window or a smaller build is therefore the only
+way to shorten a run.
+
+- ``top-grant-intervals-assured-short`` draws intervals of 1 to 16 frames on
+  the four ports of the full build, at both rates and with quiet windows, and
+  checks an 18-frame window.
+- ``top-layout-intervals-assured`` draws intervals of 1 to 64 frames on the one
+  port of the layout build at 9.95328 Gb/s and checks a 66-frame window. That
+  build simulates about three times as many cycles per processor-second as the
+  full build.
+- ``top-layout-intervals-low-rate`` does the same at 2.48832 Gb/s with
+  a quiet window of 300 words in every frame.
+
+In each, the first six IDs of a port take the longest interval and open
+together in the first frames of the window, so that they clip. Note that
+intervals of 32 and 64 frames are checked on one port of the layout build
+only, not on the four ports of the full build.
 
 Run time
 --------
 
-We measured the pieces of CI on the shared 8-core machine while seven other
-sessions ran builds and tests beside them, with the load average between 8
-and 36. Wall times on that machine stretch with the load by up to four times,
-so the processor seconds below are the better guide. They still include the
-slowdown of sharing the cores.
+CI runs the proofs, the tests, coverage and mutants side by side under ``make
+ci-steps``, which ``.ci/run`` starts with as many job slots as cores. The
+sub-makes of the four steps take their jobs from those slots, so the cores stay
+busy until the last step ends and no more jobs run than there are cores. The
+proofs start first with a sub-make of their own (two jobs, or one on two
+cores), so that their 480 s limits run out early. The top-level binaries are
+built first in ``make test`` and ``make coverage``, and coverage no longer waits
+for the tests. Lint and the synthesis front end run while the steps start.
+
+We measured the pieces on the shared 8-core machine while other sessions ran
+builds and tests beside them, with the load average between 17 and 28. Wall
+times stretch with that load by three to five times, so only processor seconds
+(user and system) are given. They still include the slowdown of sharing the
+cores.
 
 ======================================= ================================== ======================================================
 step                                    measured by                        result
 ======================================= ================================== ======================================================
-unit tests, all of them                 ``make test JOBS=4``               189 processor-seconds in all
-top-level tests that finished           ``make test JOBS=4``               about 2,414 simulated cycles per processor-second
-                                                                           (median of 37 full-size tests)
-``top-grant-intervals-assured``         ``make test JOBS=4``               1,103 processor-seconds, 2,259 s wall, 2,799,468
-                                                                           cycles
-whole test run, estimated               ``make test JOBS=4``               about 150 core-minutes, from the 125 of 148 tests
-                                                                           that finished and the cycle counts of the others
-top-level binary for the tests          ``make top-build JOBS=2``          2.0 core-minutes, 82 s wall
-top-level binary with coverage          its coverage rule, ``JOBS=2``      13.0 core-minutes, 16 minutes wall
-lint and synthesis front end            ``make lint elab``                 0.3 core-minutes, 57 s wall
-mutation table                          ``make mutants JOBS=2``            4.9 core-minutes, 10.5 minutes wall, 36 killed and
-                                                                           2 waived
+the 24 binaries of ``make test``        their build rules, ``JOBS=4``,     386 processor-seconds, of them 136 for the top-level
+                                        each build timed                   binary and 134 for the layout binary
+top-level binary with coverage          its coverage rule, ``JOBS=4``      992 processor-seconds with unsplit functions, 328
+                                                                           with functions split at 1,000 statements (``JOBS=2``)
+layout binary with coverage             its coverage rule, ``JOBS=1``      258 processor-seconds with split functions
+``top-yellow-flood`` on that binary     the binary alone                   37.5 and 34.0 processor-seconds for 141,347 cycles,
+                                                                           unsplit and split, with the same coverage file
+the three service-interval tests         their targets, ``JOBS=3``          460, 459 and 458 processor-seconds, 1,377 in all,
+                                                                           against 1,103 for the single test they replace
+                                                                           (measured in an earlier run, at another load)
+one row of the mutation table           ``mutant.py run``, 15 rows         1.3 to 8.0 processor-seconds, 4.5 on average,
+                                                                           each a build of one unit and its test
+unmutated copy of the table's tests     ``mutant.py baseline --jobs 1``    93 processor-seconds for 21 tests and their builds
 ======================================= ================================== ======================================================
 
-The top-level tests use nearly all of the processor time. Coverage runs them a
-second time, less the seven tests it skips, on a build that took 0.68 times
-the processor time per cycle (31 s against 46 s on ``top-line-rate``), which
-comes to about 95 core-minutes with its builds. The proofs were not measured
-here, and the map proof alone runs to its 480 s limit on one core. CI
-therefore needs at least 260 core-minutes, about 130 minutes on two cores,
-which is over the 120-minute limit of a 2-core CI machine. On eight cores the
-test run needs about 19 minutes of every core, and ``top-grant-intervals-
-assured`` alone 18 processor-minutes, so it starts first. The ``make test``
-run above had not finished when this note was written, and ``top-grant-
-monitor`` ran into the 1,200 s limit of ``dv/run_test.sh`` under the load,
-after 374 processor-seconds.
+A 60 s ``perf record`` sample of the binary running the earlier
+``top-grant-intervals-assured`` put 1.1% of the samples in the testbench and
+model and the rest in the simulator's evaluation of the design. Of the simulator's build
+options we tried only the optimization level, on the unit timeline binary built
+by hand from its build rule and run for 40 frames of ``unit-tl-drift-wrap``. At
+``-O0`` it ran 6.7 times as long as at ``-O2``, and ``-O3`` was no faster than
+``-O2``, so the tests keep ``-O2``. Cutting simulated cycles is the only other
+way to shorten a test, and no test other than the service-interval check was
+shortened.
+
+The last full CI run took 169 core-minutes for ``make test`` and 93 for the
+runs of ``make coverage`` (README, Measured results). The run times in *Formal
+proofs at small sizes* (Results) add up to about 24 core-minutes for the proofs
+and their twins, 16 of them in the two proofs that end at their 480 s limit.
+These three were not run again here. From the rows measured above, the 48 rows
+of the mutation table and its unmutated copy come to about 5 core-minutes, and
+the coverage builds to about 13. The split functions save about 11 core-minutes
+on the full-size coverage build and, we expect, a similar amount on the layout
+one, whose unsplit build was not measured. The split service-interval check
+costs about 5 core-minutes more. Added up, CI needs about 315 core-minutes,
+against about 330 by the same count before. On eight cores that is at least 40
+minutes, over the half hour aimed at, and on two cores at least 158 minutes,
+over the 120-minute limit of a 2-core CI machine. The half hour and the 2-core
+limit can only be met with fewer simulated cycles in the top-level tests, which
+use nearly all of the time twice, once in ``make test`` and once in ``make
+coverage``.
 
 Reading of the specification
 ----------------------------
@@ -539,9 +580,12 @@ test                                   what it checks                           
                                        every map, and in the model's maps fill words, fill words
                                        of the first sweep, an extension and an extension of exactly
                                        one overhead each at least once, worst map printed
-``top-grant-intervals-assured``        random loads with intervals of 1 to 64 frames, random phases,  fixed and assured service
+``top-grant-intervals-assured-short``  random loads with intervals of 1 to 16 frames, random phases,  fixed and assured service
                                        long intervals that clip where they open, the fixed and
-                                       assured words of every whole interval
+                                       assured words of every whole interval, four ports
+``top-layout-intervals-assured``       the same with intervals of 1 to 64 frames on the layout        fixed and assured service
+                                       build's port at 9.95328 Gb/s
+``top-layout-intervals-low-rate``      the same at 2.48832 Gb/s with a quiet window                   fixed and assured service
 ``top-grant-pass-time``                all 2,048 IDs with random demand in every class, clipped       pass time in the worst case
                                        maps, quiet windows, ``PASS_CYCLES`` against 30,000 after
                                        every pass at both rates, ``DEADLINE`` at 30,000
@@ -676,83 +720,79 @@ frame.
 Status
 ~~~~~~
 
-=================================== ======= ==========================================================
-test                                result  note
-=================================== ======= ==========================================================
-``top-grant-maps``                  PASS    the first record of every map comes in frame cycle
-                                            ``HANDOVER_CYCLE + 3``, as the interface note now states
-``top-grant-intervals``             PASS
-``top-grant-all-ids``               PASS    ``PASS_CYCLES`` 12,469 at 9.95328 Gb/s and 12,461 at 2.48832 Gb/s
-``top-grant-report-collision``      PASS
-``top-grant-strobes``               PASS
-``top-grant-rate-switch``           PASS
-``top-grant-deadline``              PASS    one port got the fallback map, the other an empty map
-``top-grant-reset``                 PASS
-``top-grant-delimiter-on-time``     PASS
-``top-grant-delimiter-outside``     PASS
-``top-grant-delimiter-late-short``  PASS
-``top-grant-delimiter-missing``     PASS
-``top-grant-delimiter-ranging``     PASS
-``top-grant-delimiter-suppress``    PASS
-``top-grant-drift``                 PASS
-``top-grant-event-overflow``        PASS
-``top-grant-ranging-queue``         PASS
-``top-grant-handover-cut``          PASS    four maps cut, the 4-record map handed over whole
-``top-grant-classes``               FAIL    until the fixes of C8 and C15 land: the model serves
-                                            the last sweeps, the fill and the last open grant in the
-                                            new serving order; no word unallocated in the 40 maps
-                                            over capacity when it passed before
-``top-grant-congestion``            PASS    72 group maps below, 28 between and 8 above the
-                                            thresholds
-``top-grant-monitor``               FAIL    until the fix of C6 lands: the model adds the probe to
-                                            the demand
-top-grant-report-collision-classes  PASS
-``top-grant-unallocated``           PASS    no word unallocated in the 70 maps over capacity, fill
-                                            words in 12 maps (3 from the first sweep) and an
-                                            extension in 9 (6 of exactly one overhead)
-``top-grant-intervals-assured``     PASS    1,201 whole service intervals, none short
-``top-grant-pass-time``             PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
-                                            clipped
-``top-layout-pass-time``            PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
-                                            2.48832 Gb/s, 12 maps compared and 5 of them clipped,
-                                            466,668 cycles (76 s of processor time)
-``top-layout-report-sweep``         PASS    4,500 reports of ID 128, 6 maps with 1,024 grants
-                                            compared, 233,388 cycles (30 s of processor time)
-``top-grant-overhead-order``        FAIL    until the fix of C1 lands: the one-frame ID gets 37,864
-                                            of its 38,001 words in the four maps that poll the other
-                                            terminals
-``top-grant-fill-order``            FAIL    until the fix of C8 lands: per map, 856 best-effort and
-                                            no non-assured words on port 0, 500 and 308 on port 1,
-                                            688 and none on port 2, 80 best-effort words on port 3
-``top-grant-clip-rotation``         FAIL    until the fix of C15 lands: the highest of the low
-                                            indices is cut short in every map
-``top-grant-poll-carry``            FAIL    until the fix of C2 lands: no poll of the unreported
-                                            IDs in any interval whose first frame clipped it
-``top-grant-congestion-probe``      FAIL    until the fix of C6 lands
-``top-grant-drift-corners``         PASS    the two drift events of port 0 due in cycle 233,684,
-                                            48 drift events read, 409,052 cycles (2 min 43 s of
-                                            processor time)
-``top-grant-event-wrap``            PASS    65,572 ranging reports per port, ``RANGING_STATUS``
-                                            0x0010000f and 0x0011000e after the wrap, 250 drift
-                                            events read, 370,042 cycles (2 min 57 s of processor
-                                            time)
-``top-layout-event-wrap``           PASS    65,572 ranging reports, 63 drift events read, the port
-                                            moved to the low rate, 369,958 cycles
-``top-grant-monitor-jumbo``         FAIL    known failure (C5): from frame 7 the design's grants stay
-                                            at 1,050 and 310 words while the model's estimate grows
-                                            by ``monitor_step`` after every filled grant
-=================================== ======= ==========================================================
+===================================== ======= ==========================================================
+test                                  result  note
+===================================== ======= ==========================================================
+``top-grant-maps``                    PASS    the first record of every map comes in frame cycle
+                                              ``HANDOVER_CYCLE + 3``, as the interface note now states
+``top-grant-intervals``               PASS
+``top-grant-all-ids``                 PASS    ``PASS_CYCLES`` 12,469 at 9.95328 Gb/s and 12,461 at 2.48832 Gb/s
+``top-grant-report-collision``        PASS
+``top-grant-strobes``                 PASS
+``top-grant-rate-switch``             PASS
+``top-grant-deadline``                PASS    one port got the fallback map, the other an empty map
+``top-grant-reset``                   PASS
+``top-grant-delimiter-on-time``       PASS
+``top-grant-delimiter-outside``       PASS
+``top-grant-delimiter-late-short``    PASS
+``top-grant-delimiter-missing``       PASS
+``top-grant-delimiter-ranging``       PASS
+``top-grant-delimiter-suppress``      PASS
+``top-grant-drift``                   PASS
+``top-grant-event-overflow``          PASS
+``top-grant-ranging-queue``           PASS
+``top-grant-handover-cut``            PASS    four maps cut, the 4-record map handed over whole
+``top-grant-classes``                 PASS
+``top-grant-congestion``              PASS    72 group maps below, 28 between and 8 above the
+                                              thresholds
+``top-grant-monitor``                 PASS
+top-grant-report-collision-classes    PASS
+``top-grant-unallocated``             PASS    no word unallocated in the 70 maps over capacity, fill
+                                              words in 12 maps (3 from the first sweep) and an
+                                              extension in 9 (6 of exactly one overhead)
+``top-grant-intervals-assured-short``  PASS    511 whole service intervals of 1 to 16 frames, none
+                                               short, 30 of 96 maps clipped, 933,228 cycles
+``top-layout-intervals-assured``       PASS    325 whole service intervals of 1 to 64 frames, none
+                                               short, 38 of 72 maps clipped, 2,799,468 cycles
+``top-layout-intervals-low-rate``      PASS    449 whole service intervals of 1 to 64 frames, none
+                                               short, 29 of 72 maps clipped, 2,799,468 cycles
+``top-grant-pass-time``               PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
+                                              clipped
+``top-layout-pass-time``              PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
+                                              2.48832 Gb/s, 12 maps compared and 5 of them clipped,
+                                              466,668 cycles (76 s of processor time)
+``top-layout-report-sweep``           PASS    4,500 reports of ID 128, 6 maps with 1,024 grants
+                                              compared, 233,388 cycles (30 s of processor time)
+``top-grant-overhead-order``          PASS    before the fix of C1 the one-frame ID got 37,864 of its
+                                              38,001 words in the four maps that poll the other
+                                              terminals
+``top-grant-fill-order``              PASS    before the fix of C8, per map, 856 best-effort and no
+                                              non-assured words on port 0, 500 and 308 on port 1, 688
+                                              and none on port 2, 80 best-effort words on port 3
+``top-grant-clip-rotation``           PASS    before the fix of C15 the highest of the low indices
+                                              was cut short in every map
+``top-grant-poll-carry``              PASS    before the fix of C2 no unreported ID was polled in an
+                                              interval whose first frame clipped it
+``top-grant-congestion-probe``        PASS    failed before the fix of C6
+``top-grant-drift-corners``           PASS    the two drift events of port 0 due in cycle 233,684,
+                                              48 drift events read, 409,052 cycles (2 min 43 s of
+                                              processor time)
+``top-grant-event-wrap``              PASS    65,572 ranging reports per port, ``RANGING_STATUS``
+                                              0x0010000f and 0x0011000e after the wrap, 250 drift
+                                              events read, 370,042 cycles (2 min 57 s of processor
+                                              time)
+``top-layout-event-wrap``             PASS    65,572 ranging reports, 63 drift events read, the port
+                                              moved to the low rate, 369,958 cycles
+``top-grant-monitor-jumbo``           PASS    before the fix of C5 the design's grants stayed at 1,050
+                                              and 310 words from frame 7 while the model's estimate
+                                              grew by ``monitor_step`` after every filled grant
+===================================== ======= ==========================================================
 
-The FAIL results are from the design as of this note, with the grant model
-following the fixes of review cases C1, C2, C6, C8 and C15. Each new test
-fails there as its review case predicts, in the maps and hand checks named
-above. ``top-grant-classes`` and ``top-grant-monitor`` fail for the same
-reason, and the other grant tests whose maps are clipped, share a class in
-the last sweep, fill, or carry monitoring IDs were not run against the
-design as of this note with the new model.
-
-The new tests were also run against a copy of the design with these fixes
-applied. All five pass there: ``top-grant-overhead-order`` with every fixed
+Every test in the table passes on the design with the fixes of review cases
+C1, C2, C5, C6, C8 and C15 (``make test``). The notes give what the new tests
+saw on the design before those fixes, with the grant model already following
+them. Before the fixes landed, the new tests were also run against a copy of
+the design with the fixes applied. All five passed there: ``top-grant-overhead-order`` with every fixed
 word in all eight maps and 24 random maps clipped, ``top-grant-fill-order``
 with all 24 hand-checked maps, ``top-grant-clip-rotation`` over ten runs of
 frames, ``top-grant-poll-carry`` with 25 intervals polled and 13 polls

@@ -9,9 +9,10 @@ COVERAGE_RANDOM_INIT := +verilator+rand+reset+2 +verilator+seed+$$(1)
 # Long top-level runs that add no line or branch beyond the others, skipped to keep the target short
 COVERAGE_SKIP := top-grant-intervals top-grant-maps top-grant-all-ids top-grant-strobes \
 	top-random-2 top-random-rinit-4
-# The interval test alone runs 2.8 million cycles of the whole block, about half an hour with
-# coverage on, so it is left out to keep the target within its time and its lines are not counted
-COVERAGE_SKIP += top-grant-intervals-assured
+# The service-interval tests run 72 frames of the layout build twice and 24 frames of the whole
+# block, so they are left out to keep the target within its time and their lines are not counted
+COVERAGE_SKIP += top-grant-intervals-assured-short top-layout-intervals-assured \
+	top-layout-intervals-low-rate
 COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
 
 # Every testbench is built and run by its own rule, pointed at the coverage build folder. The
@@ -40,9 +41,9 @@ coverage-run:
 	test "$$(wc -l <$(COVERAGE_BUILD)/runs.txt)" -eq $(words $(COVERAGE_TESTS))
 	mkdir -p $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | xargs -n 1 dirname | sort -u)
 
-# builds, then runs with the longest test first
-	$(COVERAGE_MAKE) -k -j$(JOBS) $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | sort -u) \
+# builds, the top-level ones first, then runs with the longest test first
+	$(COVERAGE_MAKE) -k $(PARALLEL) $$(awk '{print $$4}' $(COVERAGE_BUILD)/runs.txt | sort -u | $(TOP_FIRST)) \
 		>$(COVERAGE_BUILD)/build.log 2>&1 || (tail -n 40 $(COVERAGE_BUILD)/build.log; false)
-	$(COVERAGE_MAKE) -k -j$(JOBS) $(call longest_first,$(COVERAGE_TESTS)) >$(COVERAGE_BUILD)/run.log 2>&1 \
+	$(COVERAGE_MAKE) -k $(PARALLEL) $(call longest_first,$(COVERAGE_TESTS)) >$(COVERAGE_BUILD)/run.log 2>&1 \
 		|| (tail -n 40 $(COVERAGE_BUILD)/run.log; false)
 	dv/summary.sh $(COVERAGE_RESULTS) dv/known_failures.txt $(COVERAGE_TESTS) | tail -n 2 | sed "s/^tests:/coverage runs:/"
