@@ -96,7 +96,7 @@ module ask_ram_2p #(
         mem[waddr] <= wdata;
       end
     end
-  end else if (PACKED == 0 && REST_LANES == 1) begin : g_macro
+  end else if (PACKED == 0 && LANES == 1) begin : g_macro
     logic [COLS*MACRO_W-1:0] wide_wdata;
     logic [COLS*MACRO_W-1:0] wide_rdata[ROWS];
     logic [ROW_SEL_W-1:0] rrow_sel;
