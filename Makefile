@@ -27,6 +27,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 -include tools/synth.mk
+-include tools/pnr.mk
 
 .PHONY: all lint test elab clean lint-full lint-layout test-run test-seconds
 

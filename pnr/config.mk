@@ -1,0 +1,47 @@
+# Layout of one unit with the stock flow for ASAP7. UNIT names the unit
+# (pnr/units.mk), and the synthesized netlist comes in SYNTH_NETLIST_FILES.
+PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+include $(PNR_HOME)/units.mk
+
+ifeq ($(filter $(UNIT),$(PNR_UNITS)),)
+$(error UNIT must be one of $(PNR_UNITS))
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = ask_$(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES = $(addprefix $(PNR_HOME)/../,$(filter-out -G%,$(shell cat $(PNR_HOME)/../rtl/ask_layout.f)))
+export SDC_FILE = $(PNR_HOME)/ask_unit.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# The RAM wrapper maps arrays over 4,096 bits to these. Their Liberty files
+# have one typical corner, which both corners read.
+PNR_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+# Units whose macros are tall next to their logic get a larger core, so that
+# the square core holds the macros with their halos.
+PNR_UTILIZATION_DEFAULT := 45
+PNR_UTILIZATION_cls := 20
+PNR_UTILIZATION_ing := 35
+PNR_UTILIZATION_csr := 35
+PNR_UTILIZATION_pol := 40
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(UNIT)),$(PNR_UTILIZATION_DEFAULT))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = $(or $(PNR_DENSITY_$(UNIT)),0.60)
+
+# TIMING
+export HOLD_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(PNR_HOME)/reset_recovery.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/unit_report.tcl
