@@ -9,7 +9,7 @@ PNR_EXE := $(shell command -v laypnr)
 PNR_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
   NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE)
 
-.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS) $(PNR_SPLIT_UNITS))
 
 # Units run one after another, each on PNR_CORES cores; the table counts a unit
 # that did not run as a miss.
@@ -23,12 +23,13 @@ pnr-table:
 # SYNTHESIS
 # The netlist, the stages for the equivalence check and the reports stay in
 # the unit's folder.
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_UNITS) $(PNR_SPLIT_UNITS)): pnr-synth-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*
 	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl ask_$* "$(PNR_PARAMS_$*)" $(LAYOUT_F) $(PNR_SDC) $(PNR_DIR)/$* $(PNR_CORES) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/synth.log; exit 1; }
 	test -s $(PNR_DIR)/$*/synth.v
+	@grep -E '^(cells|registers|area|worst slack) ' $(PNR_DIR)/$*/synth_results.txt | sed 's/^/pnr-synth-$*: /'
 
 # LAYOUT
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-synth-%
