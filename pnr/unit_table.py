@@ -86,7 +86,7 @@ def main():
     widths = [max(len(row[column]) for row in rows + [HEADINGS]) for column in range(len(HEADINGS))]
     for row in [HEADINGS] + rows:
         print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
-    print("PASS pnr" if passed else "FAIL pnr: a unit missed a criterion or did not run")
+    print("PASS: every unit met every criterion" if passed else "FAIL: a unit missed a criterion or did not run")
     sys.exit(0 if passed else 1)
 
 
