@@ -33,28 +33,41 @@ def read_summary(path):
 
 def count_violations(path):
     # A violation starts with its type; the indented lines below it are its
-    # sources, comment and box.
+    # sources, comment and box. A report with text but no violation is not
+    # understood, so it fails rather than count as clean.
     count = 0
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if line.startswith("violation type:"):
+    text = path.read_text()
+    for number, line in enumerate(text.splitlines(), 1):
+        if line.strip().startswith("violation type:"):
             count += 1
         elif line.strip() and not line[0].isspace():
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    if text.strip() and not count:
+        raise ReportError(f"{path}: text but no violation in it")
     return count
+
+
+def router_count(path):
+    counts = re.findall(r"Number of violations = (\d+)\.", path.read_text())
+    if not counts:
+        raise ReportError(f"{path}: no violation count from the router")
+    return int(counts[-1])
 
 
 def unit_row(build, unit):
     folder = build / unit
     reports = folder / "flow" / "reports" / "asap7" / unit / "base"
+    logs = folder / "flow" / "logs" / "asap7" / unit / "base"
     summary = reports / "6_unit_summary.txt"
     if not summary.exists():
         return [unit] + ["-"] * (len(HEADINGS) - 2) + ["not run"], False
     for needed in (folder / "synth.v", folder / "stages", folder / "final.v",
-                   reports / "5_route_drc.rpt", reports / "6_unit_drc.rpt"):
+                   reports / "5_route_drc.rpt", reports / "6_unit_drc.rpt", logs / "5_2_route.log"):
         if not needed.exists():
             raise ReportError(f"{needed} is missing")
     values = read_summary(summary)
-    drc = count_violations(reports / "5_route_drc.rpt") + count_violations(reports / "6_unit_drc.rpt")
+    routed = max(router_count(logs / "5_2_route.log"), count_violations(reports / "5_route_drc.rpt"))
+    drc = routed + count_violations(reports / "6_unit_drc.rpt")
     misses = []
     if any(values[field] < 0 for field in TIMING):
         misses.append("timing")
@@ -63,7 +76,7 @@ def unit_row(build, unit):
     if values["unrouted_nets"] or values["wiring_faults"]:
         misses.append("routing")
     row = [unit, f"{values['cells']:.0f}", f"{values['area']:.0f}", f"{values['utilization']:.1f}"]
-    row += [f"{values[field]:.0f}" for field in TIMING]
+    row += [f"{values[field]:.1f}" for field in TIMING]
     row += [str(drc), f"{values['unrouted_nets'] + values['wiring_faults']:.0f}"]
     row.append("met" if not misses else "missed " + ", ".join(misses))
     return row, not misses
