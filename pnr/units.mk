@@ -4,7 +4,7 @@
 # allocation engine and the queue manager are each past 40,000 cells and no
 # parameter brings them below it, so their submodules are laid out instead.
 # The order is by size, smallest first.
-PNR_UNITS := tl_timer cls dba_grant dba_tally ing csr buf stat tl_timeline pol tl_terminal qm_adm \
+PNR_UNITS := tl_timer cls dba_grant dba_tally ing csr buf tl_timeline stat tl_terminal pol qm_adm \
   dba_share dba_cut dba_place sch tl_delim qm_list dem map
 
 PNR_PARAMS_tl_timer :=
