@@ -25,7 +25,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# With a halo of 2 um, neighbouring register files stood 2 um apart and the
+# router could not reach their pins through the gap.
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
@@ -35,7 +37,7 @@ PNR_UTILIZATION_DEFAULT := 45
 PNR_UTILIZATION_cls := 20
 PNR_UTILIZATION_ing := 35
 PNR_UTILIZATION_csr := 35
-PNR_UTILIZATION_pol := 40
+PNR_UTILIZATION_pol := 35
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(UNIT)),$(PNR_UTILIZATION_DEFAULT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

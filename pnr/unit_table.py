@@ -60,7 +60,8 @@ def unit_row(build, unit):
     logs = folder / "flow" / "logs" / "asap7" / unit / "base"
     summary = reports / "6_unit_summary.txt"
     if not summary.exists():
-        return [unit] + ["-"] * (len(HEADINGS) - 2) + ["not run"], False
+        verdict = "failed in the flow" if (folder / "flow.log").exists() else "not run"
+        return [unit] + ["-"] * (len(HEADINGS) - 2) + [verdict], False
     for needed in (folder / "synth.v", folder / "stages", folder / "final.v",
                    reports / "5_route_drc.rpt", reports / "6_unit_drc.rpt", logs / "5_2_route.log"):
         if not needed.exists():
