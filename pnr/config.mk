@@ -25,19 +25,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
-# With a halo of 2 um, neighbouring register files stood 2 um apart and the
-# router could not reach their pins through the gap.
-export MACRO_PLACE_HALO = 5 5
+# Macros keep the platform's halo of 10 um. With 2 um, neighbouring register
+# files stood 2 um apart and the router could not reach their pins through
+# the gap.
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
 # Units whose macros are tall next to their logic get a larger core, so that
 # the square core holds the macros with their halos.
 PNR_UTILIZATION_DEFAULT := 45
-PNR_UTILIZATION_cls := 20
-PNR_UTILIZATION_ing := 35
-PNR_UTILIZATION_csr := 35
-PNR_UTILIZATION_pol := 35
+PNR_UTILIZATION_cls := 17
+PNR_UTILIZATION_ing := 30
+PNR_UTILIZATION_csr := 30
+PNR_UTILIZATION_pol := 28
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(UNIT)),$(PNR_UTILIZATION_DEFAULT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -60,8 +60,12 @@ def unit_row(build, unit):
     logs = folder / "flow" / "logs" / "asap7" / unit / "base"
     summary = reports / "6_unit_summary.txt"
     if not summary.exists():
-        verdict = "failed in the flow" if (folder / "flow.log").exists() else "not run"
-        return [unit] + ["-"] * (len(HEADINGS) - 2) + [verdict], False
+        if not (folder / "flow.log").exists():
+            return [unit] + ["-"] * (len(HEADINGS) - 2) + ["not run"], False
+        # The router's count still tells how far a unit got that stopped later.
+        route_log = logs / "5_2_route.log"
+        drc = str(router_count(route_log)) if route_log.exists() else "-"
+        return [unit] + ["-"] * (len(HEADINGS) - 4) + [drc, "-", "failed in the flow"], False
     for needed in (folder / "synth.v", folder / "stages", folder / "final.v",
                    reports / "5_route_drc.rpt", reports / "6_unit_drc.rpt", logs / "5_2_route.log"):
         if not needed.exists():
