@@ -33,12 +33,15 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
 # Units whose macros are tall next to their logic get a larger core, so that
-# the square core holds the macros with their halos.
+# the square core holds the macros with their halos. So do the two timeline
+# units with over 4,000 port bits, for the pins to fit on the die edge.
 PNR_UTILIZATION_DEFAULT := 45
 PNR_UTILIZATION_cls := 17
 PNR_UTILIZATION_ing := 30
 PNR_UTILIZATION_csr := 30
 PNR_UTILIZATION_pol := 28
+PNR_UTILIZATION_tl_timeline := 8
+PNR_UTILIZATION_tl_delim := 25
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(UNIT)),$(PNR_UTILIZATION_DEFAULT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
