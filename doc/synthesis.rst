@@ -139,3 +139,239 @@ What was not run
 - Higher synthesis effort. Both builds use the default effort, since the
   failing paths need an RTL change rather than a longer search.
 - Layout, equivalence checking and simulation of the netlists.
+
+Layout
+------
+
+We lay out the layout build unit by unit. At about 330,000 cells it is far
+past the 40,000 cells that one run of the layout flow handles on our machines,
+so each unit is synthesized on its own, with the parameters that its parent
+passes at the layout size, and the stock OpenROAD flow for ASAP7 then
+floorplans, places, builds the clock tree, routes, fills and extracts it.
+``make pnr`` runs every unit in turn on three cores and ends with the results
+table. It is not part of CI. ``make pnr-<unit>`` runs one unit, and
+``make pnr-table`` prints the table from the reports that are there. Which
+tool runs each step is in ``tools/README.rst``. The figures below were
+measured on the RTL of commit 29fc583. The later changes to the demand
+tracker, the mapper, the buffer and the timeline storage are not laid out.
+
+Each unit's folder under ``build/pnr`` keeps these files at fixed paths:
+
+=========================== =================================================
+path                        contents
+=========================== =================================================
+``<unit>/synth.v``          synthesized netlist, the flow's input
+``<unit>/stages/``          synthesis stages, which guide the equivalence check
+``<unit>/final.v``          routed netlist, without fillers and taps
+``<unit>/flow/``            the flow's logs, reports and results
+=========================== =================================================
+
+Flow settings
+~~~~~~~~~~~~~
+
+The settings are in ``pnr/config.mk``, which takes the unit from the make
+variable ``UNIT``, and the units and their parameters are in
+``pnr/units.mk``.
+
+- Two corners are timed, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), on
+  RVT cells. Repair and the final report work on both.
+- The four RAM macros are listed in ``ADDITIONAL_LEFS`` and
+  ``ADDITIONAL_LIBS`` and in the library lists of both corners. Their Liberty
+  files describe one typical corner, so both corners time the macros at
+  typical. The flow places the macros with the platform's halo of 10 um.
+- The core is square at 45% utilization. Some units get a larger core: those
+  whose macros are tall next to their logic, so that the macros fit with
+  their halos (``cls`` 17%, ``ing`` and ``csr`` 30%, ``pol`` 28%), the two
+  timeline units with over 4,000 port bits, so that the pins fit on the edge
+  (``tl_timeline`` 8%, ``tl_delim`` 25%), and two units whose macros left the
+  router too little room at 45% (``qm_adm`` 25%, and ``stat`` 30%, which was
+  not enough).
+- Hold repair keeps a margin of 10 ps.
+
+Constraints
+~~~~~~~~~~~
+
+``pnr/ask_unit.sdc`` gives each unit the clock and port budgets of the top
+(see Constraints above). A fifth of the period is left outside the unit at
+every input and output, and every port but ``clk`` has a minimum and a
+maximum delay. Note that a path that crosses a unit boundary without a
+register is budgeted as if both ends were registered. Such a path can miss
+at the unit where it meets at the top, and it can meet at both units where
+the whole path misses, so the unit results do not replace timing the top.
+
+The only exception is the reset. The SDC cuts the paths from ``rst_n`` to
+reset pins, as in synthesis, and the hook ``pnr/reset_recovery.tcl`` removes
+that cut just before clock tree synthesis. From then on repair, routing and
+the final report time recovery at the setup side and removal at the hold
+side, with the buffered reset net and the propagated clock. The final report
+writes the worst such paths to ``6_unit_reset.rpt``.
+
+Criteria
+~~~~~~~~
+
+The hook ``pnr/unit_report.tcl`` runs at the end of the final report, on
+parasitics extracted from the routed layout, and ``pnr/unit_table.py``
+collects its figures. A unit passes when all of these hold:
+
+- no negative setup or hold slack at WC or BC, worst or total;
+- no design rule violation in the router's last report, nor in the router's
+  check of the filled layout;
+- no unrouted net (a signal net with two or more pins and no wire), and no
+  open or dead end in the wiring check.
+
+A missing report, a line that the script cannot read, or a unit that has not
+run fails ``make pnr``.
+
+Units
+~~~~~
+
+The units are those of ``ask_top``. The timeline (``ask_tl``), the
+allocation engine (``ask_dba``) and the queue manager (``ask_qm``) are each
+past 40,000 cells, and no parameter brings them below it. Fewer allocation
+IDs shrink the arrays below the macro threshold, so they become flops and the
+unit grows. The engine with 16 terminals in place of 128 is still 44,670
+cells.
+
+==================================== =========================== ========
+``make pnr-synth-<unit>``            ``PNR_PARAMS_<unit>``       cells
+==================================== =========================== ========
+``tl``, layout size                  256 allocation IDs          90,059
+``tl``                               128 allocation IDs          89,752
+``tl``                               64 allocation IDs           127,675
+``dba``, layout size                 256 IDs, 128 terminals      73,162
+``dba``                              256 IDs, 16 terminals       44,670
+``dba``                              128 IDs, 128 terminals      91,059
+``qm``, layout size                  1,024 cells                 46,050
+``qm``                               512 cells                   46,143
+``qm``                               256 cells                   57,487
+==================================== =========================== ========
+
+We therefore lay out their submodules as units of their own, at the layout
+size. This leaves two parts of the design without a layout: the timeline's
+own logic (about 38,600 cells, the whole timeline less its three
+submodules), which holds the burst walkers and the grant stream, and the
+allocation engine's own logic (about 2,700 cells). The top's merging of
+configuration responses and status bits is not laid out either.
+
+The units, their parameters and their size after synthesis
+(``make pnr-synth-<unit>``, part of ``make pnr-<unit>``) are:
+
+=============== ============================================= ======= ================================
+unit            parameters                                    cells   macros
+=============== ============================================= ======= ================================
+``tl_timer``                                                  322
+``cls``         ``NUM_PORTS=1 NUM_POLICERS=512``              953     2 ``fakeram7_2048x39``
+``dba_grant``   ``ALLOCS_PER_PORT=256 NUM_TERMS=128``         2,170
+``dba_tally``   ``NUM_PORTS=1 NUM_TERMS=128``                 2,779
+``ing``         ``PORT=0``                                    6,005   1 ``fakeram7_256x256``
+``csr``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           7,176   1 ``fakeram7_256x256``
+                ``NUM_POLICERS=512 NUM_CELLS=1024``
+``buf``         ``NUM_PORTS=1 NUM_CELLS=1024``                7,927   16 ``fakeram7_256x256``,
+                                                                      24 ``fakeregfile_128x64``
+``tl_timeline``                                               8,409
+``stat``        ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           10,776  24 ``fakeram7_256x256``,
+                                                                      4 ``fakeregfile_128x64``
+``tl_terminal`` ``PORT=0``                                    15,145
+``pol``         ``NUM_POLICERS=512``                          15,252  4 ``fakeram7_256x256``
+``qm_adm``      ``NUM_CELLS=1024``                            18,884  2 ``fakeram7_256x32``,
+                                                                      2 ``fakeregfile_128x64``
+``dba_share``   ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           20,069  2 ``fakeregfile_128x64``
+                ``NUM_TERMS=128``
+``dba_cut``     ``NUM_TERMS=128 MAX_FRAMES_LEFT=64``          20,378
+``dba_place``   ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           25,089  1 ``fakeram7_256x32``
+                ``NUM_TERMS=128``
+``sch``                                                       26,719  2 ``fakeram7_256x32``
+``tl_delim``                                                  27,888
+``qm_list``     ``NUM_CELLS=1024``                            28,319  12 ``fakeram7_256x32``
+``dem``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           31,132  34 ``fakeregfile_128x64``
+``map``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           33,543  1 ``fakeram7_256x256``,
+                                                                      2 ``fakeregfile_128x64``
+=============== ============================================= ======= ================================
+
+Three units already miss the clock in synthesis, where the netlist is timed
+with ideal clocks. ``buf`` misses by 394 ps and ``dba_share`` by 189 ps on
+paths that enter at a port and run through much logic, which the port budget
+above does not allow for. ``map`` misses by 131 ps from register to register
+in the scaling multipliers, where synthesis built a ripple adder that its
+own layout estimate still counts as met.
+
+Results
+~~~~~~~
+
+The table is the output of ``make pnr-table`` after ``make pnr-<unit>`` had
+run for each unit shown. Cells are counted after layout, with the clock tree,
+the repair and hold buffers and the tie cells, and without fillers, decaps
+and taps. Area is theirs and the macros', in square microns, and
+utilization is that area over the core. Slack figures are in picoseconds,
+with WNS the worst negative slack (0 where every path meets) and TNS the
+total. DRC counts the router's last report and its check of the filled
+layout, and unrouted counts nets without wires and faults of the wiring
+check. A unit that stopped in the flow has only its router count.
+
+=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== ==== ======== ==================
+unit        cells area um2 util % WC setup WNS WC setup TNS WC hold WNS WC hold TNS BC setup WNS BC setup TNS BC hold WNS BC hold TNS DRC  unrouted result
+=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== ==== ======== ==================
+tl_timer    431   58       53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+cls         2115  6994     17.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+dba_grant   2770  388      51.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+dba_tally   3167  491      48.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+ing         8959  4006     32.0   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+csr         11164 4188     32.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+buf         -     -        -      -            -            -           -           -            -            -           -           1734 -        failed in the flow
+tl_timeline 14191 1518     11.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+stat        21309 70701    30.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         438  0        missed DRC
+tl_terminal 17080 2656     48.1   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+pol         19043 13710    28.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+qm_adm      27403 4899     29.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+dba_share   -     -        -      -            -            -           -           -            -            -           -           204  -        failed in the flow
+dba_cut     22499 3464     47.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+dba_place   27416 4306     47.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+sch         32633 5649     49.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+tl_delim    35801 4471     29.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+qm_list     33563 9570     47.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
+dem         -     -        -      -            -            -           -           -            -            -           -           2395 -        failed in the flow
+map         -     -        -      -            -            -           -           -            -            -           -           -    -        not run
+=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== ==== ======== ==================
+
+Every unit that ran to the end met timing at both corners, and 15 of the 20
+units met every criterion. The misses are all routing faults around
+register files:
+
+- ``stat`` ended routing with 219 violations at 30% utilization, nearly all
+  on M4 in the channel between the pin side of one register file and a
+  larger macro. The check of the filled layout finds the same 219, so the
+  table shows 438. Setup and hold met at both corners on that layout.
+  Earlier runs of ``make pnr-stat`` at 45% ended routing with 530
+  violations (halo 2 um), 21 (halo 5 um, the best, at commit f6b7f14) and
+  149 (halo 10 um), and extraction refused the shorts among them.
+- ``buf`` ended routing with 1,734 violations at the pins of its 24
+  register files, in one run at 45% with the halo of 10 um, and stopped at
+  extraction. It would also miss setup, since its netlist already misses by
+  394 ps in synthesis.
+- ``dba_share`` ended routing with 204 violations around its two register
+  files, in one run at 45%, and stopped at extraction. Its netlist already
+  misses setup by 189 ps in synthesis.
+- ``dem``, with 34 register files, still had 2,395 violations after 20
+  passes of the router when its run was stopped for lack of time.
+- ``qm_adm`` ended routing with 603 violations at 45%, where its pins and
+  four macros crowded one edge, and met every criterion at 25%.
+
+The units with few or no register files route clean at first. Units with many
+of them need more room around each register file than the macro placer
+leaves at these utilizations, and the next attempt should place the register
+files with a larger halo of their own or by hand.
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+- The units marked "not run" in the table, for lack of time. ``make pnr``
+  runs them in the order of ``pnr/units.mk``.
+- The timeline's own logic, the allocation engine's own logic and the top's
+  merging of responses and status bits, which belong to no laid-out unit.
+- Timing across units. Each unit is timed against its port budgets only, and
+  no top-level assembly or hierarchical timing was run.
+- Design rule checks beyond the router's own (no KLayout DRC on the GDS), LVS,
+  antenna checks beyond the flow's repair, and a review of the flow's IR
+  drop figures.
+- The macros at a slow or fast corner, since their Liberty files have one.
+- The RTL after commit 29fc583.
