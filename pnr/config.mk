@@ -1,5 +1,3 @@
-# Layout of one unit with the stock flow for ASAP7. UNIT names the unit
-# (pnr/units.mk), and the synthesized netlist comes in SYNTH_NETLIST_FILES.
 PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 include $(PNR_HOME)/units.mk
 

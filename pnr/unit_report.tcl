@@ -1,5 +1,5 @@
-# Unit summary for the results table, written after the final timing with
-# extracted parasitics. Every line is a name and a value.
+# SUMMARY FILE
+# One name and value a line, read by pnr/unit_table.py.
 set summary [open $::env(REPORTS_DIR)/6_unit_summary.txt w]
 set block [ord::get_db_block]
 set microns [$block getDbUnitsPerMicron]

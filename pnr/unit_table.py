@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Collect the layout results of the units into one table and check them."""
 
 import pathlib
 import re
