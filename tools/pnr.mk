@@ -1,5 +1,3 @@
-# Layout: unit synthesis, then the stock flow for ASAP7 with laypnr in place of openroad.
-
 include pnr/units.mk
 
 PNR_DIR := $(BUILD)/pnr
