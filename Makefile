@@ -32,6 +32,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include tools/synth.mk
 -include tools/netlist.mk
 -include dv/netlist/netlist.mk
+-include tools/pnr.mk
 
 .PHONY: all lint test elab clean lint-full lint-layout test-run test-seconds
 

@@ -1,0 +1,55 @@
+PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+include $(PNR_HOME)/units.mk
+
+ifeq ($(filter $(UNIT),$(PNR_UNITS)),)
+$(error UNIT must be one of $(PNR_UNITS))
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = ask_$(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES = $(addprefix $(PNR_HOME)/../,$(filter-out -G%,$(shell cat $(PNR_HOME)/../rtl/ask_layout.f)))
+export SDC_FILE = $(PNR_HOME)/ask_unit.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# The RAM wrapper maps arrays over 4,096 bits to these. Their Liberty files
+# have one typical corner, which both corners read.
+PNR_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+# Macros keep the platform's halo of 10 um. With 2 um, neighbouring register
+# files stood 2 um apart and the router could not reach their pins through
+# the gap.
+export MACRO_PLACE_HALO = 10 10
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+# Units whose macros are tall next to their logic get a larger core, so that
+# the square core holds the macros with their halos. So do the two timeline
+# units with over 4,000 port bits, for the pins to fit on the die edge, and
+# qm_adm, where 1,186 pins and four macros crowded one edge at 45%. stat, whose
+# 28 macros are most of its area, does not route clean at 45% nor at 30%.
+PNR_UTILIZATION_DEFAULT := 45
+PNR_UTILIZATION_cls := 17
+PNR_UTILIZATION_ing := 30
+PNR_UTILIZATION_csr := 30
+PNR_UTILIZATION_pol := 28
+PNR_UTILIZATION_tl_timeline := 8
+PNR_UTILIZATION_tl_delim := 25
+PNR_UTILIZATION_qm_adm := 25
+PNR_UTILIZATION_stat := 30
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(UNIT)),$(PNR_UTILIZATION_DEFAULT))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = $(or $(PNR_DENSITY_$(UNIT)),0.60)
+
+# TIMING
+export HOLD_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(PNR_HOME)/reset_recovery.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/unit_report.tcl
