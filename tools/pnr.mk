@@ -10,10 +10,11 @@ PNR_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=
 .PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS) $(PNR_SPLIT_UNITS))
 
 # Units run one after another, each on PNR_CORES cores; the table counts a unit
-# that did not run as a miss.
+# that did not run as a miss. The netlist checks follow, whatever the table says.
 pnr:
 	-$(MAKE) -k $(addprefix pnr-,$(PNR_UNITS))
-	$(MAKE) pnr-table
+	status=0; $(MAKE) pnr-table || status=1; \
+	  $(MAKE) synth-layout netlist-checks || status=1; exit $$status
 
 pnr-table:
 	pnr/unit_table.py $(PNR_DIR) $(PNR_UNITS)
