@@ -286,6 +286,11 @@ M21   map    data    ``ask_map.sv:256``           constant-plus-one line gone wh
 M25   tl     control ``ask_tl_terminal.sv:102``   drop-not          line gone when drift flags joined the terminal
                                                                     rows (cbefba3), which split the statement over
                                                                     two lines
+M39   map    control ``ask_map.sv:465``           lt-to-le          line gone when the mapper chose its best-effort
+                                                                    words in ``c + 2`` and scaled them once in
+                                                                    ``c + 3``, which removed the compare of the room
+                                                                    with the cap; the row had been waived as
+                                                                    equivalent
 ===== ====== ======= ============================ ================= ==================================================
 
 The same changes moved the text of seven rows without changing it. Their line
@@ -353,7 +358,7 @@ M35   cls    control ``ask_cls.sv:113``                or-to-and         unit-cl
 M36   buf    control ``ask_buf_reader.sv:125``         drop-term         unit-buf-traffic          killed
 M37   dem    data    ``ask_dem_estimate.sv:266``       add-to-sub        unit-mapdem-dem           killed
 M38   dem    control ``ask_dem_estimate.sv:271``       flip-constant     unit-mapdem-dem           killed
-M39   map    control ``ask_map.sv:465``                lt-to-le          unit-mapdem-map           waived
+M39   map    control ``ask_map.sv:465``                lt-to-le          unit-mapdem-map           waived, since left
 M40   map    data    ``ask_map_scale.sv:130``          swap-mux          unit-mapdem-map           killed
 M41   dba    data    ``ask_dba_fill.sv:169``           swap-mux          unit-dba-share            killed
 M42   dba    control ``ask_dba_share.sv:272``          and-to-or         unit-dba-share            killed
@@ -402,18 +407,7 @@ budget RAM write address). These differ by design, and eqy's partitions start
 from unrelated register values, so they cannot relate the permuted RAM
 contents. Neither attempt is kept as a script, because neither passes.
 
-M39 changes ``room_s3 < cap`` into ``room_s3 <= cap`` in the mapper's
-best-effort choice. The compare only picks which of two scaled values becomes
-the request, ``S(room)`` or ``S(cap)``. The two versions differ only when the
-room equals the cap, and the cap is at most 16 bits wide, so then the low 16
-bits of the room that the multiplier takes equal the cap and both choices give
-the same request. No port can see the change, so we waive the row as an
-equivalent mutant.
-
-We also ran eqy on the mapper at one port of four IDs, with the five signals
-that the mutation changes between the stage-3 registers and the request left
-unmatched, so that the request register's partition holds the compare and
-both multipliers. The SAT strategy proved the first 1,011 partitions it took
-up and had not finished the request register's partition after 27 minutes,
-when the run was stopped, so the remaining partitions were not run. The run
-is not kept as a script, because it does not pass.
+M39 was waived on the same grounds until its line left the mapper (see the
+rows that left above). It changed ``room_s3 < cap`` into ``room_s3 <= cap`` in
+the best-effort choice, which only picked which of ``S(room)`` and ``S(cap)``
+became the request, and both are equal when the room equals the 16-bit cap.

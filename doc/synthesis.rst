@@ -53,24 +53,33 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           727,509        347,017
-registers                       149,053        76,078
-area                            844,343        214,543
+cells                           727,529        331,929
+registers                       149,138        71,977
+area                            814,406        209,489
 ``fakeram7_256x256``            197            47
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
-``fakeregfile_128x64``          414            53
-worst setup slack               +108 ps        +93 ps
+``fakeregfile_128x64``          302            42
+``fakeregfile_32x46``           8              2
+worst setup slack               +145 ps        +28 ps
 total negative slack            0 ps           0 ps
-slack by the layout estimate    +45 ps         +31 ps
+slack by the layout estimate    +23 ps         +33 ps
 =============================== ============== ==============
 
-Both builds meet the clock. The latest path of the full build is in the
-policer's multiplier (``u_pol/u_mul_c``), and that of the layout build runs
-from the queue manager's descriptor RAM through the scheduler's read command
-into the buffer's free-list count. The mapper's latest path, its best-effort
-choice in ``c + 2``, has 278 ps to spare in the full build and 258 ps in the
-layout build.
+Both builds meet the clock. The latest path of the full build is the demand
+tracker's report entry (``report_entry_s3``, +145 ps), ahead of the
+policer's multipliers (+165 ps). That of the layout build runs from the
+timeline's delimiter outcome (``outcome_older_terminal``) into the terminal
+rows (``u_terminal/row_q``), a select across every terminal row, with 28 ps to
+spare, which is too little for layout. These figures come from one run on the
+tree with the demand tracker's and the buffer's packed RAMs and the mapper's
+new pipeline. Earlier runs on the branches of those changes follow below.
+
+On the mapper's branch alone the full build met with +108 ps (policer
+multiplier) and the layout build with +93 ps (queue manager into the buffer's
+free-list count). The mapper's latest path, its best-effort choice in
+``c + 2``, had 278 ps to spare in the full build and 258 ps in the layout
+build there.
 
 Synthesis keeps every module in the hierarchy but optimises logic across the
 module borders before it groups the cells into modules, so the unit figures
@@ -88,24 +97,22 @@ unit   full build                layout build
 ------ ------------------------- -------------------------
 \      cells     flops    macros cells     flops    macros
 ====== ========= ======== ====== ========= ======== ======
-ing    20,041    6,484    4      5,403     1,585    1
-cls    1,148     392      2      632       227      2
-pol    16,728    3,229    32     14,677    3,187    4
-buf    10,967    1,765    180    5,335     1,339    23
-qm     50,941    10,648   12     46,110    9,853    16
-sch    26,591    6,632    2      27,037    6,629    2
-dem    104,427   21,093   304    31,583    7,433    36
-map    33,666    5,583    24     32,838    5,576    3
-dba    51,228    11,972   18     72,688    18,407   9
-tl     355,601   74,820   64     88,383    18,695   8
-csr    15,225    3,046    1      6,787     1,416    1
-stat   19,384    3,309    56     10,961    1,651    28
-top    21,562    80       0      4,583     80       0
+ing    20,059    6,484    4      5,423     1,585    1
+cls    1,120     392      2      635       227      2
+pol    16,767    3,229    32     14,495    3,187    4
+buf    10,090    1,762    192    4,917     1,336    24
+qm     49,100    10,648   12     45,569    9,853    16
+sch    26,467    6,632    2      26,859    6,629    2
+dem    108,251   21,199   188    16,902    3,335    26
+map    33,510    5,583    24     32,801    5,576    3
+dba    51,119    11,972   18     73,036    18,407   9
+tl     354,895   74,820   64     89,257    18,695   8
+csr    15,280    3,028    1      6,811     1,416    1
+stat   18,955    3,309    56     10,939    1,651    28
+top    21,916    80       0      4,285     80       0
 ====== ========= ======== ====== ========= ======== ======
 
-The demand tracker (``dem``) is measured on this tree's RTL. Its row will
-change with the tracker's own rework. The cells column counts every cell,
-macros and flops included. ``build/synth/*/units.txt`` also gives the area of
+The cells column counts every cell, macros and flops included. ``build/synth/*/units.txt`` also gives the area of
 each unit and its macros by type.
 
 Buffer storage
@@ -120,7 +127,7 @@ with the same script:
 =============================== ====================== ======================
 figure                          full build             layout build
 =============================== ====================== ======================
-``fakeregfile_128x64``, buffer  192 before, 52 after   24 before, 7 after
+``fakeregfile_128x64``, buffer  192 before, 64 after   24 before, 8 after
 ``fakeregfile_128x64``, total   554 before, 414 after  70 before, 53 after
 registers                       148,981 before,        76,016 before,
                                 149,053 after          76,078 after
@@ -128,7 +135,11 @@ area                            882,581 before,        219,147 before,
                                 844,343 after          214,543 after
 =============================== ====================== ======================
 
-Of the 72 and 62 added registers, 3 are the lane and row selects of the
+The buffer row is from the run above, in which every RAM packs a power of
+two entries to a row. The other rows are from the run on the buffer's own
+branch, which packed five or seven entries into each row of the returned-cell
+FIFOs and three into the chain list's, and so took 52 and 7 macros. Of the 72
+and 62 added registers there, 3 are the lane and row selects of the
 packed RAMs and 59 the mapper's new stage registers less those it dropped.
 The other 10 in the full build sit in the register block, whose RTL did not
 change, and come from the synthesis tool's merging of equal registers. The

@@ -66,6 +66,8 @@ step's result is counted on its own. Every make target used alone takes
 | `make formal` | SymbiYosys proofs at small sizes, with their assertion twins run in simulation |
 | `make mutants` | the mutation table of deliberate one-line test bugs, each applied to a copy and run against its test |
 | `make synth` | synthesis and setup timing of the full build and the layout build (outside CI) |
+| `make pnr` | synthesis and layout of each unit at the layout size with the stock OpenROAD flow, the results table, then the netlist checks (outside CI) |
+| `make netlist-checks` | top-level tests and a reset from unknown values on the synthesized layout netlist, and each unit's netlist checked equal to its RTL (outside CI) |
 
 The full build has four ports, 512 allocation IDs per port, 4,096 policers and
 8,192 cells. The layout build (`rtl/ask_layout.f`) has one port, 256
@@ -140,37 +142,54 @@ Control:
   granted-word and granted-frame counters for every allocation ID, read as a
   whole-row snapshot through an index window, with an optional clear.
 
+## Release status
+
+This tree is not release 1.0. Every feature of the specification is built and
+tested at the top level, and the allocation fixes of the design review have
+landed, but these are still missing:
+
+- a whole proof of the map invariant: the class steps of the allocation
+  engine's share are not proved (see the formal note);
+- an unbounded proof of the cell proof's return bound;
+- a layout of every unit that meets every criterion (`make pnr` fails on
+  five units), and an equivalence result for the demand tracker on the
+  current tree;
+- the CI run time asked for (see the known issues).
+
 ## Measured results
 
 | figure | target | result | measured by |
 |---|---|---|---|
 | 64-byte frames on four ports at 9.95328 Gb/s through classifier and policer | no loss | 77.76 Mframes/s decided, 0 lost of 8,000, spread over 64 contexts and on one context | `make test` (`top-line-rate`, `top-line-rate-one-context`) |
 | allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start, with any apply | 21,537 cycles at the top level after a full queue of 256 group scaling rows applied before the longest mix of steps (20,513 without the apply), every map full with `DEADLINE` at 30,000; 20,521 at both rates in the engine's own test of the two longest mixes; 13,383 at 9.95328 Gb/s and 12,473 at 2.48832 Gb/s with maps clipped at the top level | `make test` (`top-commit-apply-worst`, `unit-dba-worst`, `top-grant-pass-time`) |
-| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 71 over-subscribed maps, at both rates, with and without quiet windows and with released reservations (6 maps with fill words, 1 with an extension) | `make test` (`top-grant-unallocated`) |
-| fixed and assured words, up to demand, in every service interval | every interval | 1,201 intervals of 1 to 64 frames, none short, 148 of 288 maps clipped | `make test` (`top-grant-intervals-assured`) |
+| unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 70 over-subscribed maps, at both rates, with and without quiet windows, with released reservations and with one overhead left after the fill (12 maps with fill words, 9 with an extension); the test fails on copies of the design without the fill or without the extension | `make test` (`top-grant-unallocated`) |
+| fixed and assured words, up to demand, in every service interval | every interval | 511 intervals of 1 to 16 frames on four ports, and 325 and 449 intervals of 1 to 64 frames on the layout build's port at the high and the low rate, none short | `make test` (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`) |
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | -142 ps full build (demand read), -13 ps layout build (mapper's best-effort choice); the allocation engine has 204 ps and 300 ps to spare | `make synth` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +145 ps full build (demand tracker's report entry), +28 ps layout build (timeline's delimiter outcome into the terminal rows) | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.9% of lines (4,360 of 4,364), 99.5% of branches (1,725 of 1,734); all 64 cover points hit, counted over every instance | `make coverage` |
 | mutation table | every row killed, at most two waived | 48 rows: 46 killed, M19 and M39 waived as equivalent | `make mutants` |
-| cell conservation proof | proved at small size | not proved: PDR undecided within 480 s; bounded to depth 19 at 4 cells and 2 queues with the queue manager's frame lists | `make formal` (`formal-cells-prove`, `formal-cells`) |
-| map invariant proof | proved at small size | placement part bounded to depth 23 (one full map) at 2 IDs and 2 terminals; room part, with every class, undecided within 480 s | `make formal` (`formal-grant-map-place`, `formal-grant-map`) |
+| cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, except the 64-cycle return bound, which is checked to depth 19 | `make formal` (`formal-cells-prove`, `formal-cells`) |
+| map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share not proved, and the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-place`, `formal-grant-map`) |
+| layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 15 of 20 units met every criterion, with timing met at both corners in every unit that finished; `stat` ended with 219 router violations, `buf`, `dba_share` and `dem` stopped in routing, `map` was not run; laid out on the tree before the storage and mapper changes | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
+| synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the netlist; no unknown control output in 40,000 cycles after reset; 20 of 21 synthesized units and the 8 routed units proved equal to their RTL | `make netlist-checks` (`netlist-test`, `netlist-reset-x`, `eqcheck`) |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 42 minutes for `.ci/run` on an 8-core machine, 315 core-minutes in all; `make test` alone about 30 minutes (163 tests, 169 core-minutes), `make coverage` 93 core-minutes of runs; on 2 cores this would take about 160 minutes | `.ci/run` in a clean clone, 8 cores, with one other job on the machine for part of the run |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| Setup timing | `make synth` misses the clock by 142 ps in the full build on the demand read path (slot select and forwarding into `dem_map_demand`), -46 ps in the run before, and by 13 ps in the layout build on the mapper's best-effort choice, +13 ps in the run before. The demand unit did not change since a run in which its path had 290 ps of slack, so the tool's result moves between runs. Hold timing and the fast corner are not run |
+| Setup timing | `make synth` meets the clock in both builds, but the layout build's worst path (the timeline's delimiter outcome selecting one of the terminal rows) has only 28 ps to spare, too little for layout, and the worst path moves by 100 ps or more between runs among the demand read, the path from the queue manager through the scheduler into the buffer's free-list count and the allocation engine's share divider. Hold timing and the fast corner are not run in synthesis |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
-| Formal proof of the map invariants (`formal-grant-map`) | the room part, which runs the whole engine with requests in every class, is undecided: the bounded check stops near the first grant handed to placement, far short of the 190 steps of a full pass, within its 480 s limit; listed in `dv/known_failures.txt`. The placement part passes only as a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants. Both parts' assertions pass in their twin runs in the simulator and in Verilator |
+| Formal proof of the map invariants (`formal-grant-map`) | the cut, the guaranteed sweep and the fill are proved by k-induction on their own units at small sizes, so the fallback map is proved to fit there. The class steps of the share (the non-assured and best-effort rounds and last sweeps) have no proof, and the facts of theirs that the full map rests on are checked in the twin runs only. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit; listed in `dv/known_failures.txt`. The placement part is a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
-| Cell conservation proof (`formal-cells-prove`) | undecided: PDR finds no result within its 480 s limit and the harness has no helper invariants for k-induction; the bounded check (`formal-cells`) reaches depth 19 with the buffer and the queue manager's frame lists, while the decision path and the scheduler stay stand-ins; listed in `dv/known_failures.txt` |
+| Cell conservation return bound (`formal-cells`) | every conservation property but one is proved unbounded (`formal-cells-prove`). The 64-cycle bound on the return of a released cell is not: no invariant ties the picked cell's age to its place, and checks of it from any state allowed by the invariants gave no answer in 10 to 15 minutes. It is checked to depth 19 from reset, which does not reach the longest wait, and in the twin runs (longest wait 20 cycles). The decision path and the scheduler stay stand-ins in the proof |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 90 s of processor time in `make unit-tl-drift-wrap`), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
-| Unallocated-word and service checks | `top-grant-unallocated` failed on a copy of the design without the fill and on one without the extension, through its released-reservation loads on ports 0 and 1. Those copies were taken from the design before the fixes of review cases C1, C8 and C15 and run with the grant model of that time; on the current design the test sees fill words in 6 maps and an extension in only 1, and it was not run again against copies of the current fill. The directed R10 check in `top-grant-classes` also fails on a copy without the extension. The fixed-and-assured service check of `top-grant-intervals-assured` was run against a copy of the design that never opens the assured budget and found 95 of 1,201 intervals short |
-| Area | the demand tracker uses 288 register-file macros and the waiting reclaim list 64; the link RAM and free-list FIFOs use two-port register-file macros at 12 or 13 of 64 bits; the four timelines keep burst tables in flops |
+| Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
+| Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | `.ci/run` takes 42 minutes on 8 cores, over the half hour aimed at, and its 315 core-minutes would take about 160 minutes on a 2-core machine, over the 120 that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and `top-grant-intervals-assured` alone takes about 19 processor-minutes |
-| Long test | `top-grant-intervals-assured` runs 2.8 million cycles, about 10 to 27 minutes depending on machine load. It starts first in `make test`. It is not split into shorter runs: each 64-frame interval needs 64 frames of the whole block, and nearly all of its time is spent simulating the design, not in the testbench |
-| Layout, equivalence and netlist simulation (`make pnr`) | not set up; the layout build is 330,504 cells after synthesis, so it will be laid out unit by unit |
+| Long tests | the fixed-and-assured service check is split into three tests of about 460 processor-seconds each (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`), 270 processor-seconds more than the single test took, so that none holds the end of the run. Nearly all of a top-level test's time is spent simulating the design (1.1% in the testbench and model) |
+| Layout (`make pnr`) | 15 of 20 units meet every criterion. `stat` ends routing with 219 violations around its register files (21 in its best run), `buf` (1,734) and `dem` (2,395) stop in routing with violations around their register files, and `dba_share` (204) too; `buf` and `dba_share` already miss the clock by 394 ps and 189 ps when synthesized alone, on paths that cross unit borders without a register, which the per-unit port budget does not allow for, and `map` (131 ps short alone) was not run. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, the layout is of the tree before the storage and mapper changes, and no KLayout DRC or LVS is run |
+| Netlist checks | `eqcheck-dem` gives no answer on the tree it ran on, because synthesis dropped two unread register-file macros of the report history that the RTL reference keeps; the demand tracker no longer has those columns, but the check was not run again; listed in `dv/known_failures.txt`. The netlist tests run in two states without the checkers, the reset run is idle, nine units are proved with the RTL's unknown values as don't-care, and the wiring between routed units is not checked |
