@@ -215,7 +215,8 @@ Running
 -------
 
 ``make mutants`` runs every row in parallel, each in its own copy of
-``rtl/``, ``dv/``, ``tools/`` and the Makefile under ``build/mutants/<id>/``.
+``rtl/``, ``dv/``, ``tools/``, ``pnr/`` (whose unit list the Makefile
+reads) and the Makefile under ``build/mutants/<id>/``.
 The row's old text is looked up in the copy. Where the text occurs more than
 once, the copy nearest the recorded line is changed. The named test is then
 built and run there with its own make, and the outcome goes to

@@ -7,7 +7,7 @@ import subprocess
 import sys
 
 COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
-COPIED = ["rtl", "dv", "tools", "Makefile"]
+COPIED = ["rtl", "dv", "tools", "pnr", "Makefile"]
 MAX_WAIVED = 2
 
 
