@@ -1525,10 +1525,11 @@ tl_timeline 8,409      routed         9       proved
 tl_terminal 15,145     routed         22      proved
 =========== ========== ============== ======= ================================================
 
-The demand tracker's check ends without an answer, so ``eqcheck-dem`` is
-listed in ``dv/known_failures.txt``. Synthesis removes the two register-file
-macros that hold bits 128 and up of the report path's history copy
-(``u_report_history_ram``, column 2), because nothing reads those bits, and
-the reference keeps them, so the check finds a macro without a partner. The
-same unit synthesized with a setting that keeps every macro was proved in
-83 s. The cell counts are those after synthesis.
+On that tree the demand tracker's check ended without an answer. Synthesis
+removed the two register-file macros that held bits 128 and up of the report
+path's history copy (``u_report_history_ram``, column 2), because nothing
+read those bits, and the reference kept them, so the check found a macro
+without a partner. The demand tracker now packs its RAMs and has no unread
+columns, and its synthesized netlist of the later tree with the packed RAMs
+was proved equal to its RTL in 14 s (``make pnr-synth-dem`` then
+``make eqcheck-dem EQ_NETLIST=synth.v``). The cell counts are those after synthesis.
