@@ -165,67 +165,67 @@ once and a state such as empty free lists counts every cycle it lasts. These
 are the counts of an earlier full run, added up over every instance and build
 (the points added since then are not in the table):
 
-==================== ==================================== =========
-checker              point                                hits
-==================== ==================================== =========
-``ask_buf``          ``cover_reclaim_from_ingress``       20,280
-``ask_buf``          ``cover_reclaim_from_queues``        40,247
-``ask_buf``          ``cover_chain_backlog``              13,463
-``ask_buf``          ``cover_both_lists_empty``           179,766
-``ask_cls``          ``cover_policer_refused``            8,803
-``ask_csr``          ``cover_command_before_init``        6
-``ask_csr``          ``cover_replay_scale_row``           610
-``ask_csr``          ``cover_queue_full``                 155,571
-``ask_csr``          ``cover_pass_after_replay``          145
-``ask_csr``          ``cover_read_with_write``            115
-``ask_dba``          ``cover_clipped_map``                98
-``ask_dba``          ``cover_cut_in_assured_parts``       512
-``ask_dba``          ``cover_both_rounds``                213
-``ask_dba``          ``cover_round_without_weight``       24
-``ask_dba``          ``cover_last_sweep_gives``           2,505
-``ask_dba``          ``cover_fill_gives``                 233
-``ask_dba``          ``cover_extension``                  14
-``ask_dem``          ``cover_report_meets_read``          342
-``ask_dem``          ``cover_report_forwarded``           6
-``ask_dem``          ``cover_estimate_grows``             162
-``ask_dem``          ``cover_estimate_collapses``         3,905
-``ask_dem``          ``cover_used_event``                 62,209
-``ask_ing``          ``cover_truncated``                  397
-``ask_ing``          ``cover_runt``                       12,649
-``ask_ing``          ``cover_reclaim``                    12,896
-``ask_ing``          ``cover_reclaim_chain``              4,140
-``ask_map``          ``cover_scale_between``              781,584
-``ask_map``          ``cover_commit_deferred``            143
-``ask_map``          ``cover_best_effort``                16,518
-``ask_pol``          ``cover_four_slot_chain``            25,072
-``ask_pol``          ``cover_frame_behind_config``        8,283
-``ask_pol``          ``cover_elapsed_clamped``            63
-``ask_qm``           ``cover_admit_meets_pop``            4,502
-``ask_qm``           ``cover_admit_meets_last_pop``       1,468
-``ask_stat``         ``cover_command_meets_update``       2,852
-``ask_stat``         ``cover_clear_meets_update``         532
-``ask_stat``         ``cover_clear_meets_row_neighbour``  114
-``ask_stat``         ``cover_command_phase``              11,513
-``ask_stat``         ``cover_all_ports_charge``           34,483
-``ask_stat``         ``cover_command_before_init``        4
-``ask_stat_grant``   ``cover_charge_held``                407
-``ask_stat_grant``   ``cover_command_blocked``            4,008
-``ask_stat_grant``   ``cover_forward_from_write``         369,452
-``ask_stat_grant``   ``cover_forward_from_last_write``    304,770
-``ask_stat_grant``   ``cover_charge_at_command``          407
-``ask_tl``           ``cover_handover_cut``               18
-``ask_tl``           ``cover_drift_dropped``              234
-``ask_tl``           ``cover_drift_two_events``           0
-``ask_tl``           ``cover_drift_pop_meets_push_full``  142
-``ask_tl``           ``cover_ranging_dropped``            87
-``ask_tl``           ``cover_ranging_pop_meets_push_full`` 170
-``ask_tl``           ``cover_fallback_handed``            25
-``ask_tl``           ``cover_delim_on_time``              10,700
-``ask_tl``           ``cover_delim_out_of_window``        378
-``ask_tl``           ``cover_delim_missing``              804
-``ask_tl``           ``cover_delim_on_edge``              377
-``ask_tl``           ``cover_rate_switch_due``            49
-==================== ==================================== =========
+==================== ====================================== =========
+checker              point                                  hits
+==================== ====================================== =========
+``ask_buf``          ``cover_reclaim_from_ingress``         20,280
+``ask_buf``          ``cover_reclaim_from_queues``          40,247
+``ask_buf``          ``cover_chain_backlog``                13,463
+``ask_buf``          ``cover_both_lists_empty``             179,766
+``ask_cls``          ``cover_policer_refused``              8,803
+``ask_csr``          ``cover_command_before_init``          6
+``ask_csr``          ``cover_replay_scale_row``             610
+``ask_csr``          ``cover_queue_full``                   155,571
+``ask_csr``          ``cover_pass_after_replay``            145
+``ask_csr``          ``cover_read_with_write``              115
+``ask_dba``          ``cover_clipped_map``                  98
+``ask_dba``          ``cover_cut_in_assured_parts``         512
+``ask_dba``          ``cover_both_rounds``                  213
+``ask_dba``          ``cover_round_without_weight``         24
+``ask_dba``          ``cover_last_sweep_gives``             2,505
+``ask_dba``          ``cover_fill_gives``                   233
+``ask_dba``          ``cover_extension``                    14
+``ask_dem``          ``cover_report_meets_read``            342
+``ask_dem``          ``cover_report_forwarded``             6
+``ask_dem``          ``cover_estimate_grows``               162
+``ask_dem``          ``cover_estimate_collapses``           3,905
+``ask_dem``          ``cover_used_event``                   62,209
+``ask_ing``          ``cover_truncated``                    397
+``ask_ing``          ``cover_runt``                         12,649
+``ask_ing``          ``cover_reclaim``                      12,896
+``ask_ing``          ``cover_reclaim_chain``                4,140
+``ask_map``          ``cover_scale_between``                781,584
+``ask_map``          ``cover_commit_deferred``              143
+``ask_map``          ``cover_best_effort``                  16,518
+``ask_pol``          ``cover_four_slot_chain``              25,072
+``ask_pol``          ``cover_frame_behind_config``          8,283
+``ask_pol``          ``cover_elapsed_clamped``              63
+``ask_qm``           ``cover_admit_meets_pop``              4,502
+``ask_qm``           ``cover_admit_meets_last_pop``         1,468
+``ask_stat``         ``cover_command_meets_update``         2,852
+``ask_stat``         ``cover_clear_meets_update``           532
+``ask_stat``         ``cover_clear_meets_row_neighbour``    114
+``ask_stat``         ``cover_command_phase``                11,513
+``ask_stat``         ``cover_all_ports_charge``             34,483
+``ask_stat``         ``cover_command_before_init``          4
+``ask_stat_grant``   ``cover_charge_held``                  407
+``ask_stat_grant``   ``cover_command_blocked``              4,008
+``ask_stat_grant``   ``cover_forward_from_write``           369,452
+``ask_stat_grant``   ``cover_forward_from_last_write``      304,770
+``ask_stat_grant``   ``cover_charge_at_command``            407
+``ask_tl``           ``cover_handover_cut``                 18
+``ask_tl``           ``cover_drift_dropped``                234
+``ask_tl``           ``cover_drift_two_events``             0
+``ask_tl``           ``cover_drift_pop_meets_push_full``    142
+``ask_tl``           ``cover_ranging_dropped``              87
+``ask_tl``           ``cover_ranging_pop_meets_push_full``  170
+``ask_tl``           ``cover_fallback_handed``              25
+``ask_tl``           ``cover_delim_on_time``                10,700
+``ask_tl``           ``cover_delim_out_of_window``          378
+``ask_tl``           ``cover_delim_missing``                804
+``ask_tl``           ``cover_delim_on_edge``                377
+``ask_tl``           ``cover_rate_switch_due``              49
+==================== ====================================== =========
 
 Like lines and branches, a cover point counts once per source line, added up
 over every instance and build. Some instances of the checkers never hit their points. In the earlier

@@ -1155,8 +1155,8 @@ terminal
     7:0 fault count, 9:8 last outcome (0 none, 1 on time, 2 out of window, 3
     missing), 10 suppressed, 26:11 offset of the last on-time outcome (two's
     complement), 27 drift. Any write clears the row. The row is staged, and a
-write replayed as a command in cycle ``W`` clears it in cycle ``W + 1``; an
-outcome that reaches the row in that cycle lands on the cleared row.
+    write replayed as a command in cycle ``W`` clears it in cycle ``W + 1``; an
+    outcome that reaches the row in that cycle lands on the cleared row.
 
 policer state
     55:0 ``Tc``, 111:56 ``Tp``, 127:112 bits 15:0 of ``last``.
