@@ -319,10 +319,13 @@ copy nearest the recorded line 119, which is the drawn one.
 Results
 -------
 
-We ran ``make mutants`` with two rows at a time on an 8-core machine after the
-third draw was committed, while other jobs shared the machine. The unmutated
-copy passes all 20 named tests. 36 rows are killed and M19 and M39 are
-waived, and the target exits with zero.
+The last run was the mutants step of ``.ci/run`` in a clean clone on an
+8-core machine, on the tree with the packed RAMs of the demand tracker and
+the buffer and the mapper's new pipeline. The unmutated copy passes all 23
+named tests, 46 of the 47 rows are killed, M19 survives and is waived, and
+the target exits with zero. The table below is from the run after the third
+draw, in which M39 was still in the table and waived, and the outcomes of the
+fourth draw follow it.
 
 ===== ====== ======= ================================= ================= ========================= ========
 row   unit   kind    line                              operator          test                      outcome
