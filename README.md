@@ -168,7 +168,7 @@ landed, but these are still missing:
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +145 ps full build (demand tracker's report entry), +28 ps layout build (timeline's delimiter outcome into the terminal rows) | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.9% of lines (4,360 of 4,364), 99.5% of branches (1,725 of 1,734); all 64 cover points hit, counted over every instance | `make coverage` |
-| mutation table | every row killed, at most two waived | 48 rows: 46 killed, M19 and M39 waived as equivalent | `make mutants` |
+| mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, except the 64-cycle return bound, which is checked to depth 19 | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share not proved, and the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 15 of 20 units met every criterion, with timing met at both corners in every unit that finished; `stat` ended with 219 router violations, `buf`, `dba_share` and `dem` stopped in routing, `map` was not run; laid out on the tree before the storage and mapper changes | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
