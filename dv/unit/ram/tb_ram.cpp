@@ -110,5 +110,6 @@ int main(int argc, char** argv) {
     ++fails;
   }
   printf("unit-ram: %llu checks, %llu failures\n", (unsigned long long)checks, (unsigned long long)fails);
+  top.final();
   return fails == 0 ? 0 : 1;
 }

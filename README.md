@@ -167,13 +167,13 @@ landed, but these are still missing:
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +145 ps full build (demand tracker's report entry), +28 ps layout build (timeline's delimiter outcome into the terminal rows) | `make synth` |
-| line and branch coverage | 90% each, every cover point | 99.9% of lines (4,360 of 4,364), 99.5% of branches (1,725 of 1,734); all 64 cover points hit, counted over every instance | `make coverage` |
+| line and branch coverage | 90% each, every cover point | 99.7% of lines (4,383 of 4,394), 99.4% of branches (1,739 of 1,750); all 64 cover points hit, counted over every instance | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, except the 64-cycle return bound, which is checked to depth 19 | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share not proved, and the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 15 of 20 units met every criterion, with timing met at both corners in every unit that finished; `stat` ended with 219 router violations, `buf`, `dba_share` and `dem` stopped in routing, `map` was not run; laid out on the tree before the storage and mapper changes | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the netlist; no unknown control output in 40,000 cycles after reset; all 21 synthesized units and the 8 routed units proved equal to their RTL, the demand tracker on this tree and the rest on the tree before the storage and mapper changes | `make netlist-checks` (`netlist-test`, `netlist-reset-x`, `eqcheck`) |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 42 minutes for `.ci/run` on an 8-core machine, 315 core-minutes in all; `make test` alone about 30 minutes (163 tests, 169 core-minutes), `make coverage` 93 core-minutes of runs; on 2 cores this would take about 160 minutes | `.ci/run` in a clean clone, 8 cores, with one other job on the machine for part of the run |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 52 minutes for `.ci/run` on an 8-core machine; `make test` 221 core-minutes (180 tests), `make coverage` 114 core-minutes of runs, about 380 core-minutes in all, which would take over three hours on 2 cores | `.ci/run` in a clean clone, 8 cores |
 
 ## Known issues
 
@@ -188,7 +188,7 @@ landed, but these are still missing:
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 90 s of processor time in `make unit-tl-drift-wrap`), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
-| CI run time | `.ci/run` takes 42 minutes on 8 cores, over the half hour aimed at, and its 315 core-minutes would take about 160 minutes on a 2-core machine, over the 120 that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and `top-grant-intervals-assured` alone takes about 19 processor-minutes |
+| CI run time | `.ci/run` takes 52 minutes on 8 cores, over the half hour aimed at, and its 380 core-minutes would take over three hours on a 2-core machine, past the 120 minutes that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and nearly all of the time is spent simulating the design. The proofs, tests, coverage and mutants now share the cores under one make, and the service-interval check is split into three tests, but no simulated cycles have been cut |
 | Long tests | the fixed-and-assured service check is split into three tests of about 460 processor-seconds each (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`), 270 processor-seconds more than the single test took, so that none holds the end of the run. Nearly all of a top-level test's time is spent simulating the design (1.1% in the testbench and model) |
 | Layout (`make pnr`) | 15 of 20 units meet every criterion. `stat` ends routing with 219 violations around its register files (21 in its best run), `buf` (1,734) and `dem` (2,395) stop in routing with violations around their register files, and `dba_share` (204) too; `buf` and `dba_share` already miss the clock by 394 ps and 189 ps when synthesized alone, on paths that cross unit borders without a register, which the per-unit port budget does not allow for, and `map` (131 ps short alone) was not run. The demand tracker of this tree misses by 636 ps when synthesized alone (`make pnr-synth-dem`), against +145 ps inside the full build, so its ports need budgets of their own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, the layout is of the tree before the storage and mapper changes, and no KLayout DRC or LVS is run |
 | Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, nine units are proved with the RTL's unknown values as don't-care, and the wiring between routed units is not checked. Only the demand tracker was checked again on this tree (`make eqcheck-dem` on its synthesized netlist, proved); the other units' results are from the tree before the storage and mapper changes |
