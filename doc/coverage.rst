@@ -79,15 +79,16 @@ Results
 -------
 
 These figures come from the ``make coverage`` step of one ``.ci/run`` in a
-clean clone of the tree with the allocation fixes, the report age limit and
-the shorter apply, with the checkers' cover properties in place. Each unit was
-measured from its own unit tests (named below) together with every top-level
-test that was run. ``top-grant-intervals-assured`` was left out of the
-target, because it alone ran 2.8 million cycles of the whole block, so its
-lines are not counted. The three tests that replace it
+clean clone of the tree with the packed RAMs of the demand tracker and the
+buffer and the mapper's new pipeline, with the six runs of
+``unit-ram-lanes-*`` run again and the report made again after their
+testbench was made to write its counts (``make coverage-report``). Each unit
+was measured from its own unit tests (named below) together with every
+top-level test that was run. The three service-interval tests
 (``top-grant-intervals-assured-short``, ``top-layout-intervals-assured`` and
-``top-layout-intervals-low-rate``) are left out in the same way. The coverage and mutation steps together took about 20 minutes
-on an 8-core machine, side by side.
+``top-layout-intervals-low-rate``) are left out, because together they run
+6.5 million cycles, so their lines are not counted. The coverage runs took
+114 core-minutes, side by side with the tests, the proofs and the mutants.
 
 ======== ============================== ================= =================
 unit     unit tests                     lines             branches
@@ -96,18 +97,22 @@ buf      ``unit-buf*``                  247/247 (100%)    120/120 (100%)
 cls      ``unit-cls*``                  109/109 (100%)    36/36 (100%)
 csr      ``unit-csr*``                  506/506 (100%)    218/218 (100%)
 dba      ``unit-dba-*``                 896/898 (99.8%)   384/388 (99.0%)
-dem      ``unit-mapdem-dem*``           391/391 (100%)    135/136 (99.3%)
+dem      ``unit-mapdem-dem*``           380/380 (100%)    130/130 (100%)
 ing      ``unit-ing-*``                 340/340 (100%)    111/112 (99.1%)
-map      ``unit-mapdem-map*``           259/259 (100%)    83/83 (100%)
+map      ``unit-mapdem-map*``           265/265 (100%)    89/89 (100%)
 pol      ``unit-pol-*``                 231/231 (100%)    106/107 (99.1%)
 qm       ``unit-qmsch-*``               285/285 (100%)    125/125 (100%)
-ram      all                            12/12 (100%)      8/8 (100%)
+ram      all                            40/47 (85.1%)     21/24 (87.5%)
 sch      ``unit-qmsch-*``               232/232 (100%)    109/109 (100%)
 stat     ``unit-stat-*``                227/229 (99.1%)   84/85 (98.8%)
 tl       ``unit-tl-*``                  600/600 (100%)    206/207 (99.5%)
 top      ``top-*``                      25/25 (100%)      none
-total                                   4360/4364 (99.9%) 1725/1734 (99.5%)
+total                                   4383/4394 (99.7%) 1739/1750 (99.4%)
 ======== ============================== ================= =================
+
+The lines of ``ask_ram_2p`` not hit are its lane-count function, which runs
+at elaboration only, and the plain macro columns of a two-port RAM, which no
+test builds with the macro models behind it.
 
 Note that a Verilator line point covers a whole block of statements and that
 continuous assignments carry none. These figures say less than the same
