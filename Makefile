@@ -8,6 +8,9 @@ CHECK_F := rtl/ask_check.f
 RESULTS := $(BUILD)/results
 TEST_SECONDS := dv/test_seconds.txt
 
+# The ASAP7 macros behind the RAM wrappers, one for each model in rtl/ram/macros
+RAM_MACROS := $(sort $(basename $(notdir $(wildcard rtl/ram/macros/*.sv))))
+
 # A sub-make takes JOBS slots of its own, unless it runs under a make that already shares its slots.
 PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
