@@ -18,7 +18,7 @@ EQ_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 EQ_CELL_LIBS := $(addprefix $(EQ_LIB_DIR)/asap7sc7p5t_,SIMPLE_RVT_SS_nldm_211120.lib.gz \
   AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib)
-EQ_MACRO_LIBS := $(foreach macro,$(ELAB_MACROS),$(EQ_LIB_DIR)/$(macro).lib)
+EQ_MACRO_LIBS := $(foreach macro,$(RAM_MACROS),$(EQ_LIB_DIR)/$(macro).lib)
 EQ_SOURCES = $(filter-out -G%,$(shell cat $(LAYOUT_F)))
 # Layout leaves cells without function in the netlist.
 EQ_IGNORED_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \

@@ -5,7 +5,7 @@ PNR_CORES ?= 3
 PNR_SDC := pnr/ask_unit.sdc
 PNR_EXE := $(shell command -v laypnr)
 PNR_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
-  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE)
+  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) "PNR_MACROS=$(RAM_MACROS)"
 
 .PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS) $(PNR_SPLIT_UNITS))
 
@@ -25,7 +25,7 @@ pnr-table:
 $(addprefix pnr-synth-,$(PNR_UNITS) $(PNR_SPLIT_UNITS)): pnr-synth-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*
-	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl ask_$* "$(PNR_PARAMS_$*)" $(LAYOUT_F) $(PNR_SDC) $(PNR_DIR)/$* $(PNR_CORES) \
+	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl ask_$* "$(PNR_PARAMS_$*)" $(LAYOUT_F) $(PNR_SDC) $(PNR_DIR)/$* $(PNR_CORES) "$(RAM_MACROS)" \
 	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/synth.log; exit 1; }
 	test -s $(PNR_DIR)/$*/synth.v
 	@grep -E '^(cells|registers|area|worst slack) ' $(PNR_DIR)/$*/synth_results.txt | sed 's/^/pnr-synth-$*: /'

@@ -1,7 +1,10 @@
 # ARGUMENTS
 # The parameters come as one word of name=value pairs, the file list's -G lines
 # being those of ask_top.
-lassign $argv top parameters file_list sdc_file out_dir threads
+lassign $argv top parameters file_list sdc_file out_dir threads macros
+if {[llength $macros] == 0} {
+  error "no RAM macros given"
+}
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
@@ -14,7 +17,6 @@ foreach group {SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz
                SEQ_RVT_SS_nldm_220123.lib} {
   lappend cell_libs $lib_dir/asap7sc7p5t_$group
 }
-set macros {fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46}
 set macro_libs {}
 foreach macro $macros {
   lappend macro_libs $lib_dir/$macro.lib

@@ -15,7 +15,7 @@ synth:
 synth-full synth-layout: synth-%:
 	rm -rf $(SYNTH_DIR)/$*
 	mkdir -p $(SYNTH_DIR)/$*
-	TMPDIR=/tmp gatesyn tools/synth.tcl rtl/ask_$*.f $(SYNTH_SDC) $(SYNTH_DIR)/$* $(SYNTH_THREADS) \
+	TMPDIR=/tmp gatesyn tools/synth.tcl rtl/ask_$*.f $(SYNTH_SDC) $(SYNTH_DIR)/$* $(SYNTH_THREADS) "$(RAM_MACROS)" \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 
 	@# REPORTS PRESENT

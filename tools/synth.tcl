@@ -1,5 +1,8 @@
 # ARGUMENTS
-lassign $argv file_list sdc_file out_dir threads
+lassign $argv file_list sdc_file out_dir threads macros
+if {[llength $macros] == 0} {
+  error "no RAM macros given"
+}
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
@@ -12,7 +15,6 @@ foreach group {SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz
                SEQ_RVT_SS_nldm_220123.lib} {
   lappend cell_libs $lib_dir/asap7sc7p5t_$group
 }
-set macros {fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46}
 set macro_libs {}
 foreach macro $macros {
   lappend macro_libs $lib_dir/$macro.lib

@@ -4,8 +4,7 @@ SIM_VERILATE := poppy verilate
 SIM_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -O2 -Wno-fatal
 SIM_RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(1)
 
-ELAB_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46
-ELAB_BLACKBOXES := $(foreach m,$(ELAB_MACROS),--blackbox $(m) --ours rtl/ram/macros/$(m).sv)
+ELAB_BLACKBOXES := $(foreach m,$(RAM_MACROS),--blackbox $(m) --ours rtl/ram/macros/$(m).sv)
 
 .PHONY: elab-full elab-layout print-tools
 
