@@ -277,8 +277,9 @@ variable ``UNIT``, and the units and their parameters are in
 
 - Two corners are timed, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), on
   RVT cells. Repair and the final report work on both.
-- The four RAM macros are listed in ``ADDITIONAL_LEFS`` and
-  ``ADDITIONAL_LIBS`` and in the library lists of both corners. Their Liberty
+- The RAM macros, one for each model in ``rtl/ram/macros``, are listed in
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` and in the library lists of
+  both corners. Their Liberty
   files describe one typical corner, so both corners time the macros at
   typical. The flow places the macros with the platform's halo of 10 um.
 - The core is square at 45% utilization. Some units get a larger core: those

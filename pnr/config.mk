@@ -18,9 +18,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-# The RAM wrapper maps arrays over 4,096 bits to these. Their Liberty files
-# have one typical corner, which both corners read.
-PNR_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_32x46
+# The RAM wrapper maps large arrays to these, and the project's make names
+# them in PNR_MACROS. Their Liberty files have one typical corner, which both
+# corners read.
+ifeq ($(strip $(PNR_MACROS)),)
+$(error PNR_MACROS names no RAM macro)
+endif
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 # Macros keep the platform's halo of 10 um. With 2 um, neighbouring register
