@@ -64,6 +64,12 @@ module tb_tl_terminal
 
   // DEVICE UNDER TEST
   logic [7:0] fault_limit;
+  logic due_older_valid;
+  logic [TERM_W-1:0] due_older_terminal;
+  outcome_e due_older_outcome;
+  logic due_newer_valid;
+  logic [TERM_W-1:0] due_newer_terminal;
+  outcome_e due_newer_outcome;
   logic older_valid;
   logic [TERM_W-1:0] older_terminal;
   outcome_e older_outcome;
@@ -81,6 +87,8 @@ module tb_tl_terminal
       .clk                   (clk),
       .rst_n                 (rst_n),
       .csr_tl_fault_limit    (fault_limit),
+      .due_older_terminal    (due_older_terminal),
+      .due_newer_terminal    (due_newer_terminal),
       .outcome_older_valid   (older_valid),
       .outcome_older_terminal(older_terminal),
       .outcome_older         (older_outcome),
@@ -198,6 +206,12 @@ module tb_tl_terminal
       request_age_q <= 0;
       expect_rdata_q <= '0;
       fault_limit <= '0;
+      due_older_valid <= 1'b0;
+      due_older_terminal <= '0;
+      due_older_outcome <= OUTCOME_ON_TIME;
+      due_newer_valid <= 1'b0;
+      due_newer_terminal <= '0;
+      due_newer_outcome <= OUTCOME_ON_TIME;
       older_valid <= 1'b0;
       older_terminal <= '0;
       older_outcome <= OUTCOME_ON_TIME;
@@ -264,15 +278,23 @@ module tb_tl_terminal
       end
 
       // Next cycle's stimulus
+      // The unit takes each outcome's terminal a cycle ahead, so outcomes are
+      // drawn a cycle before they are applied.
       fault_limit <= phase.limit;
-      older_valid <= (draw_older[7:0] < phase.older_share) && running;
-      older_terminal <= TERM_W'(draw_older[14:8]) & TERM_W'(phase.terminal_mask);
-      older_outcome <= (draw_older[23:16] < phase.fault_share) ?
+      due_older_valid <= (draw_older[7:0] < phase.older_share) && running;
+      due_older_terminal <= TERM_W'(draw_older[14:8]) & TERM_W'(phase.terminal_mask);
+      due_older_outcome <= (draw_older[23:16] < phase.fault_share) ?
           (draw_older[24] ? OUTCOME_MISSING : OUTCOME_OUT_OF_WINDOW) : OUTCOME_ON_TIME;
-      newer_valid <= (draw_newer[7:0] < phase.newer_share) && running;
-      newer_terminal <= TERM_W'(draw_newer[14:8]) & TERM_W'(phase.terminal_mask);
-      newer_outcome <= (draw_newer[23:16] < phase.fault_share) ?
+      due_newer_valid <= (draw_newer[7:0] < phase.newer_share) && running;
+      due_newer_terminal <= TERM_W'(draw_newer[14:8]) & TERM_W'(phase.terminal_mask);
+      due_newer_outcome <= (draw_newer[23:16] < phase.fault_share) ?
           (draw_newer[24] ? OUTCOME_MISSING : OUTCOME_OUT_OF_WINDOW) : OUTCOME_ON_TIME;
+      older_valid <= due_older_valid;
+      older_terminal <= due_older_terminal;
+      older_outcome <= due_older_outcome;
+      newer_valid <= due_newer_valid;
+      newer_terminal <= due_newer_terminal;
+      newer_outcome <= due_newer_outcome;
       if ((request_q == REQ_IDLE) && !cfg_req.valid && running) begin
         if (draw_request[7:0] < phase.write_share) begin
           cfg_req <= '{

@@ -5,7 +5,8 @@ module ask_tl_check
     parameter int unsigned PORT = 0,
     parameter int unsigned ALLOCS_PER_PORT = 512,
     parameter int unsigned CURSORS = 6,
-    localparam int unsigned KEY_W = WORD_POS_W + 2
+    localparam int unsigned KEY_W = WORD_POS_W + 2,
+    localparam int unsigned ROW_W = 1 + DRIFT_OFFSET_W + $bits(terminal_row_t)
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,6 +64,10 @@ module ask_tl_check
     input logic [1:0] outcome_older,
     input logic outcome_newer_valid,
     input logic [1:0] outcome_newer,
+    input logic [ROW_W-1:0] older_read_row,
+    input logic [ROW_W-1:0] older_stored_row,
+    input logic [ROW_W-1:0] newer_read_row,
+    input logic [ROW_W-1:0] newer_stored_row,
     input logic delim_valid_s2,
     input logic [KEY_W-1:0] delim_word_s2,
     input logic [KEY_W-1:0] delim_start_s2,
@@ -347,6 +352,13 @@ module ask_tl_check
   ))
   else $error("head of the handed-over map is not its first burst");
 
+  // TERMINAL ROWS READ AHEAD
+  assert property (@(posedge clk) disable iff (!rst_n) older_read_row == older_stored_row)
+  else $error("row read ahead for the older outcome differs from its terminal row");
+
+  assert property (@(posedge clk) disable iff (!rst_n) newer_read_row == newer_stored_row)
+  else $error("row read ahead for the newer outcome differs from its terminal row");
+
   // CONFIGURATION BUS
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |=> !cfg_ack)
   else $error("terminal table ack longer than one cycle");
@@ -508,6 +520,10 @@ bind ask_tl ask_tl_check #(
     .outcome_older(outcome_older),
     .outcome_newer_valid(outcome_newer_valid),
     .outcome_newer(outcome_newer),
+    .older_read_row(u_terminal.older_read_q),
+    .older_stored_row(u_terminal.row_q[outcome_older_terminal]),
+    .newer_read_row(u_terminal.newer_read_q),
+    .newer_stored_row(u_terminal.row_q[outcome_newer_terminal]),
     .delim_valid_s2(u_delim.s2_valid_q),
     .delim_word_s2(u_delim.s2_key_q),
     .delim_start_s2(u_delim.s2_pick_earlier ? u_delim.s2_earlier_start : u_delim.s2_later_start),

@@ -643,6 +643,8 @@ module ask_tl
   );
 
   // DELIMITER CHECKS
+  logic     [        TERM_W-1:0] due_older_terminal;
+  logic     [        TERM_W-1:0] due_newer_terminal;
   logic                          outcome_older_valid;
   logic     [        TERM_W-1:0] outcome_older_terminal;
   outcome_e                      outcome_older;
@@ -692,6 +694,8 @@ module ask_tl
       .csr_tl_ranging_pop    (csr_tl_pops.ranging),
       .tl_csr_ranging_event  (tl_csr_queues.ranging),
       .tl_csr_ranging_status (tl_csr_queues.ranging_status),
+      .due_older_terminal    (due_older_terminal),
+      .due_newer_terminal    (due_newer_terminal),
       .outcome_older_valid   (outcome_older_valid),
       .outcome_older_terminal(outcome_older_terminal),
       .outcome_older         (outcome_older),
@@ -712,6 +716,8 @@ module ask_tl
       .rst_n                 (rst_n),
       .csr_tl_fault_limit    (csr_tl_regs.fault_limit),
       .csr_tl_drift_limit    (csr_tl_drift_limit),
+      .due_older_terminal    (due_older_terminal),
+      .due_newer_terminal    (due_newer_terminal),
       .outcome_older_valid   (outcome_older_valid),
       .outcome_older_terminal(outcome_older_terminal),
       .outcome_older         (outcome_older),

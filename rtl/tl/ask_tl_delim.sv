@@ -39,6 +39,8 @@ module ask_tl_delim
     input logic csr_tl_ranging_pop,
     output ranging_event_t tl_csr_ranging_event,
     output tl_queue_status_t tl_csr_ranging_status,
+    output logic [TERM_W-1:0] due_older_terminal,  // outcome_older_terminal a cycle early
+    output logic [TERM_W-1:0] due_newer_terminal,  // outcome_newer_terminal a cycle early
     output logic outcome_older_valid,
     output logic [TERM_W-1:0] outcome_older_terminal,
     output outcome_e outcome_older,
@@ -522,6 +524,8 @@ module ask_tl_delim
   assign newer_set = due_last.newer_frame[0];
   assign older_on_time = on_time_q[older_set][due_last.older_terminal];
   assign newer_on_time = on_time_q[newer_set][due_last.newer_terminal];
+  assign due_older_terminal = due_last.older_terminal;
+  assign due_newer_terminal = due_last.newer_terminal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,6 +8,8 @@ module ask_tl_terminal
     input  logic                                  rst_n,
     input  logic             [               7:0] csr_tl_fault_limit,
     input  logic             [               7:0] csr_tl_drift_limit,
+    input  logic             [        TERM_W-1:0] due_older_terminal,
+    input  logic             [        TERM_W-1:0] due_newer_terminal,
     input  logic                                  outcome_older_valid,
     input  logic             [        TERM_W-1:0] outcome_older_terminal,
     input  outcome_e                              outcome_older,
@@ -115,6 +117,10 @@ module ask_tl_terminal
 
   logic older_drift;
   logic newer_drift;
+  row_t older_read;
+  row_t newer_read;
+  row_t older_read_q;  // row_q[outcome_older_terminal]
+  row_t newer_read_q;  // row_q[outcome_newer_terminal]
   row_t older_base;
   row_t older_row;
   row_t newer_base;
@@ -131,16 +137,53 @@ module ask_tl_terminal
       outcome_newer, outcome_newer_offset, csr_tl_drift_limit
   );
 
+  // ROWS READ AHEAD
+  // The rows of the next cycle's outcomes are selected a cycle early, with the
+  // writes of this cycle forwarded, so the 128-way select stays off the update.
+  always_comb begin
+    older_read = row_q[due_older_terminal];
+    if (cfg_clear && (cfg_terminal == due_older_terminal)) begin
+      older_read = '0;
+    end
+    if (outcome_older_valid && (outcome_older_terminal == due_older_terminal)) begin
+      older_read = older_row;
+    end
+    if (outcome_newer_valid && (outcome_newer_terminal == due_older_terminal)) begin
+      older_read = newer_row;
+    end
+
+    newer_read = row_q[due_newer_terminal];
+    if (cfg_clear && (cfg_terminal == due_newer_terminal)) begin
+      newer_read = '0;
+    end
+    if (outcome_older_valid && (outcome_older_terminal == due_newer_terminal)) begin
+      newer_read = older_row;
+    end
+    if (outcome_newer_valid && (outcome_newer_terminal == due_newer_terminal)) begin
+      newer_read = newer_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_read_q <= '0;
+      newer_read_q <= '0;
+    end else begin
+      older_read_q <= older_read;
+      newer_read_q <= newer_read;
+    end
+  end
+
   // The older frame's outcome goes first when both name one terminal.
   always_comb begin
-    older_base = row_q[outcome_older_terminal];
+    older_base = older_read_q;
     if (cfg_clear && (cfg_terminal == outcome_older_terminal)) begin
       older_base = '0;
     end
     older_row =
         apply(older_base, outcome_older, outcome_older_offset, older_drift, csr_tl_fault_limit);
 
-    newer_base = row_q[outcome_newer_terminal];
+    newer_base = newer_read_q;
     if (cfg_clear && (cfg_terminal == outcome_newer_terminal)) begin
       newer_base = '0;
     end
