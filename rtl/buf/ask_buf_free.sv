@@ -69,11 +69,21 @@ module ask_buf_free #(
     end
   end
 
+  // Both counts are formed from the register and the late write and read only
+  // select, to keep the returned cell out of the carry chain.
+  logic [FREE_W-1:0] ram_count_up;
+  logic [FREE_W-1:0] ram_count_down;
+
+  assign ram_count_up   = free_ram_count + FREE_W'(1);
+  assign ram_count_down = free_ram_count - FREE_W'(1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_ram_count <= '0;
-    end else if (ram_write != ram_read) begin
-      free_ram_count <= ram_write ? free_ram_count + FREE_W'(1) : free_ram_count - FREE_W'(1);
+    end else if (ram_write && !ram_read) begin
+      free_ram_count <= ram_count_up;
+    end else if (ram_read && !ram_write) begin
+      free_ram_count <= ram_count_down;
     end
   end
 
@@ -84,10 +94,15 @@ module ask_buf_free #(
   logic                   fill_from_ram_s1;
   logic [BANK_CELL_W-1:0] fill_cell_s1;
   logic                   fill_room;
+  logic                   room_alone;  // room for a fill when no cell bypasses
+  logic                   room_beside;  // room for a fill beside a bypassing cell
   logic                   fill_new;
 
-  // Counted in four bits, so the compare holds at the smallest bank sizes too
-  assign fill_room = (4'(free_prefetch_count) + 4'(fill_valid_s1) + 4'(bypass)) < 4'(PREFETCH_DEPTH);
+  // Counted in four bits, so the compare holds at the smallest bank sizes too. The late bypass
+  // only selects between the two compares.
+  assign room_alone = (4'(free_prefetch_count) + 4'(fill_valid_s1)) < 4'(PREFETCH_DEPTH);
+  assign room_beside = (4'(free_prefetch_count) + 4'(fill_valid_s1)) < 4'(PREFETCH_DEPTH - 1);
+  assign fill_room = bypass ? room_beside : room_alone;
   assign ram_read = fill_room && (free_ram_count != '0);
   assign fill_new = fill_room && (free_ram_count == '0) && (never_used != FREE_W'(BANK_CELLS));
 
