@@ -193,6 +193,7 @@ test                          module                checks                      
                                                     the configuration bus and ``STATUS`` must follow
                                                     the table rules (636 checks).
 ``unit-tl-terminal-rows``     ``ask_tl_terminal``   Random outcomes on the older and newer inputs,     M25
+                                                    each terminal also given a cycle ahead,
                                                     clearing writes, row reads and requests for other
                                                     ports, in eight phases of fault limit and terminal
                                                     spread. A model of counting, saturation,

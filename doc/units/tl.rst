@@ -235,6 +235,14 @@ count is at least a non-zero ``FAULT_LIMIT``. ``tl_csr_delim_fault`` pulses in
 the cycle after a row becomes suppressed. Suppression lasts until firmware
 writes the row.
 
+The rows of both outcomes are read a cycle early. In ``T + 4`` the last stage
+of the outcome delay line gives the two terminals to ``ask_tl_terminal``,
+which copies their rows into two registers. A row that an outcome or a
+clearing write changes at the end of ``T + 4`` is forwarded into them with
+the write's priority. The update in ``T + 5`` therefore starts from
+registers, and the 128-way select is off its path. The checker asserts in
+every cycle that both registers equal the rows of the outcome terminals.
+
 An on-time outcome also stores its offset, nine bits that cover
 ``+-255`` words, and an on-time outcome with ``|offset| >= DRIFT_LIMIT``
 (limit not zero) sets the row's ``drift`` flag. The limit is read in the cycle
@@ -276,6 +284,7 @@ walkers         5 walkers and the head   56      flops
 outcome bits    2 x 128 terminals        2       flops
 outcome offsets 2 x 128 terminals        9       flops
 terminal rows   128                      21      flops
+rows read ahead 2                        21      flops
 drift queue     16                       24      flops
 ranging queue   16                       32      flops
 =============== ======================== ======= ============== ===================================
@@ -376,11 +385,14 @@ entries are neighbouring bursts of its table with the table's start words, and
 at the rotation that the head is the first burst of the handed-over map.
 
 Searches use a pairwise tree of depth seven rather than lowest-bit isolation
-by a carry, which synthesis turned into a 128-cell ripple chain. The worst
-setup path inside ask_tl now runs from the owner stage to the record stage of
-the delimiter checks, with 325 ps of slack in the full build and 318 ps in the
-layout build, with the offsets and event queues in place. Most of the area is the burst tables and their 128-way
-multiplexers.
+by a carry, which synthesis turned into a 128-cell ripple chain. Most of the
+area is the burst tables and their 128-way multiplexers. In the last run of
+``make synth`` the worst setup path inside ask_tl runs from the register
+block's table command through the terminal row update into the rows read
+ahead, with 249 ps of slack in the full build. In the layout build it ends in
+the terminal rows with 502 ps. Before the rows were read ahead, the path from
+the older outcome's terminal through the row select into the rows had 28 ps
+in the layout build.
 
 Not built yet
 -------------
