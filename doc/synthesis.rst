@@ -53,27 +53,31 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           727,529        331,929
-registers                       149,138        71,977
-area                            814,406        209,489
+cells                           729,737        332,835
+registers                       149,288        72,021
+area                            814,598        209,527
 ``fakeram7_256x256``            197            47
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
 ``fakeregfile_128x64``          302            42
 ``fakeregfile_32x46``           8              2
-worst setup slack               +145 ps        +28 ps
+worst setup slack               +235 ps        +173 ps
 total negative slack            0 ps           0 ps
-slack by the layout estimate    +23 ps         +33 ps
+slack by the layout estimate    +65 ps         +108 ps
 =============================== ============== ==============
 
-Both builds meet the clock. The latest path of the full build is the demand
-tracker's report entry (``report_entry_s3``, +145 ps), ahead of the
-policer's multipliers (+165 ps). That of the layout build runs from the
-timeline's delimiter outcome (``outcome_older_terminal``) into the terminal
-rows (``u_terminal/row_q``), a select across every terminal row, with 28 ps to
-spare, which is too little for layout. These figures come from one run on the
-tree with the demand tracker's and the buffer's packed RAMs and the mapper's
-new pipeline. Earlier runs on the branches of those changes follow below.
+Both builds meet the clock. The latest path of the full build runs from the
+scheduler's read command (``read_hold_q``) into the buffer's free-list RAM
+count (``free_ram_count``, +235 ps), ahead of the timeline's terminal row
+update (+249 ps, see below). That of the layout build runs from the AXI4-Lite
+write address into the register block's commit divider (``remainder_q``, +173
+ps), ahead of the policer's first multiply stage (+181 ps). These figures come
+from one run of ``make synth`` on the tree with the timeline's terminal rows
+read a cycle ahead and the buffer's free-list count formed from its register
+(see Paths closed). The run before those two changes gave +145 ps in the full
+build (the demand tracker's report entry) and +28 ps in the layout build (the
+timeline's delimiter outcome into the terminal rows). Earlier runs on the
+branches of the storage and mapper changes follow below.
 
 On the mapper's branch alone the full build met with +108 ps (policer
 multiplier) and the layout build with +93 ps (queue manager into the buffer's
@@ -97,19 +101,19 @@ unit   full build                layout build
 ------ ------------------------- -------------------------
 \      cells     flops    macros cells     flops    macros
 ====== ========= ======== ====== ========= ======== ======
-ing    20,059    6,484    4      5,423     1,585    1
-cls    1,120     392      2      635       227      2
-pol    16,767    3,229    32     14,495    3,187    4
-buf    10,090    1,762    192    4,917     1,336    24
-qm     49,100    10,648   12     45,569    9,853    16
-sch    26,467    6,632    2      26,859    6,629    2
-dem    108,251   21,199   188    16,902    3,335    26
-map    33,510    5,583    24     32,801    5,576    3
-dba    51,119    11,972   18     73,036    18,407   9
-tl     354,895   74,820   64     89,257    18,695   8
-csr    15,280    3,028    1      6,811     1,416    1
-stat   18,955    3,309    56     10,939    1,651    28
-top    21,916    80       0      4,285     80       0
+ing    20,063    6,484    4      5,411     1,585    1
+cls    1,160     392      2      632       227      2
+pol    16,710    3,229    32     14,618    3,187    4
+buf    10,224    1,762    192    4,918     1,336    24
+qm     48,784    10,648   12     46,153    9,853    16
+sch    26,376    6,632    2      27,122    6,629    2
+dem    108,175   21,199   188    17,020    3,335    26
+map    33,556    5,583    24     32,762    5,576    3
+dba    51,489    11,972   18     73,091    18,407   9
+tl     356,535   74,972   64     88,932    18,733   8
+csr    15,321    3,026    1      6,810     1,422    1
+stat   19,058    3,309    56     10,996    1,651    28
+top    22,286    80       0      4,370     80       0
 ====== ========= ======== ====== ========= ======== ======
 
 The cells column counts every cell, macros and flops included. ``build/synth/*/units.txt`` also gives the area of
@@ -153,17 +157,20 @@ The worst path moves from run to run among a few long paths, because the
 synthesis tool spends spare time on area, builds ripple adders where they
 still fit by its own estimate, and times against that estimate rather than the
 netlist slack reported here. A small change anywhere moves these paths by
-100 ps or more. In the runs made for this note (eight of the layout build and
-seven of the full build), the worst paths were:
+100 ps or more. The runs themselves repeat: a second run of either build on
+one tree gave the same slack on every path. In the runs made for this
+note (eleven of the layout build and nine of the full build), the worst paths
+were:
 
 - the demand read (``dem_map_demand``), from a bank's slot select, report
   state or traffic-monitoring estimate row through the demand sum: between
-  -44 ps and +145 ps in the full build and between -42 ps and +323 ps in the
+  -44 ps and +388 ps in the full build and between -42 ps and +419 ps in the
   layout build.
 - a path from the queue manager's descriptor RAM through the scheduler's read
   command into the buffer's reader, free lists and chain list count
   (``free_ram_count``, ``list_count``, ``never_used``): between -82 ps and
-  +406 ps in the layout build, +93 ps in the run above. The read command of an
+  +406 ps in the layout build, +321 ps in the run above and -59 ps in the run
+  with only the timeline's change (see Paths closed). The read command of an
   idle reader is taken, its first row read and, for a one-row frame, its cell
   returned in the handshake cycle, so the whole chain is combinational across
   three units. Keeping each count's neighbours in registers of their own, so
@@ -172,7 +179,7 @@ seven of the full build), the worst paths were:
   dropped.
 - the allocation engine's share divider (``u_dba/u_share/u_divide``), which
   missed by 65 ps in the layout build of the run before the changes and had
-  between 149 ps and 545 ps to spare in the later runs.
+  between 149 ps and 670 ps to spare in the later runs.
 
 Paths closed
 ------------
@@ -226,6 +233,29 @@ run). The mapper's latest path has 278 ps to spare in the full build and 258
 ps in the layout build, against 175 ps and 142 ps in the run before the
 changes with the same script.
 
+The layout build then met the clock with only 28 ps to spare, on the
+timeline's outcome path. The older outcome's terminal selected one of the 128
+terminal rows, both outcomes were applied in turn, and the row was written
+back, all in one cycle. Both rows are now read a cycle earlier, from the
+terminals of the outcome delay line's last stage, and a row written at the end
+of that cycle is forwarded into them (see the timeline note, Terminal rows). No
+outcome, row, event or interrupt changes its cycle. The timeline's latest path
+now has +502 ps in the layout build, and +249 ps in the full build, where it
+runs from the register block's table command into the rows read ahead.
+
+That change alone moved the layout build's latest path to the buffer's
+free-list RAM count, which missed by 59 ps (+75 ps before), and left the
+policer's refill sum with 23 ps (+358 ps before), though neither unit had
+changed. The returned cell chose between the count plus one and minus one
+after the prefetch room, whose sum took the bypass as an operand, so the
+queue manager's descriptor read ran on into the count's carry chain. The
+count plus and minus one are now formed from the register, and the room is
+compared for a fill with and without a bypassing cell, so the late return
+only selects, as in the reclaim list count. The count then had +358 ps, and
+the refill sum +272 ps with no change to the policer. We left the policer's
+refill sum (+23 ps to +358 ps in the three layout runs above) and the register
+block's commit divider (+173 ps to +551 ps) as they are.
+
 What was not run
 ----------------
 
@@ -255,7 +285,8 @@ table. It is not part of CI. ``make pnr-<unit>`` runs one unit, and
 ``make pnr-table`` prints the table from the reports that are there. Which
 tool runs each step is in ``tools/README.rst``. The figures below were
 measured on the RTL of commit 29fc583. The later changes to the demand
-tracker, the mapper, the buffer and the timeline storage are not laid out.
+tracker, the mapper, the buffer, the timeline storage and the timeline's
+terminal rows are not laid out.
 
 Each unit's folder under ``build/pnr`` keeps these files at fixed paths:
 

@@ -166,7 +166,7 @@ landed, but these are still missing:
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +145 ps full build (demand tracker's report entry), +28 ps layout build (timeline's delimiter outcome into the terminal rows) | `make synth` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +235 ps full build (scheduler's read command into the buffer's free-list count), +173 ps layout build (AXI4-Lite write address into the register block's commit divider). The timeline's delimiter outcome into its terminal rows has +502 ps in the layout build, against +28 ps before the rows were read a cycle ahead | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.7% of lines (4,383 of 4,394), 99.4% of branches (1,739 of 1,750); all 64 cover points hit, counted over every instance | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, except the 64-cycle return bound, which is checked to depth 19 | `make formal` (`formal-cells-prove`, `formal-cells`) |
@@ -179,7 +179,7 @@ landed, but these are still missing:
 
 | item | reason |
 |---|---|
-| Setup timing | `make synth` meets the clock in both builds, but the layout build's worst path (the timeline's delimiter outcome selecting one of the terminal rows) has only 28 ps to spare, too little for layout, and the worst path moves by 100 ps or more between runs among the demand read, the path from the queue manager through the scheduler into the buffer's free-list count and the allocation engine's share divider. Hold timing and the fast corner are not run in synthesis |
+| Setup timing | `make synth` meets the clock with 235 ps to spare in the full build and 173 ps in the layout build. The worst path still moves by 100 ps or more when the design changes, though a run repeated on one tree gives the same figures. With only the timeline's terminal rows read ahead, the layout build missed by 59 ps on the path from the queue manager through the scheduler into the buffer's free-list count, which now only selects among values formed from its register, and the policer's refill sum fell to 23 ps with no change to the policer. The demand read, that path, the refill sum, the register block's commit divider and the allocation engine's share divider are where the worst path has been seen. Hold timing and the fast corner are not run in synthesis |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the cut, the guaranteed sweep and the fill are proved by k-induction on their own units at small sizes, so the fallback map is proved to fit there. The class steps of the share (the non-assured and best-effort rounds and last sweeps) have no proof, and the facts of theirs that the full map rests on are checked in the twin runs only. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit; listed in `dv/known_failures.txt`. The placement part is a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
@@ -190,5 +190,5 @@ landed, but these are still missing:
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | `.ci/run` takes 52 minutes on 8 cores, over the half hour aimed at, and its 380 core-minutes would take over three hours on a 2-core machine, past the 120 minutes that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and nearly all of the time is spent simulating the design. The proofs, tests, coverage and mutants now share the cores under one make, and the service-interval check is split into three tests, but no simulated cycles have been cut |
 | Long tests | the fixed-and-assured service check is split into three tests of about 460 processor-seconds each (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`), 270 processor-seconds more than the single test took, so that none holds the end of the run. Nearly all of a top-level test's time is spent simulating the design (1.1% in the testbench and model) |
-| Layout (`make pnr`) | 15 of 20 units meet every criterion. `stat` ends routing with 219 violations around its register files (21 in its best run), `buf` (1,734) and `dem` (2,395) stop in routing with violations around their register files, and `dba_share` (204) too; `buf` and `dba_share` already miss the clock by 394 ps and 189 ps when synthesized alone, on paths that cross unit borders without a register, which the per-unit port budget does not allow for, and `map` (131 ps short alone) was not run. The demand tracker of this tree misses by 636 ps when synthesized alone (`make pnr-synth-dem`), against +145 ps inside the full build, so its ports need budgets of their own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, the layout is of the tree before the storage and mapper changes, and no KLayout DRC or LVS is run |
+| Layout (`make pnr`) | 15 of 20 units meet every criterion. `stat` ends routing with 219 violations around its register files (21 in its best run), `buf` (1,734) and `dem` (2,395) stop in routing with violations around their register files, and `dba_share` (204) too; `buf` and `dba_share` already miss the clock by 394 ps and 189 ps when synthesized alone, on paths that cross unit borders without a register, which the per-unit port budget does not allow for, and `map` (131 ps short alone) was not run. The demand tracker of this tree misses by 636 ps when synthesized alone (`make pnr-synth-dem`), against +316 ps inside the full build (`make synth`), so its ports need budgets of their own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, the layout is of the tree before the storage and mapper changes, and no KLayout DRC or LVS is run |
 | Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, nine units are proved with the RTL's unknown values as don't-care, and the wiring between routed units is not checked. Only the demand tracker was checked again on this tree (`make eqcheck-dem` on its synthesized netlist, proved); the other units' results are from the tree before the storage and mapper changes |
