@@ -6,13 +6,11 @@ COVERAGE_FLAGS := --cc --exe --build --coverage-line --coverage-user --assert -O
 	--x-assign unique --x-initial unique -Wno-fatal
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2 +verilator+seed+$$(1)
 
-# Long top-level runs that add no line or branch beyond the others, skipped to keep the target short
-COVERAGE_SKIP := top-grant-intervals top-grant-maps top-grant-all-ids top-grant-strobes \
-	top-random-2 top-random-rinit-4
-# The service-interval tests run 72 frames of the layout build twice and 24 frames of the whole
-# block, so they are left out to keep the target within its time and their lines are not counted
-COVERAGE_SKIP += top-grant-intervals-assured-short top-layout-intervals-assured \
-	top-layout-intervals-low-rate
+# Tests whose lines, branches and cover points the other runs reach as well, left out to keep the
+# target short. make coverage-select writes the list from a coverage run of every test; a test not
+# in it, a new one for example, is run.
+COVERAGE_SKIP_FILE := dv/coverage/skipped.txt
+COVERAGE_SKIP := $(shell grep -v '^\#' $(COVERAGE_SKIP_FILE))
 COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS))
 
 # Every testbench is built and run by its own rule, pointed at the coverage build folder. The
@@ -21,7 +19,7 @@ COVERAGE_MAKE = COVERAGE_RUN_DATA=$(CURDIR)/$(COVERAGE_DATA) $(MAKE) --no-print-
 	BUILD=$(COVERAGE_BUILD) RESULTS=$(COVERAGE_RESULTS) SIM_VERILATE=dv/coverage/verilate.sh \
 	'SIM_FLAGS=$(COVERAGE_FLAGS)' 'SIM_RANDOM_INIT=$(COVERAGE_RANDOM_INIT)'
 
-.PHONY: coverage coverage-run coverage-report
+.PHONY: coverage coverage-run coverage-report coverage-select
 
 coverage: coverage-run
 	$(MAKE) --no-print-directory coverage-report
@@ -30,6 +28,12 @@ coverage-report:
 	python3 dv/coverage/report.py --data $(COVERAGE_DATA) --results $(COVERAGE_RESULTS) \
 		--exclusions dv/coverage/exclusions.txt --known dv/known_failures.txt \
 		--write $(COVERAGE_BUILD)/merged.dat --since $(COVERAGE_BUILD)/started $(COVERAGE_TESTS)
+
+# Runs every test with coverage and writes the list of those the others make redundant.
+coverage-select:
+	$(MAKE) --no-print-directory coverage-run COVERAGE_SKIP=
+	python3 dv/coverage/choose_runs.py --data $(COVERAGE_DATA) --results $(COVERAGE_RESULTS) \
+		--exclusions dv/coverage/exclusions.txt --write $(COVERAGE_SKIP_FILE) $(UNIT_TESTS) $(TOP_TESTS)
 
 coverage-run:
 	rm -rf $(COVERAGE_DATA) $(COVERAGE_RESULTS)
