@@ -608,6 +608,13 @@ module ask_cells_proof
   assign walk_remaining = u_buf.u_reclaim.walk_remaining;
   assign buf_link_read = u_buf.link_next;
 
+  // The source arbiter grants the second source when both wait only after it granted the first.
+  logic source_second_turn;
+  logic walk_held;
+
+  assign source_second_turn = (u_buf.u_reclaim.u_arb.above_mask == 2'b10);
+  assign walk_held = u_buf.reclaim_free_return_valid && !u_buf.free_reclaim_return_ready;
+
   // Reader
   logic [1:0] command_count;
   logic command_read_ptr;
@@ -1067,6 +1074,125 @@ module ask_cells_proof
       (!pop_holds_pick_q || (pick_first_q == pop_cell)) && (!read_holds_pick_q ||
       (pick_first_q == CELL_IDX_W'(sch_buf_read.first_cell)));
 
+  // RETURN TIME OF A RECLAIMED PICKED CELL
+  // While the picked cell is in the reclaim path, its age plus the cycles of work still ahead of it
+  // is bounded per place. The walker is held only by a reader return to the same bank, and every
+  // such hold takes a cell out of the reader, which gains at most two cells a pop.
+  localparam int unsigned TIME_W = 8;
+  localparam int unsigned SOURCE_LIMIT = 8;
+  localparam int unsigned WALK_LIMIT = 15;
+  localparam int unsigned HOLD_LIMIT = NUM_CELLS - 1;
+
+  logic [TIME_W-1:0] walk_holds_q;  // walker holds since the release
+  logic [TIME_W-1:0] pick_pops_q;  // pops since the release
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_holds_q <= '0;
+      pick_pops_q  <= '0;
+    end else if (pick_state_q != SYM_RELEASED) begin
+      walk_holds_q <= '0;
+      pick_pops_q  <= '0;
+    end else begin
+      if (walk_held) begin
+        walk_holds_q <= walk_holds_q + 1'b1;
+      end
+      if (sch_qm_pop_valid) begin
+        pick_pops_q <= pick_pops_q + 1'b1;
+      end
+    end
+  end
+
+  logic pick_reclaimed;
+  logic pick_in_pulse;
+  logic pick_in_source;
+  logic [TIME_W-1:0] source_wait;
+  logic pick_in_walk;
+  logic [TIME_W-1:0] walk_time;
+  logic [TIME_W-1:0] reader_load;
+
+  assign pick_reclaimed = (pick_state_q == SYM_RELEASED) && (held_reclaim[pick_cell] != '0);
+  assign pick_in_pulse = (ing_buf_reclaim_valid && (frame_hits(
+      CELL_IDX_W'(ing_buf_reclaim.first_cell), ing_buf_reclaim.cell_count, pick_cell
+  ) != '0)) || (qm_buf_reclaim_valid && (frame_hits(
+      CELL_IDX_W'(qm_buf_reclaim.first_cell), qm_buf_reclaim.cell_count, pick_cell
+  ) != '0));
+
+  // Two cycles for each chain ahead in its source queue, and one more when the other source has
+  // the next turn
+  always_comb begin
+    pick_in_source = 1'b0;
+    source_wait = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      for (int k = 0; k < SOURCE_DEPTH; k++) begin
+        if ((3'(k) < source_count[s]) && (frame_hits(
+                CELL_IDX_W'(source_entry[s][2'(source_read_ptr[s]+2'(k))].first_cell),
+                source_entry[s][2'(source_read_ptr[s]+2'(k))].cell_count,
+                pick_cell
+            ) != '0)) begin
+          pick_in_source = 1'b1;
+          source_wait = TIME_W'(2 * k) + TIME_W'((s == 0) ? source_second_turn : !source_second_turn);
+        end
+      end
+    end
+  end
+
+  // Cycles until the walker returns the picked cell if it is never held. A step returns one cell,
+  // the link of the next arrives a cycle later, and the next chain loads in the last step.
+  always_comb begin
+    logic [CELL_IDX_W-1:0] current;
+    current = walk_link_wait ? buf_link_read : walk_cell;
+    pick_in_walk = 1'b0;
+    walk_time = '0;
+    if (walk_active) begin
+      if (frame_hits(current, walk_remaining, pick_cell) != '0) begin
+        pick_in_walk = 1'b1;
+        walk_time = TIME_W'(walk_link_wait) + ((current == pick_cell) ? TIME_W'(0) : TIME_W'(2));
+      end else begin
+        walk_time = TIME_W'(2) * TIME_W'(walk_remaining) - TIME_W'(2) + TIME_W'(walk_link_wait);
+      end
+    end
+    for (int j = 0; j < NUM_CELLS; j++) begin
+      if (((CELL_IDX_W + 1)'(j) < chain_count) && !pick_in_walk) begin
+        if (frame_hits(waiting_chain[j].first_cell, waiting_chain[j].cell_count, pick_cell) != '0)
+        begin
+          pick_in_walk = 1'b1;
+          walk_time = walk_time +
+              ((waiting_chain[j].first_cell == pick_cell) ? TIME_W'(1) : TIME_W'(3));
+        end else begin
+          walk_time = walk_time + TIME_W'(2) * TIME_W'(waiting_chain[j].cell_count) - TIME_W'(1);
+        end
+      end
+    end
+  end
+
+  // Cells that the reader holds or will be handed without another pop
+  always_comb begin
+    reader_load = '0;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      reader_load = reader_load + TIME_W'(held_reader[c]) + TIME_W'(held_pop[c]) +
+          TIME_W'(held_read[c]);
+    end
+  end
+
+  logic pick_pulse_age;
+  logic pick_source_age;
+  logic pick_walk_age;
+  logic walk_hold_budget;
+  logic pop_pace;
+  logic pick_reclaim_age;
+
+  assign pick_pulse_age = !pick_in_pulse || (pick_age_q == '0);
+  assign pick_source_age = !pick_in_source ||
+      ((TIME_W'(pick_age_q) + source_wait) <= TIME_W'(SOURCE_LIMIT));
+  assign pick_walk_age = !pick_in_walk ||
+      ((TIME_W'(pick_age_q) + walk_time) <= (TIME_W'(WALK_LIMIT) + walk_holds_q));
+  assign walk_hold_budget = !pick_reclaimed || (((TIME_W + 1)'(walk_holds_q) +
+      (TIME_W + 1)'(reader_load)) <= ((TIME_W + 1)'(HOLD_LIMIT) + ((TIME_W + 1)'(pick_pops_q) << 1)));
+  assign pop_pace = !pick_reclaimed || (((TIME_W + 2)'(pick_pops_q) << 2) <=
+      ((TIME_W + 2)'(pick_age_q) + (TIME_W + 2)'(pop_wait_q)));
+  assign pick_reclaim_age = !pick_reclaimed || (pick_age_q != AGE_W'(RETURN_BOUND));
+
 `ifdef FORMAL
   // PROOF SETUP
   logic formal_started = 1'b0;
@@ -1157,6 +1283,12 @@ module ask_cells_proof
       assert (pick_read);
       assert (pick_first_building);
       assert (pick_first_queued);
+      assert (pick_pulse_age);
+      assert (pick_source_age);
+      assert (pick_walk_age);
+      assert (walk_hold_budget);
+      assert (pop_pace);
+      assert (pick_reclaim_age);
     end
   end
 `endif

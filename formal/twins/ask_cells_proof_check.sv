@@ -52,7 +52,13 @@ module ask_cells_proof_check #(
     input logic                   pick_pop,
     input logic                   pick_read,
     input logic                   pick_first_building,
-    input logic                   pick_first_queued
+    input logic                   pick_first_queued,
+    input logic                   pick_pulse_age,
+    input logic                   pick_source_age,
+    input logic                   pick_walk_age,
+    input logic                   walk_hold_budget,
+    input logic                   pop_pace,
+    input logic                   pick_reclaim_age
 );
 
   localparam logic [1:0] SYM_FREE = 2'd0;
@@ -124,6 +130,14 @@ module ask_cells_proof_check #(
   assert property (@(posedge clk) disable iff (!rst_n) pick_first_building);
   assert property (@(posedge clk) disable iff (!rst_n) pick_first_queued);
 
+  // AGE OF A RECLAIMED PICKED CELL
+  assert property (@(posedge clk) disable iff (!rst_n) pick_pulse_age);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_source_age);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_walk_age);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_hold_budget);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_pace);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_reclaim_age);
+
 endmodule
 
 bind ask_cells_proof ask_cells_proof_check #(
@@ -178,5 +192,11 @@ bind ask_cells_proof ask_cells_proof_check #(
     .pick_pop(pick_pop),
     .pick_read(pick_read),
     .pick_first_building(pick_first_building),
-    .pick_first_queued(pick_first_queued)
+    .pick_first_queued(pick_first_queued),
+    .pick_pulse_age(pick_pulse_age),
+    .pick_source_age(pick_source_age),
+    .pick_walk_age(pick_walk_age),
+    .walk_hold_budget(walk_hold_budget),
+    .pop_pace(pop_pace),
+    .pick_reclaim_age(pick_reclaim_age)
 );
