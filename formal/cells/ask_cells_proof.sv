@@ -642,6 +642,16 @@ module ask_cells_proof
   assign frame_next_cell = u_buf.u_reader.next_cell;
   assign frame_link_wait = u_buf.u_reader.link_wait;
 
+  // Output queue, bank turns and row writes that pace the reader
+  logic [2:0] out_load;  // rows queued or in flight
+  logic bank_held;
+  logic row_write_turn;
+
+  assign out_load = 3'(u_buf.u_reader.reader_out_count) + 3'(u_buf.u_reader.in_flight_s1);
+  assign bank_held = u_buf.reader_bank_want &&
+      u_buf.write_reader_bank_busy[u_buf.reader_bank_read_bank];
+  assign row_write_turn = u_buf.running && !u_buf.reader_turn[ing_buf_row.cell_index[0]];
+
   // Frame lists
   logic [NUM_QUEUES-1:0][CELL_IDX_W-1:0] list_head;
   logic [NUM_QUEUES-1:0][CELL_IDX_W-1:0] list_tail;
@@ -1085,20 +1095,32 @@ module ask_cells_proof
 
   logic [TIME_W-1:0] walk_holds_q;  // walker holds since the release
   logic [TIME_W-1:0] pick_pops_q;  // pops since the release
+  logic [TIME_W-1:0] bank_holds_q;  // reader held off its bank since the release
+  logic [TIME_W-1:0] row_writes_q;  // row writes since the release
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_holds_q <= '0;
       pick_pops_q  <= '0;
+      bank_holds_q <= '0;
+      row_writes_q <= '0;
     end else if (pick_state_q != SYM_RELEASED) begin
       walk_holds_q <= '0;
       pick_pops_q  <= '0;
+      bank_holds_q <= '0;
+      row_writes_q <= '0;
     end else begin
       if (walk_held) begin
         walk_holds_q <= walk_holds_q + 1'b1;
       end
       if (sch_qm_pop_valid) begin
         pick_pops_q <= pick_pops_q + 1'b1;
+      end
+      if (bank_held) begin
+        bank_holds_q <= bank_holds_q + 1'b1;
+      end
+      if (ing_buf_row_valid && buf_ing_row_ready) begin
+        row_writes_q <= row_writes_q + 1'b1;
       end
     end
   end
@@ -1175,12 +1197,63 @@ module ask_cells_proof
     end
   end
 
+  // Rows the reader issues up to the picked cell's last needed row, and the frames ahead of it
+  // whose second cell can still hold a row for its link
+  localparam int unsigned READ_LIMIT = 36;
+
+  logic pick_in_reader;
+  logic [TIME_W-1:0] reader_rows;
+  logic [TIME_W-1:0] link_debt;
+  logic [TIME_W-1:0] out_cost;
+  logic [FRAME_ROW_W-1:0] rows_in_cell;
+
+  assign rows_in_cell = (frame_rows_beyond != '0) ?
+      FRAME_ROW_W'(ROWS_PER_CELL - 32'(frame_row)) : frame_rows_left;
+
+  always_comb begin
+    command_t entry;
+    pick_in_reader = 1'b0;
+    reader_rows = '0;
+    link_debt = '0;
+    if (frame_active) begin
+      if (chain_hits(frame_cell, frame_second, frame_cells, pick_cell) != '0) begin
+        pick_in_reader = 1'b1;
+        reader_rows = (frame_cell == pick_cell) ? TIME_W'(rows_in_cell) : TIME_W'(frame_rows_left);
+      end else begin
+        reader_rows = TIME_W'(frame_rows_left);
+      end
+      link_debt = TIME_W'((frame_rows_beyond != '0) && !frame_next_valid);
+    end
+    for (int k = 0; k < COMMAND_DEPTH; k++) begin
+      entry = command_entry[1'(command_read_ptr+1'(k))];
+      if ((2'(k) < command_count) && !pick_in_reader) begin
+        link_debt = link_debt + TIME_W'(entry.rows > FRAME_ROW_W'(ROWS_PER_CELL));
+        if (frame_hits(entry.first_cell, cells_of_rows(entry.rows), pick_cell) != '0) begin
+          pick_in_reader = 1'b1;
+          reader_rows = reader_rows + (((entry.first_cell == pick_cell) &&
+              (entry.rows > FRAME_ROW_W'(ROWS_PER_CELL))) ? TIME_W'(ROWS_PER_CELL) :
+              TIME_W'(entry.rows));
+        end else begin
+          reader_rows = reader_rows + TIME_W'(entry.rows);
+        end
+      end
+    end
+  end
+
+  // A full output queue costs up to two cycles more, one if the scheduler must take a row now
+  assign out_cost = (out_load == 3'd3) ? ((row_stall_q != '0) ? TIME_W'(1) : TIME_W'(2)) : '0;
+
   logic pick_pulse_age;
   logic pick_source_age;
   logic pick_walk_age;
   logic walk_hold_budget;
   logic pop_pace;
-  logic pick_reclaim_age;
+  logic out_state;
+  logic link_fetch;
+  logic row_pace;
+  logic write_pace;
+  logic bank_hold_budget;
+  logic pick_read_age;
 
   assign pick_pulse_age = !pick_in_pulse || (pick_age_q == '0);
   assign pick_source_age = !pick_in_source ||
@@ -1191,7 +1264,21 @@ module ask_cells_proof
       (TIME_W + 1)'(reader_load)) <= ((TIME_W + 1)'(HOLD_LIMIT) + ((TIME_W + 1)'(pick_pops_q) << 1)));
   assign pop_pace = !pick_reclaimed || (((TIME_W + 2)'(pick_pops_q) << 2) <=
       ((TIME_W + 2)'(pick_age_q) + (TIME_W + 2)'(pop_wait_q)));
-  assign pick_reclaim_age = !pick_reclaimed || (pick_age_q != AGE_W'(RETURN_BOUND));
+  assign out_state = (out_load <= 3'd3) && (row_stall_q <= 2'd1) &&
+      ((row_stall_q == '0) || (out_load != '0));
+  assign link_fetch = !(frame_active && (frame_rows_beyond != '0) && !frame_next_valid &&
+      !frame_link_wait) || (frame_row <= ROW_IN_CELL_W'(1)) ||
+      ((frame_row == ROW_IN_CELL_W'(2)) && walk_link_wait);
+  assign row_pace = !ing_buf_row_valid ||
+      (u_buf.running && ((row_gap_q == 3'd7) || ((row_gap_q == 3'd6) && row_write_turn)));
+  assign write_pace = !(pick_in_reader && (pick_state_q == SYM_RELEASED)) ||
+      (((TIME_W + 3)'(row_writes_q) * (TIME_W + 3)'(7)) <= ((TIME_W + 3)'(pick_age_q) +
+      (ing_buf_row_valid ? (TIME_W + 3)'(0) : ((TIME_W + 3)'(row_gap_q) + (TIME_W + 3)'(1)))));
+  assign bank_hold_budget = !(pick_in_reader && (pick_state_q == SYM_RELEASED)) ||
+      (bank_holds_q <= row_writes_q);
+  assign pick_read_age = !(pick_in_reader && (pick_state_q == SYM_RELEASED)) ||
+      (((TIME_W + 2)'(pick_age_q) + ((TIME_W + 2)'(reader_rows) << 1) + (TIME_W + 2)'(out_cost) +
+      (TIME_W + 2)'(link_debt)) <= ((TIME_W + 2)'(READ_LIMIT) + (TIME_W + 2)'(bank_holds_q)));
 
 `ifdef FORMAL
   // PROOF SETUP
@@ -1223,15 +1310,11 @@ module ask_cells_proof
     end
   end
 
-  // The return bound is left to the bounded check, because no invariant ties the age of the
-  // picked cell to the place that holds it, so it is not inductive.
-`ifndef INDUCTION
   always_comb begin
     if (rst_n) begin
       assert (!return_late);
     end
   end
-`endif
 
   // INDUCTION INVARIANTS
   // Asserted only in the unbounded proof, which holds them in every reachable state. The bounded
@@ -1288,7 +1371,12 @@ module ask_cells_proof
       assert (pick_walk_age);
       assert (walk_hold_budget);
       assert (pop_pace);
-      assert (pick_reclaim_age);
+      assert (out_state);
+      assert (link_fetch);
+      assert (row_pace);
+      assert (write_pace);
+      assert (bank_hold_budget);
+      assert (pick_read_age);
     end
   end
 `endif

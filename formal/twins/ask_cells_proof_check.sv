@@ -58,7 +58,12 @@ module ask_cells_proof_check #(
     input logic                   pick_walk_age,
     input logic                   walk_hold_budget,
     input logic                   pop_pace,
-    input logic                   pick_reclaim_age
+    input logic                   out_state,
+    input logic                   link_fetch,
+    input logic                   row_pace,
+    input logic                   write_pace,
+    input logic                   bank_hold_budget,
+    input logic                   pick_read_age
 );
 
   localparam logic [1:0] SYM_FREE = 2'd0;
@@ -130,13 +135,18 @@ module ask_cells_proof_check #(
   assert property (@(posedge clk) disable iff (!rst_n) pick_first_building);
   assert property (@(posedge clk) disable iff (!rst_n) pick_first_queued);
 
-  // AGE OF A RECLAIMED PICKED CELL
+  // AGE OF A RELEASED PICKED CELL BY ITS PLACE
   assert property (@(posedge clk) disable iff (!rst_n) pick_pulse_age);
   assert property (@(posedge clk) disable iff (!rst_n) pick_source_age);
   assert property (@(posedge clk) disable iff (!rst_n) pick_walk_age);
   assert property (@(posedge clk) disable iff (!rst_n) walk_hold_budget);
   assert property (@(posedge clk) disable iff (!rst_n) pop_pace);
-  assert property (@(posedge clk) disable iff (!rst_n) pick_reclaim_age);
+  assert property (@(posedge clk) disable iff (!rst_n) out_state);
+  assert property (@(posedge clk) disable iff (!rst_n) link_fetch);
+  assert property (@(posedge clk) disable iff (!rst_n) row_pace);
+  assert property (@(posedge clk) disable iff (!rst_n) write_pace);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_hold_budget);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_read_age);
 
 endmodule
 
@@ -198,5 +208,10 @@ bind ask_cells_proof ask_cells_proof_check #(
     .pick_walk_age(pick_walk_age),
     .walk_hold_budget(walk_hold_budget),
     .pop_pace(pop_pace),
-    .pick_reclaim_age(pick_reclaim_age)
+    .out_state(out_state),
+    .link_fetch(link_fetch),
+    .row_pace(row_pace),
+    .write_pace(write_pace),
+    .bank_hold_budget(bank_hold_budget),
+    .pick_read_age(pick_read_age)
 );
