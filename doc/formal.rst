@@ -20,8 +20,8 @@ timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``). Results, logs and run times go
 to ``build/formal/results``. The proof scripts of the whole-engine map check
 and the placement also hold a ``prove`` task (PDR) for an unbounded attempt,
-which ``make formal`` does not run. The room lemmas and the cells are proved by
-k-induction (``formal-grant-map-cut``, ``-sweep``, ``-fill`` and
+which ``make formal`` does not run. The room lemmas and the cells, the cells'
+return bound included, are proved by k-induction (``formal-grant-map-cut``, ``-sweep``, ``-fill`` and
 ``formal-cells-prove``).
 
 Map invariants
@@ -334,11 +334,12 @@ stand-in         what it assumes                           where the real unit i
 ================ ========================================= ==========================================
 ingress          One frame of one or two cells at a time,  ``ask_buf_check`` (rows only into owned
                  each cell linked to the one before, rows  cells, reclaim pulses four cycles apart,
-                 only into the newest cell, a frame closed no pulse into a full queue, the first
-                 with no request or row in flight. A bad   cell of a pulse not free), and the
-                 frame is reclaimed with one pulse, at     top-level tests ``top-truncation`` and
-                 least four cycles after the last one and  ``top-errors`` (every cell back on the
-                 never into a full source queue.           free lists)
+                 only into the newest cell and at least    no pulse into a full queue, the first
+                 eight cycles apart, a frame closed with   cell of a pulse not free), and the
+                 no request or row in flight. A bad frame  top-level tests ``top-truncation`` and
+                 is reclaimed with one pulse, at least     ``top-errors`` (every cell back on the
+                 four cycles after the last one and never  free lists)
+                 into a full source queue.
 decision path    Every good frame is decided once in       ``ask_qm_check`` (admit or reclaim
                  ``ask_qm_adm``, four cycles or more after exactly once, descriptors four cycles
                  the last decision, and is either pushed   apart, a held list write never meets a
@@ -378,8 +379,10 @@ A one-row frame that finds the reader idle is read, and its cell returned, in
 the cycle its command is taken, so a return in the same cycle as the release
 is allowed. The bound of 64 cycles allows four cycles for each of the 16 rows
 of all four cells, twice what the bank sharing and the scheduler stand-in each
-allow (one row per two cycles). The longest wait seen in the twin runs is 20
-cycles.
+allow (one row per two cycles). The proof holds a tighter bound as well: a
+copy of the harness with ``RETURN_BOUND = 42`` passes the ``prove`` task, and
+one with 36 fails its induction step. The longest wait seen in the twin runs
+is 20 cycles.
 
 Four cells work since the prefetch room in ``ask_buf_free`` is counted in four
 bits. The twins bind ``ask_buf_check``, whose six-cycle answer to every cell
@@ -407,9 +410,10 @@ its cell count, length or rows give. The places are:
 - the reader's command queue and its current frame, whose next cell is the
   fetched link, the link being read or the link RAM row.
 
-The other invariants make the count meaningful and tie the picked cell's
-tracking state to the place that holds it. Each is a one-expression immediate
-assertion in the ``prove`` task only, and a concurrent twin in the checker:
+The other invariants make the count meaningful, tie the picked cell's
+tracking state to the place that holds it, and bound its age by its place
+(see Return bound). Each is a one-expression immediate assertion in the
+``prove`` task only, and a concurrent twin in the checker:
 
 =============================== ==============================================================
 invariant                       holds that
@@ -454,13 +458,80 @@ invariant                       holds that
                                 of its queue
 ``pick_first_*``                the first cell recorded for the picked cell is that of the
                                 frame that holds it
+``pick_pulse_age``              a picked cell in a reclaim pulse was released in the cycle
+                                before
+``pick_source_age``             in a source queue, its age plus two cycles for each chain
+                                ahead of it, plus one when the other source has the next turn,
+                                is at most 8
+``pick_walk_age``               in the chain list or the walker, its age plus the cycles the
+                                walker needs to reach it is at most 15 plus the walker holds
+                                since the release
+``walk_hold_budget``            while it is reclaimed, the walker holds plus the cells in the
+                                reader, the pop and the read command are at most 3 plus two
+                                for each pop since the release
+``pop_pace``                    while it is reclaimed, four times the pops since the release
+                                is at most its age plus the pop wait count
+``pick_read_age``               in the reader, its age plus twice the rows up to its last
+                                needed row, the cost of a full output queue and the frames
+                                still waiting for their link is at most 36 plus the bank holds
+                                since the release
+``out_state``                   the output queue and the row in flight hold at most three rows,
+                                and the scheduler stand-in holds a row back for one cycle only
+                                while one is offered
+``link_fetch``                  a frame going on past its current cell that has neither the
+                                link nor its read has read at most one row of the cell, or two
+                                when the walker read the link port in the cycle before
+``row_pace``                    a row write waits for the reader's turn at most once, in the
+                                cycle after it is raised
+``write_pace``                  while it is in the reader, seven times the row writes since the
+                                release is at most its age plus the cycles until the next write
+                                can be taken
+``bank_hold_budget``            while it is in the reader, the bank holds are at most the row
+                                writes since the release
 =============================== ==============================================================
 
-The return bound is not inductive, because no invariant ties the age of the
-picked cell to its place, so the ``prove`` task leaves it out and it stays in
-the bounded check. The unbounded proof still shows that a released cell is
-never lost, because it is always in a reclaim pulse, a source queue, the chain
-list, the walker or the reader until it reaches a free list.
+Return bound
+~~~~~~~~~~~~
+
+The return bound is proved by the same 1-induction. It rests on invariants
+that bound the picked cell's age by the work ahead of it in the place that
+holds it, and on four ghost counters kept from its release: the cycles in
+which the walker was held, the pops, the cycles in which the reader was held
+off its bank, and the row writes.
+
+On the reclaim path the pulse lasts one cycle, and the source queues move one
+head a cycle, round robin, so a chain waits at most two cycles for each chain
+ahead of it in its queue. It reaches the chain list at an age of at most 9. In
+the list and the walker a cell takes two cycles (a step and the link read),
+a chain one cycle less, and the walker is never idle while a chain waits, so
+the age plus the walker's remaining work is at most 15 plus the walker holds.
+The walker is held only when the reader returns a cell to the same bank. Every
+hold therefore takes a cell out of the reader, which holds at most three
+cells while the picked cell is reclaimed and gains at most two cells for each
+pop, and pops come at least four cycles apart. The age of a reclaimed cell is
+therefore at most 39.
+
+In the reader the order of work is the current frame and then the command
+queue, so the rows that must be read up to the picked cell's last needed row
+are known. A row is read in every cycle unless the output queue is full, the
+bank is taken by a row write, or the last row of a cell waits for the next
+link. The cost of the output queue follows from the scheduler stand-in, which
+takes a row in at least one of any two cycles: from any state, two cycles a
+row plus at most two more cycles when the queue is full. Every row write
+holds the reader once at most, and row writes come at least seven cycles
+apart, because the stand-in raises them eight cycles apart and each waits at
+most one cycle for the reader's turn (``row_pace``). The link of a frame that goes on past its first cell is
+read from the cycle after the frame loads and waits at most one cycle for the
+walker, so the cell's last row waits at most one cycle for it. The age of a
+cell in the reader is therefore at most 41, and 42 cycles is the bound the
+proof holds.
+
+The bound rests on three rules of the stand-ins: the scheduler stand-in takes
+a row in at least one of any two cycles, it pops at least four cycles apart,
+and the ingress stand-in writes rows at least eight cycles apart. Without the
+first the bound fails, because a scheduler that never takes a row keeps the
+cell in the reader for ever. The real scheduler does not keep that rule (see
+Known issues).
 
 The invariants read the internal names below. A change of storage in the
 buffer or the frame lists must keep them or rename them in the harness, where
@@ -473,14 +544,19 @@ unit                names read
                     ``ram_write_ptr``, ``fill_valid_s1``, ``fill_from_ram_s1``,
                     ``fill_cell_s1``, ``ram_rdata``, the rows of ``u_returned``
                     and the entries, pointers and count of ``u_prefetch``
-``ask_buf``         the rows of ``u_link``, ``link_next`` and
-                    ``alloc_link_write_*``
+``ask_buf``         the rows of ``u_link``, ``link_next``,
+                    ``alloc_link_write_*``, ``running``, ``reader_turn``,
+                    ``write_reader_bank_busy``, ``reader_bank_want``,
+                    ``reader_bank_read_bank``, ``reclaim_free_return_valid``
+                    and ``free_reclaim_return_ready``
 ``ask_buf_reclaim`` the entries, pointers and count of each source queue,
                     ``list_count``, ``head``, ``head_valid``, ``head_read_s1``,
-                    ``tail_cell``, the rows of ``u_list_ram`` and ``walk_*``
+                    ``tail_cell``, the rows of ``u_list_ram``, ``walk_*`` and
+                    ``above_mask`` of its source arbiter
 ``ask_buf_reader``  the entries, pointers and count of ``u_cmd``,
                     ``frame_active``, ``cur_cell``, ``cur_row``, ``rows_left``,
-                    ``next_valid``, ``next_cell`` and ``link_wait``
+                    ``next_valid``, ``next_cell``, ``link_wait``,
+                    ``reader_out_count`` and ``in_flight_s1``
 ``ask_qm_list``     ``head_cell_q``, ``tail_cell_q``, ``nonempty_q``, the
                     ``pop_*_p1`` registers, ``link_rdata``, ``desc_rdata``, the
                     ``write_*_hold_q`` registers and the rows of ``u_link_ram``
@@ -494,7 +570,7 @@ We run the properties three ways:
 
 - ``formal-cells-prove`` runs the ``prove`` task, k-induction at depth 1
   (smtbmc with bitwuzla) on the model with its memories mapped to registers,
-  of every property but the return bound and of every invariant above.
+  of every property and every invariant above.
 - ``formal-cells`` runs the ``bmc`` task, BMC (abc bmc3) from reset to
   depth 19, of the five properties.
 - ``formal-cells-cover`` runs the ``cover`` task (smtbmc with yices) and fails
@@ -514,9 +590,8 @@ Depth 19 therefore holds a full round of a cell through a queue, the reader
 and back to a free list, and a second handout after a reclaim. It does not
 hold the longest lifetime of a cell, which has no bound here, because the
 stand-ins may keep a frame in the building, in the decision or on a list for
-as long as they like. Nor does it hold the longest wait from release to
-return, so the 64-cycle bound is checked only to that depth and in the twin
-runs, whose longest wait is 20 cycles.
+as long as they like. The bounded check of the return bound reaches only
+waits of up to 19 cycles, and the bound itself rests on the ``prove`` task.
 
 Four faults, each planted once by hand in a copy of the RTL in the build
 folder, make ``formal-cells-prove`` fail. Each breaks the induction step, and
@@ -538,6 +613,17 @@ the first two also fail the bounded check and the Verilator twin:
   asserted). The bounded check of the five properties alone passes with this
   fault, because only the return bound would fail, 64 cycles after the
   release.
+
+A copy of the harness without any one of the eleven invariants of the return
+bound fails the induction step, each in 10 to 14 s. Four more faults, each
+planted once in a copy in the build folder, make the ``prove`` task fail in
+its induction step:
+
+- a reader that reads a cell's link only from the cell's third row
+  (``link_fetch``),
+- a source arbiter whose pointer never moves (``pick_source_age``),
+- a scheduler stand-in that may hold a row back for two cycles in a row, and
+  one that may hold it back for ever (``out_state`` in both).
 
 Results
 -------
@@ -561,11 +647,11 @@ check                                        method and size                    
                                              placement, 2 IDs, 2 terminals
 ``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   18 s
                                                                                         step 22
-``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property but the   52 s
-                                             4 cells, 2 queues                          return bound
-``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           72 s
+``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property, the      46 s
+                                             4 cells, 2 queues                          return bound included
+``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           51 s
                                              2 queues
-``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            14 s
+``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            15 s
 ``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     17 s
                                              books, 4 IDs, 4 terminals, 4,000,000       grants, 466 extensions
                                              cycles
@@ -575,17 +661,21 @@ check                                        method and size                    
                                              terminals, 4,000,000 cycles                pairs checked
 ``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      7 s
                                                                                         pairs checked
-``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   42 s
+``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   20 s
                                              1,000,000 cycles                           picked cell, 18,589 frame pops
-``formal-cells-twin-verilator``              Verilator, same, seed 2                    pass, 36,858 handouts,         4 s
+``formal-cells-twin-verilator``              Verilator, same, seed 2                    pass, 36,858 handouts,         3 s
                                                                                         18,589 frame pops
 ============================================ ========================================== ============================== ========
 
 ``make formal`` took 13.5 minutes with ``JOBS=2`` in a run on the map
 proofs' branch, set by the time limit of the whole-engine map check, and
 about eight minutes in a run on the cell proof's branch. The map rows are
-from the first run, with the whole-engine check beside them, and the cell
-rows from the second. The twin builds take under a minute each.
+from the first run, with the whole-engine check beside them. The cell rows
+are from runs of the cell targets alone after the return bound was proved
+(``make formal-cells formal-cells-cover formal-cells-prove`` with ``JOBS=2``,
+two at a time, and the two twins), and ``make formal`` was not run whole
+after that change. The ``prove`` task took 32 s when it ran alone. The twin
+builds take under a minute each.
 
 The engine's twin runs also bind its own checker (``ask_dba_check``), and the
 cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
@@ -641,24 +731,27 @@ Known issues
   did not finish step 28, the first such step at that size, within ten
   minutes. PDR at two IDs, two terminals and 4-bit grants ran for a minute
   and a half without a result.
-- The return bound of the cell proof is not proved unbounded. An inductive
-  proof needs the age of the picked cell bounded by the work ahead of it in
-  the reclaim path or the reader, including the stalls from bank sharing,
-  the scheduler's held rows and the walker's link reads, and no such
-  invariant has been written. We also tried a bounded check from any state
-  that the invariants allow, with the picked cell just released. It needs an
-  answer only at the step where the age reaches the bound, but that answer
-  covers every reachable release. At the bound of 64 bitwuzla gave none in
-  15 minutes, and with the bound cut to 32 neither bitwuzla (15 minutes) nor
-  btormc (10 minutes) did.
+- The return bound of the cell proof holds for the stand-ins, and it rests
+  on three of their rules: the scheduler takes a row in at least one of any
+  two cycles, it pops at least four cycles apart, and rows are written at
+  least eight cycles apart. The real scheduler does not keep the first.
+  ``ask_sch_tx`` holds ``sch_buf_row_ready`` low while its two-entry row
+  queue is full, and the queue drains only as beats leave, which ``tready``
+  and the pacer can hold back for as long as they like. A cell in the reader
+  therefore has no bound in the block itself, and its wait follows the
+  uplink. The real ingress can also write staged rows back to back after a
+  wait, and in the full build four ports share each bank, which the one-port
+  harness does not cover. No check of these rules on the real neighbours has
+  been written, so the twins show only that the stand-ins keep them.
 - The bounded check stops at depth 19, because each further step about
   doubles the solver time. Depth 20 took 193 s, and 337 s on a loaded
-  machine, too close to the time limit. The 64-cycle return bound cannot be
-  reached within it and rests on the twin simulations.
+  machine, too close to the time limit. It reaches waits of up to 19 cycles,
+  and the 64-cycle return bound rests on the ``prove`` task.
 - The unbounded cell proof has been run only at four cells, frames of at
   most two cells and two queues. Its invariants take the frame size from the
   harness, but the bank, queue and FIFO sizes they read are those of this
-  build. With yices, on the model with its memories kept as arrays, the
+  build, and the limits of the return bound (8, 15 and 36 cycles, and three
+  cells outside the reclaim path) are worked out for this size. With yices, on the model with its memories kept as arrays, the
   induction step ran for more than ten minutes without a result, and PDR
   (abc pdr) with the invariants had not finished after 12 minutes.
 - The decision path (``ask_qm_adm``) and the scheduler are stand-ins in the

@@ -150,7 +150,8 @@ landed, but these are still missing:
 
 - a whole proof of the map invariant: the class steps of the allocation
   engine's share are not proved (see the formal note);
-- an unbounded proof of the cell proof's return bound;
+- a return bound for cells in the reader that holds with the real scheduler
+  (the proved bound assumes the scheduler stand-in, see the formal note);
 - a layout of every unit that meets every criterion (`make pnr` fails on
   five units), laid out and checked on the current tree;
 - the CI run time asked for (see the known issues).
@@ -169,7 +170,7 @@ landed, but these are still missing:
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +235 ps full build (scheduler's read command into the buffer's free-list count), +173 ps layout build (AXI4-Lite write address into the register block's commit divider). The timeline's delimiter outcome into its terminal rows has +502 ps in the layout build, against +28 ps before the rows were read a cycle ahead | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.7% of lines (4,383 of 4,394), 99.4% of branches (1,739 of 1,750); all 64 cover points hit, counted over every instance | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
-| cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, except the 64-cycle return bound, which is checked to depth 19 | `make formal` (`formal-cells-prove`, `formal-cells`) |
+| cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the 64-cycle return bound included (the invariants hold 42 cycles), against stand-ins that take a row in at least one of any two cycles | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share not proved, and the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 15 of 20 units met every criterion, with timing met at both corners in every unit that finished; `stat` ended with 219 router violations, `buf`, `dba_share` and `dem` stopped in routing, `map` was not run; laid out on the tree before the storage and mapper changes | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the netlist; no unknown control output in 40,000 cycles after reset; all 21 synthesized units and the 8 routed units proved equal to their RTL, the demand tracker on this tree and the rest on the tree before the storage and mapper changes | `make netlist-checks` (`netlist-test`, `netlist-reset-x`, `eqcheck`) |
@@ -183,7 +184,7 @@ landed, but these are still missing:
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the cut, the guaranteed sweep and the fill are proved by k-induction on their own units at small sizes, so the fallback map is proved to fit there. The class steps of the share (the non-assured and best-effort rounds and last sweeps) have no proof, and the facts of theirs that the full map rests on are checked in the twin runs only. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit; listed in `dv/known_failures.txt`. The placement part is a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
-| Cell conservation return bound (`formal-cells`) | every conservation property but one is proved unbounded (`formal-cells-prove`). The 64-cycle bound on the return of a released cell is not: no invariant ties the picked cell's age to its place, and checks of it from any state allowed by the invariants gave no answer in 10 to 15 minutes. It is checked to depth 19 from reset, which does not reach the longest wait, and in the twin runs (longest wait 20 cycles). The decision path and the scheduler stay stand-ins in the proof |
+| Cell conservation return bound (`formal-cells-prove`) | the 64-cycle bound on the return of a released cell is proved unbounded, but it rests on rules of the stand-ins: the scheduler takes a row in at least one of any two cycles and pops four cycles apart, and rows are written eight cycles apart. The real scheduler holds its row ready low while its row queue is full, for as long as the uplink's `tready` and the pacer hold beats back, so in the block a cell in the reader waits on the uplink. No check of these rules on the real neighbours has been written, and the proof has one port. The decision path and the scheduler stay stand-ins in the proof |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 90 s of processor time in `make unit-tl-drift-wrap`), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
