@@ -1084,10 +1084,11 @@ module ask_cells_proof
       (!pop_holds_pick_q || (pick_first_q == pop_cell)) && (!read_holds_pick_q ||
       (pick_first_q == CELL_IDX_W'(sch_buf_read.first_cell)));
 
-  // RETURN TIME OF A RECLAIMED PICKED CELL
-  // While the picked cell is in the reclaim path, its age plus the cycles of work still ahead of it
-  // is bounded per place. The walker is held only by a reader return to the same bank, and every
-  // such hold takes a cell out of the reader, which gains at most two cells a pop.
+  // RETURN TIME OF THE PICKED CELL
+  // While the picked cell is released, its age plus the cycles of work still ahead of it is bounded
+  // per place, plus the holds counted since the release. The walker is held only by a reader return
+  // to the same bank, so every such hold takes a cell out of the reader, which gains at most two
+  // cells a pop.
   localparam int unsigned TIME_W = 8;
   localparam int unsigned SOURCE_LIMIT = 8;
   localparam int unsigned WALK_LIMIT = 15;
@@ -1176,8 +1177,9 @@ module ask_cells_proof
     end
     for (int j = 0; j < NUM_CELLS; j++) begin
       if (((CELL_IDX_W + 1)'(j) < chain_count) && !pick_in_walk) begin
-        if (frame_hits(waiting_chain[j].first_cell, waiting_chain[j].cell_count, pick_cell) != '0)
-        begin
+        if (frame_hits(
+                waiting_chain[j].first_cell, waiting_chain[j].cell_count, pick_cell
+            ) != '0) begin
           pick_in_walk = 1'b1;
           walk_time = walk_time +
               ((waiting_chain[j].first_cell == pick_cell) ? TIME_W'(1) : TIME_W'(3));
