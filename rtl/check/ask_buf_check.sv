@@ -69,7 +69,8 @@ module ask_buf_check
 
   // CELL OWNERSHIP
   // Every cell starts free, leaves the free lists only through a response and comes back only
-  // through a free list push.
+  // through a free list push. The assertions read single bits looked up here, because a
+  // whole table named in an assertion is sampled on every clock.
   logic free_bit[NUM_CELLS];
   logic [CELL_W:0] model_free_cells;
   logic rsp_any;
@@ -78,6 +79,10 @@ module ask_buf_check
   logic rsp_cell_was_free;
   logic [1:0] push_cell_was_free;
   logic [1:0][CELL_IDX_W-1:0] push_cell;
+  logic [NUM_PORTS-1:0] row_cell_was_free;
+  logic [NUM_SOURCES-1:0] reclaim_cell_was_free;
+  logic append_cell_was_free;
+  logic read_cell_was_free;
 
   always_comb begin
     rsp_any  = 1'b0;
@@ -95,6 +100,14 @@ module ask_buf_check
       push_cell[b] = {ret_free_push_cell[b], 1'(b)};
       push_cell_was_free[b] = free_bit[push_cell[b]];
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      row_cell_was_free[p] = free_bit[ing_buf_row[p].cell_index[CELL_IDX_W-1:0]];
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      reclaim_cell_was_free[s] = free_bit[src_reclaim[s].first_cell[CELL_IDX_W-1:0]];
+    end
+    append_cell_was_free = free_bit[list_append_cell];
+    read_cell_was_free = free_bit[reader_bank_read_cell];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,7 +234,7 @@ module ask_buf_check
         ing_buf_row_valid[p] |-> CELL_W'(CELL_IDX_W'(ing_buf_row[p].cell_index)) == ing_buf_row[p].cell_index);
     assert property (@(posedge clk) disable iff (!rst_n)
         ing_buf_row_valid[p] && buf_ing_row_ready[p] |->
-        !free_bit[ing_buf_row[p].cell_index[CELL_IDX_W-1:0]]);
+        !row_cell_was_free[p]);
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -232,22 +245,38 @@ module ask_buf_check
 
   // RECLAIM QUEUES
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
+    logic [3:1] valid_history;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_history <= '0;
+      end else begin
+        valid_history <= {valid_history[2:1], src_reclaim_valid[s]};
+      end
+    end
+
     assert property (@(posedge clk) disable iff (!rst_n)
         src_reclaim_valid[s] && reclaim_queue_full[s] |-> reclaim_queue_pop[s]);
     assert property (@(posedge clk) disable iff (!rst_n)
         reclaim_queue_pop[s] |-> !reclaim_queue_empty[s]);
+    // Three idle cycles follow a request. Each request is checked against the three before
+    // it, which fails on the same cycle as a sequence and costs the simulator far less.
     assert property (@(posedge clk) disable iff (!rst_n)
-        src_reclaim_valid[s] |=> !src_reclaim_valid[s] ##1 !src_reclaim_valid[s] ##1
-        !src_reclaim_valid[s]);
+        src_reclaim_valid[s] |-> !valid_history[1] && !valid_history[2] && !valid_history[3]);
     assert property (@(posedge clk) disable iff (!rst_n)
         src_reclaim_valid[s] && src_reclaim[s].cell_count != '0 |->
         CELL_W'(CELL_IDX_W'(src_reclaim[s].first_cell)) == src_reclaim[s].first_cell &&
-        !free_bit[src_reclaim[s].first_cell[CELL_IDX_W-1:0]]);
+        !reclaim_cell_was_free[s]);
   end
 
   // CHAIN LIST
   // A chain waits under its first cell, so a first cell must never be waiting twice.
   logic waiting_bit[NUM_CELLS];
+  logic append_cell_waiting;
+  logic head_cell_waiting;
+
+  assign append_cell_waiting = waiting_bit[list_append_cell];
+  assign head_cell_waiting   = waiting_bit[list_head_cell];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,9 +293,9 @@ module ask_buf_check
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) list_append |-> !waiting_bit[list_append_cell]);
-  assert property (@(posedge clk) disable iff (!rst_n) list_append |-> !free_bit[list_append_cell]);
-  assert property (@(posedge clk) disable iff (!rst_n) list_chain_load |-> waiting_bit[list_head_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n) list_append |-> !append_cell_waiting);
+  assert property (@(posedge clk) disable iff (!rst_n) list_append |-> !append_cell_was_free);
+  assert property (@(posedge clk) disable iff (!rst_n) list_chain_load |-> head_cell_waiting);
   assert property (@(posedge clk) disable iff (!rst_n)
       reclaim_list_count <= (CELL_IDX_W + 1)'(NUM_CELLS));
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -287,8 +316,7 @@ module ask_buf_check
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_bank_want && !reader_bank_read_valid |=> !reader_bank_want || reader_bank_read_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-      reader_bank_read_valid |->
-      !free_bit[reader_bank_read_cell]);
+      reader_bank_read_valid |-> !read_cell_was_free);
 
   // EGRESS COMMANDS AND ROWS
   assert property (@(posedge clk) disable iff (!rst_n)
