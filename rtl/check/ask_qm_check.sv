@@ -47,6 +47,10 @@ module ask_qm_check
   logic                  release_yellow;
   logic [AGE_DECIDE+1:1] desc_age_q;
   logic [AGE_DECIDE+1:1] desc_kept_q;
+  logic [           3:1] desc_valid_past;
+  logic [           3:1] pop_valid_past;
+  logic [           3:1] release_valid_past;
+  logic                  admit_valid_past;
 
   // Assertions are disabled through a copy of the reset, so that lint does not
   // see the reset used both asynchronously and synchronously.
@@ -64,14 +68,18 @@ module ask_qm_check
     end
   end
 
+  // SAMPLED HISTORY
+  // Registered here rather than taken with $past, which costs the simulator far more.
+  always_ff @(posedge clk) begin
+    desc_valid_past    <= {desc_valid_past[2:1], cls_qm_desc_valid};
+    pop_valid_past     <= {pop_valid_past[2:1], sch_qm_pop_valid};
+    release_valid_past <= {release_valid_past[2:1], sch_qm_release_valid};
+    admit_valid_past   <= qm_sch_admit_valid;
+  end
+
   // DECISION PATH TIMING
-  assert property (@(posedge clk) disable iff (in_reset) cls_qm_desc_valid |-> !$past(
-      cls_qm_desc_valid, 1
-  ) && !$past(
-      cls_qm_desc_valid, 2
-  ) && !$past(
-      cls_qm_desc_valid, 3
-  ));
+  assert property (@(posedge clk) disable iff (in_reset)
+      cls_qm_desc_valid |-> !desc_valid_past[1] && !desc_valid_past[2] && !desc_valid_past[3]);
   assert property (@(posedge clk) disable iff (in_reset)
       pol_qm_result_valid |-> desc_kept_q[POL_COLOR_LATENCY]);
   assert property (@(posedge clk) disable iff (in_reset)
@@ -84,35 +92,22 @@ module ask_qm_check
   assert property (@(posedge clk) disable iff (in_reset)
       qm_sch_admit_valid |-> desc_kept_q[AGE_DECIDE]);
   assert property (@(posedge clk) disable iff (in_reset)
-      qm_buf_reclaim_valid |-> desc_age_q[AGE_DECIDE+1] && !$past(
-      qm_sch_admit_valid
-  ));
+      qm_buf_reclaim_valid |-> desc_age_q[AGE_DECIDE+1] && !admit_valid_past);
   assert property (@(posedge clk) disable iff (in_reset)
       desc_age_q[AGE_DECIDE] && !qm_sch_admit_valid |=> qm_buf_reclaim_valid);
 
   // POP HANDSHAKE
-  assert property (@(posedge clk) disable iff (in_reset) sch_qm_pop_valid |-> !$past(
-      sch_qm_pop_valid, 1
-  ) && !$past(
-      sch_qm_pop_valid, 2
-  ) && !$past(
-      sch_qm_pop_valid, 3
-  ));
+  assert property (@(posedge clk) disable iff (in_reset)
+      sch_qm_pop_valid |-> !pop_valid_past[1] && !pop_valid_past[2] && !pop_valid_past[3]);
   assert property (@(posedge clk) disable iff (in_reset)
       sch_qm_pop_valid |-> list_nonempty[sch_qm_pop_queue]);
   assert property (@(posedge clk) disable iff (in_reset) sch_qm_pop_valid |=> qm_sch_pop_valid);
-  assert property (@(posedge clk) disable iff (in_reset) qm_sch_pop_valid |-> $past(
-      sch_qm_pop_valid
-  ));
+  assert property (@(posedge clk) disable iff (in_reset) qm_sch_pop_valid |-> pop_valid_past[1]);
 
   // RELEASES
-  assert property (@(posedge clk) disable iff (in_reset) sch_qm_release_valid |-> !$past(
-      sch_qm_release_valid, 1
-  ) && !$past(
-      sch_qm_release_valid, 2
-  ) && !$past(
-      sch_qm_release_valid, 3
-  ));
+  assert property (@(posedge clk) disable iff (in_reset)
+      sch_qm_release_valid |->
+      !release_valid_past[1] && !release_valid_past[2] && !release_valid_past[3]);
   assert property (@(posedge clk) disable iff (in_reset) release_hold |-> !sch_qm_release_valid);
   assert property (@(posedge clk) disable iff (in_reset)
       sch_qm_release_valid && !release_yellow |->
