@@ -16,24 +16,24 @@ module ask_dba_cut_check
 
   localparam int unsigned TOTAL_W = 16;
 
-  function automatic logic [TOTAL_W-1:0] count_total(
-      input logic [COUNT_W-1:0] part_counts[NUM_PARTS]);
-    logic [TOTAL_W-1:0] total = '0;
+  // Totals are formed here rather than in the assertion, because the simulator samples every
+  // part count named in an assertion on each clock.
+  logic [TOTAL_W-1:0] seen_total;
+  logic [TOTAL_W-1:0] counted_total;
+
+  always_comb begin
+    seen_total = TOTAL_W'($countones(seen));
+    counted_total = '0;
     for (int b = 0; b < NUM_PARTS; b++) begin
-      total += TOTAL_W'(part_counts[b]);
+      counted_total += TOTAL_W'(counts[b]);
     end
-    return total;
-  endfunction
+  end
 
   // PART COUNTS
   // A terminal leaves only a part that counts it, and once no move is in
   // flight every terminal with words is counted in exactly one part.
   assert property (@(posedge clk) disable iff (!rst_n) leave |-> old_count != '1);
-  assert property (@(posedge clk) disable iff (!rst_n) !move |-> TOTAL_W'($countones(
-      seen
-  )) == count_total(
-      counts
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !move |-> seen_total == counted_total);
 
 endmodule
 
