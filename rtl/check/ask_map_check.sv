@@ -39,24 +39,51 @@ module ask_map_check
 
   localparam logic [32:0] TWO_TO_32 = 33'h1_0000_0000;
   localparam int unsigned GUARANTEED_W = BUDGET_W + 2;
+  localparam int unsigned ID_ROWS = NUM_PORTS * ALLOCS_PER_PORT;
+
+  // Sweeps in flight, by age
+  logic [3:0] answer_valid_q;
+  sweep_req_t [3:0] answer_id_q;
+
+  // SAMPLED HISTORY
+  // Delayed checks read these registers in place of sequences and $past, which cost the
+  // simulator far more. The reset clears the histories that stand for attempts in flight, as
+  // the reset disables those attempts.
+  logic [4:1] sweep_valid_past;
+  logic [2:1] read_valid_history;
+  logic       pass_start_history;
+
+  always_ff @(posedge clk) begin
+    sweep_valid_past <= {sweep_valid_past[3:1], dba_map_sweep_valid};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_history <= '0;
+      pass_start_history <= 1'b0;
+    end else begin
+      read_valid_history <= {read_valid_history[1], map_dem_read_valid};
+      pass_start_history <= csr_map_pass_start && !dba_map_sweep_valid;
+    end
+  end
 
   // SWEEP ANSWERED FOUR CYCLES LATER
   assert property (@(posedge clk) disable iff (in_reset)
-      dba_map_sweep_valid |-> ##4 map_dba_request_valid);
-  assert property (@(posedge clk) disable iff (in_reset) map_dba_request_valid |-> $past(
-      dba_map_sweep_valid, 4
-  ));
+      answer_valid_q[3] |-> map_dba_request_valid);
+  assert property (@(posedge clk) disable iff (in_reset)
+      map_dba_request_valid |-> sweep_valid_past[4]);
 
   // DEMAND READ PER SWEEP, ANSWERED BEFORE THE STAGE THAT USES IT
   assert property (@(posedge clk) disable iff (in_reset) map_dem_read_valid == dba_map_sweep_valid);
   assert property (@(posedge clk) disable iff (in_reset)
       map_dem_read_valid |-> map_dem_read == dba_map_sweep);
   assert property (@(posedge clk) disable iff (in_reset)
-      map_dem_read_valid |-> ##2 dem_map_demand_valid);
+      read_valid_history[2] |-> dem_map_demand_valid);
 
   // The scales of a pass are complete from its third cycle, when the first sweep may use them.
+  // A pass start already failed by a sweep in its own cycle is not checked again in the next.
   assert property (@(posedge clk) disable iff (in_reset)
-      csr_map_pass_start |-> !dba_map_sweep_valid ##1 !dba_map_sweep_valid);
+      dba_map_sweep_valid |-> !csr_map_pass_start && !pass_start_history);
 
   // REQUEST INVARIANTS
   assert property (@(posedge clk) disable iff (in_reset)
@@ -94,10 +121,8 @@ module ask_map_check
 
   // MISSED POLLS
   // Only an ID whose last answer carried a poll can have missed it.
-  localparam int unsigned ID_ROWS = NUM_PORTS * ALLOCS_PER_PORT;
   logic [ID_ROWS-1:0] polled_q;
-  logic [3:0] answer_valid_q;
-  sweep_req_t [3:0] answer_id_q;
+  logic budget_id_polled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,10 +140,13 @@ module ask_map_check
     end
   end
 
+  // The bit is looked up here, since a whole table named in an assertion is sampled every clock.
+  assign budget_id_polled = polled_q[32'(dba_map_budget_port)*ALLOCS_PER_PORT+32'(dba_map_budget_alloc)];
+
   assert property (@(posedge clk) disable iff (in_reset)
       dba_map_budget_valid && dba_map_budget_poll_missed &&
       (32'(dba_map_budget_port) < NUM_PORTS) && (32'(dba_map_budget_alloc) < ALLOCS_PER_PORT) |->
-      polled_q[32'(dba_map_budget_port)*ALLOCS_PER_PORT+32'(dba_map_budget_alloc)]);
+      budget_id_polled);
 
   // PROFILE RAM SHARED WITH THE SWEEP
   assert property (@(posedge clk) disable iff (in_reset) cfg_profile_ram_s0 |-> !dba_map_sweep_valid);
