@@ -34,6 +34,32 @@ module ask_stat_check
   logic in_reset;
   assign in_reset = !rst_n;
 
+  // SAMPLED HISTORY
+  // Delayed checks read these registers in place of sequences and $past, which cost the
+  // simulator far more. The reset clears the update history, which stands for attempts in
+  // flight, as the reset disables those attempts.
+  logic [            3:1]                  desc_valid_past;
+  logic [            3:1][      VID_W-2:0] update_row_past;
+  logic [STAT_COLORS-1:0][            3:1] update_history;
+
+  always_ff @(posedge clk) begin
+    desc_valid_past <= {desc_valid_past[2:1], cls_stat_desc_valid};
+    update_row_past <= {update_row_past[2:1], update_row_am1};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_history <= '0;
+    end else begin
+      for (int c = 0; c < STAT_COLORS; c++) begin
+        update_history[c] <= {
+          update_history[c][2:1],
+          update_am1 && stat_csr_init_done && (update_color_am1 == color_e'(c))
+        };
+      end
+    end
+  end
+
   // FRAMES WAITING FOR THEIR COLOR
   logic [2:0] waiting_count_q;
 
@@ -50,9 +76,8 @@ module ask_stat_check
       pol_stat_result_valid |-> waiting_count_q != '0);
   assert property (@(posedge clk) disable iff (in_reset) waiting_count_q <= 3'd2);
   for (genvar k = 1; k <= 3; k++) begin : g_desc_gap
-    assert property (@(posedge clk) disable iff (in_reset) cls_stat_desc_valid |-> !$past(
-        cls_stat_desc_valid, k
-    ));
+    assert property (@(posedge clk) disable iff (in_reset)
+        cls_stat_desc_valid |-> !desc_valid_past[k]);
   end
 
   // VLAN RAM SLOTS
@@ -61,10 +86,7 @@ module ask_stat_check
   assert property (@(posedge clk) disable iff (in_reset) update_am1 |-> phase_q == 2'd3);
   for (genvar c = 0; c < STAT_COLORS; c++) begin : g_color
     assert property (@(posedge clk) disable iff (in_reset)
-        update_am1 && stat_csr_init_done && (update_color_am1 == color_e'(c)) |-> ##3
-        ram_en[c] && ram_we[c] && (ram_addr[c] == $past(
-        update_row_am1, 3
-    )));
+        update_history[c][3] |-> ram_en[c] && ram_we[c] && (ram_addr[c] == update_row_past[3]));
   end
 
   // COMMAND PROTOCOL
