@@ -41,14 +41,41 @@ module ask_pol_check
   assign inputs_unused = ^{timer_pol_now[NOW_W-1:2], pol_csr_cfg_rsp.init_done, pol_csr_cfg_rsp.error,
                            pol_csr_cfg_rsp.rdata};
 
+  // SAMPLED HISTORY
+  // Delayed checks read these registers in place of sequences, $past and $stable, which cost
+  // the simulator far more. The reset clears the histories that stand for attempts in flight,
+  // as the reset disables those attempts.
+  logic [RESULT_LATENCY:1] op_valid_past;
+  logic [RESULT_LATENCY:1] op_history;
+  cfg_req_t                cfg_req_past;
+  logic [    ACK_BOUND:1] ack_wait;
+
+  always_ff @(posedge clk) begin
+    op_valid_past <= {op_valid_past[RESULT_LATENCY-1:1], cls_pol_op_valid};
+    cfg_req_past  <= csr_pol_cfg_req;
+  end
+
+  // Bit k of the ack wait is a request that began k cycles ago and has had no ack since.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_history <= '0;
+      ack_wait   <= '0;
+    end else begin
+      op_history <= {op_history[RESULT_LATENCY-1:1], cls_pol_op_valid};
+      ack_wait   <= {
+        ack_wait[ACK_BOUND-1:1] & {(ACK_BOUND - 1) {!pol_csr_cfg_rsp.ack}},
+        req_ours && !req_open && init_done
+      };
+    end
+  end
+
   // FRAME OP TIMING
   assert property (@(posedge clk) disable iff (!rst_n)
       cls_pol_op_valid |-> phase == 2'd2 && init_done);
   assert property (@(posedge clk) disable iff (!rst_n)
-      cls_pol_op_valid |-> ##RESULT_LATENCY pol_qm_result_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) pol_qm_result_valid |-> $past(
-      cls_pol_op_valid, RESULT_LATENCY
-  ));
+      op_history[RESULT_LATENCY] |-> pol_qm_result_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pol_qm_result_valid |-> op_valid_past[RESULT_LATENCY]);
 
   // RAM PHASES
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,11 +145,10 @@ module ask_pol_check
   assert property (@(posedge clk) disable iff (!rst_n)
       pol_csr_cfg_rsp.ack |=> !pol_csr_cfg_rsp.ack);
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_ours && !pol_csr_cfg_rsp.ack |=> csr_pol_cfg_req.valid && $stable(
-      csr_pol_cfg_req
-  ));
+      req_ours && !pol_csr_cfg_rsp.ack |=>
+      csr_pol_cfg_req.valid && (csr_pol_cfg_req == cfg_req_past));
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_ours && !req_open && init_done |-> ##[1:ACK_BOUND] pol_csr_cfg_rsp.ack);
+      ack_wait[ACK_BOUND] |-> pol_csr_cfg_rsp.ack);
 
   // COVER POINTS
   localparam logic [2:0] FWD_SLOT_BEHIND = 3'd2;
@@ -130,15 +156,17 @@ module ask_pol_check
   localparam int unsigned SLOT_CYCLES = 4;
 
   logic frame_fwd_slot;
+  logic [2*SLOT_CYCLES:1] frame_fwd_slot_past;
   assign frame_fwd_slot = cls_pol_op_valid && (issue_fwd_s0 == FWD_SLOT_BEHIND);
+
+  always_ff @(posedge clk) begin
+    frame_fwd_slot_past <= {frame_fwd_slot_past[2*SLOT_CYCLES-1:1], frame_fwd_slot};
+  end
 
   // The last three ops each forward from the one a slot earlier.
   cover_four_slot_chain :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_fwd_slot && $past(
-      frame_fwd_slot, SLOT_CYCLES
-  ) && $past(
-      frame_fwd_slot, 2 * SLOT_CYCLES
-  ));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_fwd_slot && frame_fwd_slot_past[SLOT_CYCLES] && frame_fwd_slot_past[2*SLOT_CYCLES]);
 
   cover_frame_behind_config :
   cover property (@(posedge clk) disable iff (!rst_n)
