@@ -47,6 +47,27 @@ module ask_sch_check
   // see the reset used both asynchronously and synchronously.
   assign in_reset = !rst_n;
 
+  // PAST VALUES
+  // The previous cycles' values are kept in local registers in place of $past and $stable, which
+  // cost the simulator far more. They only sample, so they have no reset.
+  logic            [2:0] admit_history_q;
+  logic                  tx_drr_start_q;
+  logic  [BEAT_BITS-1:0] tdata_q;
+  logic [BEAT_BYTES-1:0] tkeep_q;
+  logic                  tlast_q;
+  read_cmd_t             read_q;
+  read_row_t             row_q;
+
+  always_ff @(posedge clk) begin
+    admit_history_q <= {admit_history_q[1:0], qm_sch_admit_valid};
+    tx_drr_start_q <= tx_drr_start;
+    tdata_q <= sch_mac_tdata;
+    tkeep_q <= sch_mac_tkeep;
+    tlast_q <= sch_mac_tlast;
+    read_q <= sch_buf_read;
+    row_q <= buf_sch_row;
+  end
+
   // SELECTION
   assert property (@(posedge clk) disable iff (in_reset) sch_qm_pop_valid |=> qm_sch_pop_valid);
   // The first beat comes well after the length returns, so held joins and the
@@ -55,13 +76,8 @@ module ask_sch_check
       tx_drr_start |-> sel_pending && !sel_valid_t1 && !sel_valid_t2 && !sch_qm_pop_valid);
   assert property (@(posedge clk) disable iff (in_reset) join_hold |-> sel_pending);
   assert property (@(posedge clk) disable iff (in_reset) join_hold |-> !join_valid_j3);
-  assert property (@(posedge clk) disable iff (in_reset) qm_sch_admit_valid |-> !$past(
-      qm_sch_admit_valid, 1
-  ) && !$past(
-      qm_sch_admit_valid, 2
-  ) && !$past(
-      qm_sch_admit_valid, 3
-  ));
+  assert property (@(posedge clk) disable iff (in_reset)
+      qm_sch_admit_valid |-> admit_history_q == '0);
   assert property (@(posedge clk) disable iff (in_reset) sel_valid_t2 |-> frame_count[sel_queue_t2] != '0);
 
   for (genvar l = 0; l < NUM_LEVELS; l++) begin : g_level
@@ -89,24 +105,16 @@ module ask_sch_check
   assert property (@(posedge clk) disable iff (in_reset) frame_on_wire |-> sch_mac_tvalid);
 
   assert property (@(posedge clk) disable iff (in_reset)
-      sch_mac_tvalid && !mac_sch_tready |=> sch_mac_tvalid && $stable(
-      sch_mac_tdata
-  ) && $stable(
-      sch_mac_tkeep
-  ) && $stable(
-      sch_mac_tlast
-  ));
+      sch_mac_tvalid && !mac_sch_tready |=> sch_mac_tvalid && (sch_mac_tdata == tdata_q) &&
+      (sch_mac_tkeep == tkeep_q) && (sch_mac_tlast == tlast_q));
   assert property (@(posedge clk) disable iff (in_reset)
       sch_mac_tvalid && !sch_mac_tlast |-> sch_mac_tkeep == '1);
-  assert property (@(posedge clk) disable iff (in_reset) sch_qm_release_valid |-> $past(
-      tx_drr_start
-  ));
+  assert property (@(posedge clk) disable iff (in_reset) sch_qm_release_valid |-> tx_drr_start_q);
 
   // READER HANDSHAKES
   assert property (@(posedge clk) disable iff (in_reset)
-      sch_buf_read_valid && !buf_sch_read_ready |=> sch_buf_read_valid && $stable(
-      sch_buf_read
-  ));
+      sch_buf_read_valid && !buf_sch_read_ready |=>
+      sch_buf_read_valid && (sch_buf_read == read_q));
   assert property (@(posedge clk) disable iff (in_reset) qm_sch_pop_valid |-> !read_hold);
 
   // FRAME AND ROW QUEUES
@@ -118,9 +126,7 @@ module ask_sch_check
   assert property (@(posedge clk) disable iff (in_reset)
       buf_sch_row_valid && sch_buf_row_ready |-> frame_count_tx != '0);
   assert property (@(posedge clk) disable iff (in_reset)
-      buf_sch_row_valid && !sch_buf_row_ready |=> buf_sch_row_valid && $stable(
-      buf_sch_row
-  ));
+      buf_sch_row_valid && !sch_buf_row_ready |=> buf_sch_row_valid && (buf_sch_row == row_q));
 
   // TABLE RESPONSES
   assert property (@(posedge clk) disable iff (in_reset) cfg_ack |-> cfg_req_valid);
