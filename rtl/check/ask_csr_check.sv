@@ -42,17 +42,39 @@ module ask_csr_check
 
   localparam logic [FRAME_CYCLE_W-1:0] LAST_FRAME_CYCLE = FRAME_CYCLE_W'(FRAME_CYCLES - 1);
 
+  // PAST VALUES
+  // The previous cycle's values are kept in local registers in place of $past and $stable, which
+  // cost the simulator far more. They only sample, so they have no reset.
+  logic       [            1:0] bresp_q;
+  logic       [           31:0] rdata_q;
+  logic       [            1:0] rresp_q;
+  logic                         in_reset_q;
+  cfg_req_t                     cfg_req_q;
+  cfg_table_e                   replay_table_q;
+  logic       [CFG_INDEX_W-1:0] replay_index_q;
+  logic       [ CFG_DATA_W-1:0] replay_data_q;
+  logic       [            8:0] commit_rows_q;
+  logic                         front_end_q;
+
+  always_ff @(posedge clk) begin
+    bresp_q <= s_axil_bresp;
+    rdata_q <= s_axil_rdata;
+    rresp_q <= s_axil_rresp;
+    in_reset_q <= !rst_n;
+    cfg_req_q <= csr_all_cfg_req;
+    replay_table_q <= commit_replay.table_id;
+    replay_index_q <= commit_replay.index;
+    replay_data_q <= commit_replay.data;
+    commit_rows_q <= commit_rows;
+    front_end_q <= replay_front_end;
+  end
+
   // RESPONSE CHANNELS HOLD UNTIL TAKEN
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
-  ));
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && (s_axil_bresp == bresp_q));
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      s_axil_rdata
-  ) && $stable(
-      s_axil_rresp
-  ));
+      s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && (s_axil_rdata == rdata_q) && (s_axil_rresp == rresp_q));
 
   // ONE WRITE AND ONE READ OUTSTANDING
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready);
@@ -62,7 +84,7 @@ module ask_csr_check
   // NO TRANSFER IN RESET
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge clk) !rst_n && in_reset_q |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // CONFIGURATION REQUEST HOLDS UNTIL ACKNOWLEDGED
   logic any_ack;
@@ -74,9 +96,8 @@ module ask_csr_check
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_all_cfg_req.valid && !any_ack |=> csr_all_cfg_req.valid && $stable(
-      csr_all_cfg_req
-  ));
+      csr_all_cfg_req.valid && !any_ack |=>
+      csr_all_cfg_req.valid && (csr_all_cfg_req == cfg_req_q));
 
   for (genvar o = 0; o < NUM_OWNERS; o++) begin : g_owner
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,18 +126,12 @@ module ask_csr_check
       replay_slot_end |-> !csr_all_cfg_req.valid && !command_pending && !table_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_replay.valid |=> (csr_all_cfg_req.valid || command_pending) && csr_all_cfg_req.write &&
-      (csr_all_cfg_req.table_id == $past(
-      commit_replay.table_id
-  )) && (csr_all_cfg_req.index == $past(
-      commit_replay.index
-  )) && (csr_all_cfg_req.data == $past(
-      commit_replay.data
-  )));
+      (csr_all_cfg_req.table_id == replay_table_q) &&
+      (csr_all_cfg_req.index == replay_index_q) && (csr_all_cfg_req.data == replay_data_q));
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_replay.valid |-> commit_pending && commit_replay.write);
-  assert property (@(posedge clk) disable iff (!rst_n) commit_replay.valid |=> commit_rows == $past(
-      commit_rows
-  ) - 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_replay.valid |=> commit_rows == commit_rows_q - 1'b1);
   assert property (@(posedge clk) disable iff (!rst_n) commit_rows <= 9'd256);
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_copy |-> timer_csr_frame_cycle == LAST_FRAME_CYCLE);
@@ -161,9 +176,7 @@ module ask_csr_check
   assert property (@(posedge clk) disable iff (!rst_n)
       timer_csr_frame_start |-> csr_all_pass_start == !rows_at_apply_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_all_pass_start && !timer_csr_frame_start |-> $past(
-      replay_front_end
-  ) && rows_at_apply_q);
+      csr_all_pass_start && !timer_csr_frame_start |-> front_end_q && rows_at_apply_q);
 
   // COVER POINTS
   logic command_pending_q;
