@@ -91,6 +91,37 @@ module ask_tl_check
 
   localparam int unsigned STREAM_DEPTH = 4;
   localparam logic [PORT_W-1:0] PORT_ID = PORT_W'(PORT);
+  localparam int unsigned GRANT_BITS = ALLOC_W + WORD_POS_W + GRANT_WORDS_W + 4;
+
+  // PAST VALUES
+  // The previous cycle's values are kept in local registers in place of $past and $stable, which
+  // cost the simulator far more. They only sample, so they have no reset.
+  logic     [  GRANT_BITS-1:0] grant;
+  logic     [  GRANT_BITS-1:0] grant_q;
+  logic     [TL_DROPPED_W-1:0] drift_dropped_q;
+  logic     [             1:0] drift_lost_q;
+  logic     [TL_DROPPED_W-1:0] ranging_dropped_q;
+  logic                        ranging_drop_q;
+  logic                        cfg_req_valid_q;
+
+  assign grant = {
+    tl_framer_grant_alloc,
+    tl_framer_grant_start,
+    tl_framer_grant_size,
+    tl_framer_grant_report_req,
+    tl_framer_grant_quiet,
+    tl_framer_grant_last,
+    tl_framer_grant_fallback
+  };
+
+  always_ff @(posedge clk) begin
+    grant_q <= grant;
+    drift_dropped_q <= drift_dropped;
+    drift_lost_q <= drift_lost;
+    ranging_dropped_q <= ranging_dropped;
+    ranging_drop_q <= ranging_drop;
+    cfg_req_valid_q <= cfg_req_valid;
+  end
 
   // GRANT HANDSHAKE
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,18 +129,7 @@ module ask_tl_check
   else $error("grant valid dropped before ready");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      tl_framer_grant_valid && !tl_framer_grant_ready |=>
-      $stable(
-      {
-        tl_framer_grant_alloc,
-        tl_framer_grant_start,
-        tl_framer_grant_size,
-        tl_framer_grant_report_req,
-        tl_framer_grant_quiet,
-        tl_framer_grant_last,
-        tl_framer_grant_fallback
-      }
-  ))
+      tl_framer_grant_valid && !tl_framer_grant_ready |=> grant == grant_q)
   else $error("grant record changed while stalled");
 
   assert property (@(posedge clk) !rst_n |-> !tl_framer_grant_valid)
@@ -177,11 +197,8 @@ module ask_tl_check
       drift_lost != '0 |=> drift_count == QUEUE_FULL)
   else $error("drift event dropped with room in the queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> drift_dropped == $past(
-      drift_dropped
-  ) + TL_DROPPED_W'($past(
-      drift_lost
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> drift_dropped == drift_dropped_q + TL_DROPPED_W'(drift_lost_q))
   else $error("dropped drift events not counted");
 
   assert property (@(posedge clk) disable iff (!rst_n) ranging_push == (ranging_take || ranging_drop))
@@ -190,11 +207,8 @@ module ask_tl_check
   assert property (@(posedge clk) disable iff (!rst_n) ranging_drop |=> ranging_count == QUEUE_FULL)
   else $error("ranging report dropped with room in the queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ranging_dropped == $past(
-      ranging_dropped
-  ) + TL_DROPPED_W'($past(
-      ranging_drop
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> ranging_dropped == ranging_dropped_q + TL_DROPPED_W'(ranging_drop_q))
   else $error("dropped ranging reports not counted");
 
   assert property (@(posedge clk) disable iff (!rst_n) drift_pop |-> drift_head_valid)
@@ -271,17 +285,17 @@ module ask_tl_check
   // BURST WALKERS
   // Every walker holds its burst, the next burst and the one after, and they
   // must be the neighbouring bursts of its table, with their start words.
-  // The head of the handed-over map is checked where it is loaded.
+  // The head of the handed-over map is checked where it is loaded. The terminals strictly between
+  // the bounds are masked in place of a loop over the table.
   function automatic logic none_between(input logic [TERMS_PER_PORT-1:0] valid,
                                         input logic low_valid, input logic [TERM_W-1:0] low,
                                         input logic high_valid, input logic [TERM_W-1:0] high);
-    for (int t = 0; t < TERMS_PER_PORT; t++) begin
-      if (valid[t] && (!low_valid || (TERM_W'(t) > low)) && (!high_valid || (TERM_W'(t) < high)))
-      begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
+    logic [TERMS_PER_PORT-1:0] above;
+    logic [TERMS_PER_PORT-1:0] below;
+
+    above = low_valid ? {{(TERMS_PER_PORT - 1) {1'b1}}, 1'b0} << low : '1;
+    below = high_valid ? ~({TERMS_PER_PORT{1'b1}} << high) : '1;
+    return (valid & above & below) == '0;
   endfunction
 
   for (genvar c = 0; c < CURSORS; c++) begin : g_cursor
@@ -351,9 +365,7 @@ module ask_tl_check
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |=> !cfg_ack)
   else $error("terminal table ack longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |-> $past(
-      cfg_req_valid
-  ) && !cfg_error)
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |-> cfg_req_valid_q && !cfg_error)
   else $error("terminal table ack without a request");
 
   // COVER POINTS
