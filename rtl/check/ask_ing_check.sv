@@ -61,6 +61,33 @@ module ask_ing_check
       ing_csr_cfg_rsp
   };
 
+  // PAST VALUES
+  // The previous cycles' values are kept in local registers in place of $past and $stable, which
+  // cost the simulator far more. They only sample, so they have no reset.
+  cell_req_t                      cell_req_q;
+  row_write_t                     row_q;
+  logic         [            2:0] end_history_q;
+  logic                           word_valid_q;
+  framer_kind_e                   word_kind_q;
+  logic                           word_sof_q;
+  logic         [    ALLOC_W-1:0] word_alloc_q;
+  logic         [FRAME_TAG_W-1:0] word_frame_tag_q;
+  logic         [           31:0] word_data_q;
+  logic         [ OVERHEAD_W-1:0] encap_words_q;
+
+  always_ff @(posedge clk) begin
+    cell_req_q <= ing_buf_cell_req;
+    row_q <= ing_buf_row;
+    end_history_q <= {end_history_q[1:0], end_s0};
+    word_valid_q <= word_valid_s0;
+    word_kind_q <= framer_ing_word.kind;
+    word_sof_q <= framer_ing_word.sof;
+    word_alloc_q <= framer_ing_word.alloc;
+    word_frame_tag_q <= framer_ing_word.frame_tag;
+    word_data_q <= framer_ing_word.data;
+    encap_words_q <= csr_ing_regs.encap_words;
+  end
+
   // CELL REQUEST HANDSHAKE
   logic [3:0] cell_wait_q;
 
@@ -77,9 +104,7 @@ module ask_ing_check
   cell_req_held :
   assert property (@(posedge clk) disable iff (in_reset)
       ing_buf_cell_req_valid && !buf_ing_cell_rsp_valid |=>
-      ing_buf_cell_req_valid && $stable(
-      ing_buf_cell_req
-  ));
+      ing_buf_cell_req_valid && (ing_buf_cell_req == cell_req_q));
 
   cell_rsp_with_req :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -102,16 +127,15 @@ module ask_ing_check
   // ROW HANDSHAKE AND STAGING
   row_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      ing_buf_row_valid && !buf_ing_row_ready |=> ing_buf_row_valid && $stable(
-      ing_buf_row
-  ));
+      ing_buf_row_valid && !buf_ing_row_ready |=>
+      ing_buf_row_valid && (ing_buf_row == row_q));
 
   staging_no_overflow :
   assert property (@(posedge clk) disable iff (in_reset) push_s0 |-> !stage_ing_full);
 
   // DESCRIPTOR
   desc_after_end :
-  assert property (@(posedge clk) disable iff (in_reset) ing_cls_desc_valid |-> $past(end_s0, 3));
+  assert property (@(posedge clk) disable iff (in_reset) ing_cls_desc_valid |-> end_history_q[2]);
 
   desc_pulse :
   assert property (@(posedge clk) disable iff (in_reset) ing_cls_desc_valid |=> !ing_cls_desc_valid);
@@ -149,24 +173,16 @@ module ask_ing_check
   used_per_word :
   assert property (@(posedge clk) disable iff (in_reset)
       word_valid_s0 && (framer_ing_word.kind == FK_FRAME) |=>
-      ing_dem_used_valid && (ing_dem_used.alloc == $past(
-      framer_ing_word.alloc
-  )) && (ing_dem_used.frame_tag == $past(
-      framer_ing_word.frame_tag
-  )));
+      ing_dem_used_valid && (ing_dem_used.alloc == word_alloc_q) &&
+      (ing_dem_used.frame_tag == word_frame_tag_q));
 
   used_from_word :
-  assert property (@(posedge clk) disable iff (in_reset) ing_dem_used_valid |-> $past(
-      word_valid_s0 && (framer_ing_word.kind == FK_FRAME)
-  ));
+  assert property (@(posedge clk) disable iff (in_reset) ing_dem_used_valid |->
+      word_valid_q && (word_kind_q == FK_FRAME));
 
   used_encap_on_start :
   assert property (@(posedge clk) disable iff (in_reset) ing_dem_used_valid |-> (ing_dem_used.words
-      == ($past(
-      framer_ing_word.sof
-  ) ? GRANT_WORDS_W'($past(
-      csr_ing_regs.encap_words
-  )) + 1'b1 : GRANT_WORDS_W'(1))));
+      == (word_sof_q ? GRANT_WORDS_W'(encap_words_q) + 1'b1 : GRANT_WORDS_W'(1))));
 
   report_ignored_not_ours :
   assert property (@(posedge clk) disable iff (in_reset) !ing_csr_event.report_ignored);
@@ -174,26 +190,20 @@ module ask_ing_check
   report_next_cycle :
   assert property (@(posedge clk) disable iff (in_reset)
       word_valid_s0 && (framer_ing_word.kind == FK_REPORT) |=>
-      ing_dem_report_valid && (ing_dem_report.words == $past(
-      framer_ing_word.data
-  )));
+      ing_dem_report_valid && (ing_dem_report.words == word_data_q));
 
   report_from_word :
-  assert property (@(posedge clk) disable iff (in_reset) ing_dem_report_valid |-> $past(
-      word_valid_s0 && (framer_ing_word.kind == FK_REPORT)
-  ));
+  assert property (@(posedge clk) disable iff (in_reset) ing_dem_report_valid |->
+      word_valid_q && (word_kind_q == FK_REPORT));
 
   delim_next_cycle :
   assert property (@(posedge clk) disable iff (in_reset)
       word_valid_s0 && (framer_ing_word.kind == FK_DELIM) |=>
-      ing_tl_delim_valid && (ing_tl_delim.word == $past(
-      framer_ing_word.data[15:0]
-  )));
+      ing_tl_delim_valid && (ing_tl_delim.word == word_data_q[15:0]));
 
   delim_from_word :
-  assert property (@(posedge clk) disable iff (in_reset) ing_tl_delim_valid |-> $past(
-      word_valid_s0 && (framer_ing_word.kind == FK_DELIM)
-  ));
+  assert property (@(posedge clk) disable iff (in_reset) ing_tl_delim_valid |->
+      word_valid_q && (word_kind_q == FK_DELIM));
 
   // CONFIGURATION BUS
   cfg_ack_own :
