@@ -32,6 +32,15 @@ module ask_stat_grant_check
   logic in_reset;
   assign in_reset = !rst_n;
 
+  // PAST VALUES
+  // The issued rows of the last three cycles are kept in local registers in place of $past, which
+  // costs the simulator far more. They only sample, so they have no reset.
+  logic [2:0][ROW_W-1:0] op_row_history_q;
+
+  always_ff @(posedge clk) begin
+    op_row_history_q <= {op_row_history_q[1:0], op_s0_row};
+  end
+
   // NO LOST CHARGE
   assert property (@(posedge clk) disable iff (in_reset)
       charge_counted |-> charge_issue != charge_held);
@@ -42,9 +51,7 @@ module ask_stat_grant_check
 
   // Every issued op writes its row three cycles later.
   assert property (@(posedge clk) disable iff (in_reset)
-      charge_issue || command_issue |-> ##3 ram_wen && (ram_waddr == $past(
-      op_s0_row, 3
-  )));
+      charge_issue || command_issue |-> ##3 ram_wen && (ram_waddr == op_row_history_q[2]));
 
   // COMMAND
   assert property (@(posedge clk) disable iff (in_reset)
