@@ -87,20 +87,36 @@ module ask_dba_check
     input logic       [                     16:0] tally_reserve_gnb
 );
 
+  // PAST VALUES
+  // The previous cycles' values are kept in local registers in place of $past and $stable, which
+  // cost the simulator far more. They only sample, so they have no reset.
+  logic       [           3:0] sweep_valid_history_q;
+  sweep_req_t                  sweep_q;
+  logic                        pass_idle_q;
+  logic       [FRAME_NO_W-1:0] map_frame_q;
+  logic                        divide_busy_q;
+  logic                        divide_start_q;
+  logic       [          16:0] fill_room_q;
+
+  always_ff @(posedge clk) begin
+    sweep_valid_history_q <= {sweep_valid_history_q[2:0], dba_map_sweep_valid};
+    sweep_q <= dba_map_sweep;
+    pass_idle_q <= pass_idle;
+    map_frame_q <= dba_map_frame;
+    divide_busy_q <= share_divide_busy;
+    divide_start_q <= share_divide_start;
+    fill_room_q <= fill_room;
+  end
+
   // SWEEP AND ANSWERS
   // The mapper answers every sweep exactly four cycles later.
   assert property (@(posedge clk) disable iff (!rst_n)
       dba_map_sweep_valid |-> ##4 map_dba_request_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) map_dba_request_valid |-> $past(
-      dba_map_sweep_valid, 4
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n) dba_map_sweep_valid && $past(
-      dba_map_sweep_valid
-  ) && (dba_map_sweep.port == $past(
-      dba_map_sweep.port
-  )) |-> dba_map_sweep.alloc == $past(
-      dba_map_sweep.alloc
-  ) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_dba_request_valid |-> sweep_valid_history_q[3]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dba_map_sweep_valid && sweep_valid_history_q[0] && (dba_map_sweep.port == sweep_q.port) |->
+      dba_map_sweep.alloc == sweep_q.alloc + 1'b1);
   assert property (@(posedge clk) disable iff (!rst_n)
       dba_map_sweep_valid |-> int'(dba_map_sweep.alloc) < ALLOCS_PER_PORT);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,11 +133,8 @@ module ask_dba_check
   // PASS
   // A pass ends well inside its frame, and its map frame holds throughout.
   assert property (@(posedge clk) disable iff (!rst_n) csr_dba_pass_start |-> pass_idle);
-  assert property (@(posedge clk) disable iff (!rst_n) !pass_idle && !$past(
-      pass_idle
-  ) |-> $stable(
-      dba_map_frame
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pass_idle && !pass_idle_q |-> dba_map_frame == map_frame_q);
 
   // The pass of every port and both maps ends by cycle 30,000 of its frame.
   localparam int unsigned PASS_TARGET = 30000;
@@ -184,11 +197,8 @@ module ask_dba_check
   // The divider is started only when idle, and a divide state always has it
   // running or answering.
   assert property (@(posedge clk) disable iff (!rst_n) share_divide_start |-> !share_divide_busy);
-  assert property (@(posedge clk) disable iff (!rst_n) share_divide_done |-> $past(
-      share_divide_busy
-  ) || $past(
-      share_divide_start
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_divide_done |-> divide_busy_q || divide_start_q);
   assert property (@(posedge clk) disable iff (!rst_n)
       share_dividing |-> share_divide_busy || share_divide_done);
   assert property (@(posedge clk) disable iff (!rst_n) share_sweeping |-> !share_divide_busy);
@@ -208,9 +218,7 @@ module ask_dba_check
   // The fill room only falls between its load and the next, and only the
   // second fill sweep and the extension send full grants to placement.
   assert property (@(posedge clk) disable iff (!rst_n)
-      share_mode_fill && !share_fill_start |=> fill_room <= $past(
-      fill_room
-  ));
+      share_mode_fill && !share_fill_start |=> fill_room <= fill_room_q);
   assert property (@(posedge clk) disable iff (!rst_n)
       share_grant_valid && !share_extend |-> share_fill_final);
   assert property (@(posedge clk) disable iff (!rst_n)
