@@ -37,6 +37,17 @@ module ask_cls_check
   logic req_vlan;
   assign req_vlan = csr_cls_cfg_req.valid && (csr_cls_cfg_req.table_id == TBL_VLAN);
 
+  // PAST VALUES
+  // The previous cycles' values are kept in local registers in place of $past and $stable, which
+  // cost the simulator far more. They only sample, so they have no reset.
+  logic     [1:0] lookup_history_q;
+  cfg_req_t       cfg_req_q;
+
+  always_ff @(posedge clk) begin
+    lookup_history_q <= {lookup_history_q[0], lookup_valid_s0};
+    cfg_req_q <= csr_cls_cfg_req;
+  end
+
   // ONE DESCRIPTOR WAITS PER PORT
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -45,9 +56,7 @@ module ask_cls_check
 
   // FIXED DECISION TIMING
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_s0 |-> ##2 cls_qm_desc_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) cls_qm_desc_valid |-> $past(
-      lookup_valid_s0, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cls_qm_desc_valid |-> lookup_history_q[1]);
   assert property (@(posedge clk) disable iff (!rst_n)
       cls_qm_desc_valid |-> timer_cls_now[1:0] == 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,9 +73,8 @@ module ask_cls_check
   assert property (@(posedge clk) disable iff (!rst_n)
       cls_csr_cfg_rsp.ack |=> !cls_csr_cfg_rsp.ack);
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_vlan && !cls_csr_cfg_rsp.ack |=> csr_cls_cfg_req.valid && $stable(
-      csr_cls_cfg_req
-  ));
+      req_vlan && !cls_csr_cfg_rsp.ack |=>
+      csr_cls_cfg_req.valid && (csr_cls_cfg_req == cfg_req_q));
   assert property (@(posedge clk) disable iff (!rst_n)
       req_vlan && !cfg_open && init_done |-> ##[1:ACK_BOUND] cls_csr_cfg_rsp.ack);
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !cls_csr_cfg_rsp.ack);
