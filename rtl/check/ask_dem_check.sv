@@ -51,12 +51,24 @@ module ask_dem_check
   logic in_reset;
   assign in_reset = !rst_n;
 
+  // PAST VALUES
+  // The previous cycles' values are kept in local registers in place of $past, which costs the
+  // simulator far more. They only sample, so they have no reset.
+  logic [                1:0] read_valid_history_q;
+  logic [ALLOCS_PER_PORT-1:0] fresh_bits_q;
+  logic                       report_accept_q;
+
+  always_ff @(posedge clk) begin
+    read_valid_history_q <= {read_valid_history_q[0], map_dem_read_valid};
+    fresh_bits_q <= fresh_bits;
+    report_accept_q <= report_accept_s0;
+  end
+
   // READ ANSWERED TWO CYCLES LATER
   assert property (@(posedge clk) disable iff (in_reset)
       map_dem_read_valid |-> ##2 dem_map_demand_valid);
-  assert property (@(posedge clk) disable iff (in_reset) dem_map_demand_valid |-> $past(
-      map_dem_read_valid, 2
-  ));
+  assert property (@(posedge clk) disable iff (in_reset)
+      dem_map_demand_valid |-> read_valid_history_q[1]);
 
   // Reads in the first cycles of a frame could miss a report still being written.
   assert property (@(posedge clk) disable iff (in_reset) map_dem_read_valid |-> read_open);
@@ -66,47 +78,50 @@ module ask_dem_check
       cfg_read_issue_s0 |-> !map_dem_read_valid && read_open);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    // Charges of the last three cycles, the most recent first
+    logic [2:0]              charge_valid_history_q;
+    logic [2:0][ALLOC_W-1:0] charge_alloc_history_q;
+    logic [FRAME_TAG_W-1:0]  charge_frame_tag_q;
+    logic                    report_valid_q;
+
+    always_ff @(posedge clk) begin
+      charge_valid_history_q <= {charge_valid_history_q[1:0], tl_dem_charge_valid[p]};
+      charge_alloc_history_q <= {charge_alloc_history_q[1:0], tl_dem_charge[p].alloc};
+      charge_frame_tag_q <= tl_dem_charge[p].frame_tag;
+      report_valid_q <= ing_dem_report_valid[p];
+    end
+
     // The history update takes three cycles, so one ID is charged at most once in four.
     for (genvar k = 1; k <= 3; k++) begin : g_gap
-      assert property (@(posedge clk) disable iff (in_reset) tl_dem_charge_valid[p] && $past(
-          tl_dem_charge_valid[p], k
-      ) |-> tl_dem_charge[p].alloc != $past(
-          tl_dem_charge[p].alloc, k
-      ));
+      assert property (@(posedge clk) disable iff (in_reset)
+          tl_dem_charge_valid[p] && charge_valid_history_q[k-1] |->
+          tl_dem_charge[p].alloc != charge_alloc_history_q[k-1]);
     end
 
     // One map per burst, and a grant with the report word holds at least that word
-    assert property (@(posedge clk) disable iff (in_reset) tl_dem_charge_valid[p] && $past(
-        tl_dem_charge_valid[p]
-    ) |-> tl_dem_charge[p].frame_tag == $past(
-        tl_dem_charge[p].frame_tag
-    ));
+    assert property (@(posedge clk) disable iff (in_reset)
+        tl_dem_charge_valid[p] && charge_valid_history_q[0] |->
+        tl_dem_charge[p].frame_tag == charge_frame_tag_q);
     assert property (@(posedge clk) disable iff (in_reset)
         tl_dem_charge_valid[p] && tl_dem_charge[p].report_req |-> tl_dem_charge[p].words != '0);
 
-    assert property (@(posedge clk) disable iff (in_reset) dem_csr_report_ignored[p] |-> $past(
-        ing_dem_report_valid[p]
-    ));
+    assert property (@(posedge clk) disable iff (in_reset)
+        dem_csr_report_ignored[p] |-> report_valid_q);
   end
 
   // REPORT AGE
   // An aged report asks for nothing, and only a report makes one fresh.
   assert property (@(posedge clk) disable iff (in_reset)
       read_valid_s1 && read_live_s1 && !monitor_s1 && !fresh_s1 |=> dem_map_demand == '0);
-  assert property (@(posedge clk) disable iff (in_reset) |(fresh_bits & ~$past(
-      fresh_bits
-  )) |-> $past(
-      report_accept_s0
-  ));
+  assert property (@(posedge clk) disable iff (in_reset)
+      |(fresh_bits & ~fresh_bits_q) |-> report_accept_q);
 
   // ESTIMATE WRITE-BACK
   // Only a pass read of a monitoring ID writes its estimate, in the cycle after the read.
   assert property (@(posedge clk) disable iff (in_reset)
       estimate_write && !estimate_walk |-> estimate_read_s1 && estimate_update_s1);
   assert property (@(posedge clk) disable iff (in_reset)
-      estimate_update_s1 && estimate_read_s1 |-> $past(
-      map_dem_read_valid
-  ));
+      estimate_update_s1 && estimate_read_s1 |-> read_valid_history_q[0]);
 
   // TABLE HANDSHAKE
   assert property (@(posedge clk) disable iff (in_reset)
