@@ -2,9 +2,10 @@ Code coverage
 =============
 
 The simulator that runs ``make test`` counts no coverage, so ``make coverage``
-builds every C++ testbench a second time with Verilator, with line and user
-coverage on and assertions enabled. Each test then runs with its usual
-arguments and writes its own data file. The data files are merged with
+builds the C++ testbenches a second time with Verilator, with line and user
+coverage on and assertions enabled. Each test it runs keeps its usual
+arguments and writes its own data file. It runs only the tests listed as kept
+below, which reach every point that the whole set of tests reaches. The data files are merged with
 ``verilator_coverage`` and a short script computes line and branch figures per
 file, per unit and in total over ``rtl/``. The checkers in ``rtl/check`` and
 the RAM macro models in ``rtl/ram/macros`` are left out.
@@ -57,6 +58,35 @@ applied. Its verdict is printed. A run that ends without writing its data
 file (an assertion stops Verilator at once, for example) makes the target
 fail.
 
+Choice of runs
+--------------
+
+Most tests reach no line, branch or cover point that other tests do not
+reach too, and the coverage runs of every test take 96 processor-minutes,
+against 13 for the runs of ``make test`` since the checkers were made cheap in
+its simulator. ``make coverage-select`` therefore runs every test with coverage
+and hands the data files to ``dv/coverage/choose_runs.py``, which reads each
+run's hit points the way the report counts them (lines and branches inside the
+exclusions left out, cover points by source line) and picks runs greedily by
+new points per processor second until every point that any run hit is hit.
+It then drops each picked run, longest first, that the others make redundant,
+and writes the rest to ``dv/coverage/skipped.txt``. The file is generated and
+says so. It fails without writing when a run did not pass or left no data.
+
+``make coverage`` leaves out the tests of that file, so its figures are those
+of the whole set on the tree the file was chosen on. A test that is not in
+the file, a new one for example, is always run. A later change can move a
+point to a skipped test. The target then reports the point as missed, or the
+figures fall, and ``make coverage-select`` is run again. ``make test`` runs
+every test.
+
+The current file was chosen on the tree before the checkers were made cheap
+in the simulator and the timeline's rows were read ahead. Its full run (180
+tests, all passed) reached 6,186 points, 99.7% of lines and 99.4% of
+branches. 26 runs keep all of them, in 148 of the 5,825 processor seconds:
+``top-grant-drift-corners``, ``top-layout-regs``, ``top-layout-random`` and
+23 unit tests.
+
 Running
 -------
 
@@ -78,17 +108,15 @@ started always fails the target.
 Results
 -------
 
-These figures come from the ``make coverage`` step of one ``.ci/run`` in a
-clean clone of the tree with the packed RAMs of the demand tracker and the
-buffer and the mapper's new pipeline, with the six runs of
-``unit-ram-lanes-*`` run again and the report made again after their
-testbench was made to write its counts (``make coverage-report``). Each unit
-was measured from its own unit tests (named below) together with every
-top-level test that was run. The three service-interval tests
+These figures come from ``make coverage-select``, which ran every one of the
+180 tests with coverage on the tree before the checkers were made cheap in
+the simulator and the timeline's rows were read ahead, all of them passing,
+in 96 processor-minutes. Each unit was measured from its own unit tests
+(named below) together with every top-level test. This is the first run with
+coverage of the three service-interval tests
 (``top-grant-intervals-assured-short``, ``top-layout-intervals-assured`` and
-``top-layout-intervals-low-rate``) are left out, because together they run
-6.5 million cycles, so their lines are not counted. The coverage runs took
-114 core-minutes, side by side with the tests, the proofs and the mutants.
+``top-layout-intervals-low-rate``), and they reach no point that the other
+tests miss.
 
 ======== ============================== ================= =================
 unit     unit tests                     lines             branches
@@ -249,13 +277,10 @@ counted them again:
 What was not run
 ----------------
 
-- Six long top-level tests are skipped to keep the target short:
-  ``top-grant-intervals``, ``top-grant-maps``, ``top-grant-all-ids``,
-  ``top-grant-strobes``, ``top-random-2`` and ``top-random-rinit-4``. In an earlier run
-  with them, none of them hit a line or branch that the other tests missed.
-  ``top-grant-intervals-assured`` was skipped too, and it was never run with
-  coverage. The three service-interval tests that replaced it are skipped in
-  the same way.
+- ``make coverage`` runs 26 of the 180 tests (see Choice of runs). The other
+  154 were run with coverage once, by ``make coverage-select``, on the tree
+  named above. No test has been run with coverage on a later tree except
+  the 26.
 - ``top-grant-drift-corners``, ``top-grant-event-wrap`` and
   ``top-layout-event-wrap`` were written for the missed points. They send
   on-time, window-edge, out-of-window and missing delimiters on every port,
