@@ -4,21 +4,29 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_RESULTS := $(FORMAL_BUILD)/results
 FORMAL_PROOFS := formal-grant-map formal-grant-map-cut formal-grant-map-cut-cover formal-grant-map-sweep \
 	formal-grant-map-sweep-cover formal-grant-map-fill formal-grant-map-fill-cover formal-grant-map-place \
-	formal-grant-map-place-cover formal-cells
+	formal-grant-map-place-cover formal-grant-map-divide formal-grant-map-divide-cover formal-grant-map-share \
+	formal-grant-map-share-cover formal-cells
 FORMAL_TWINS := formal-grant-map-twin formal-grant-map-twin-verilator formal-grant-map-place-twin \
-	formal-grant-map-place-twin-verilator formal-cells-twin
+	formal-grant-map-place-twin-verilator formal-grant-map-share-twin formal-grant-map-share-twin-verilator \
+	formal-cells-twin
 TWIN_VERILATE := verilator
 
 FORMAL_MAP_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_cut.sv \
 	rtl/dba/ask_dba_place.sv rtl/dba/ask_dba_tally.sv rtl/dba/ask_dba_grant.sv \
 	rtl/dba/ask_dba_divide.sv rtl/dba/ask_dba_share.sv rtl/dba/ask_dba_fill.sv rtl/dba/ask_dba.sv
 FORMAL_MAP_LEMMAS := formal/grant_map/ask_grant_cut_spec.sv formal/grant_map/ask_grant_cut_total.sv formal/grant_map/ask_grant_cut_books.sv \
-	formal/grant_map/ask_grant_sweep_books.sv formal/grant_map/ask_grant_fill_books.sv
+	formal/grant_map/ask_grant_sweep_books.sv formal/grant_map/ask_grant_fill_books.sv \
+	formal/grant_map/ask_grant_divide_books.sv formal/grant_map/ask_grant_share_tally.sv
 FORMAL_MAP_TWIN_SRC := $(FORMAL_MAP_RTL) rtl/check/ask_dba_check.sv $(FORMAL_MAP_LEMMAS) formal/grant_map/ask_grant_map_proof.sv \
 	formal/twins/ask_grant_map_proof_check.sv formal/twins/tb_grant_map.cpp
 FORMAL_PLACE_TWIN_SRC := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_place.sv \
 	formal/grant_map/ask_grant_place_proof.sv formal/twins/ask_grant_place_proof_check.sv \
 	formal/twins/tb_grant_place.cpp
+FORMAL_SHARE_TWIN_SRC := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_divide.sv \
+	rtl/dba/ask_dba_fill.sv rtl/dba/ask_dba_share.sv formal/grant_map/ask_grant_divide_books.sv \
+	formal/grant_map/ask_grant_fill_books.sv formal/grant_map/ask_grant_share_tally.sv \
+	formal/grant_map/ask_grant_share_proof.sv formal/twins/ask_grant_share_proof_check.sv \
+	formal/twins/tb_grant_share.cpp
 FORMAL_CELLS_PKG := build/formal/cells_pkg/ask_pkg.sv
 FORMAL_CELLS_RTL := rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
 	rtl/buf/ask_buf_arb.sv rtl/buf/ask_buf_fifo.sv rtl/buf/ask_buf_free.sv rtl/buf/ask_buf_alloc.sv \
@@ -71,6 +79,19 @@ formal-grant-map-fill:
 formal-grant-map-fill-cover:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_fill.sby cover $(FORMAL_BUILD)/grant_fill_cover
 
+# The class steps of the share, with the divider proved on its own
+formal-grant-map-divide:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_divide.sby prove $(FORMAL_BUILD)/grant_divide
+
+formal-grant-map-divide-cover:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_divide.sby cover $(FORMAL_BUILD)/grant_divide_cover
+
+formal-grant-map-share:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_share.sby prove $(FORMAL_BUILD)/grant_share
+
+formal-grant-map-share-cover:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_share.sby cover $(FORMAL_BUILD)/grant_share_cover
+
 formal-grant-map-place:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby bmc $(FORMAL_BUILD)/grant_place
 
@@ -101,6 +122,12 @@ $(FORMAL_BUILD)/grant_place_twin/Vtb: $(FORMAL_PLACE_TWIN_SRC)
 $(FORMAL_BUILD)/grant_place_twin_verilator/Vtb: $(FORMAL_PLACE_TWIN_SRC)
 	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_place_proof $(FORMAL_PLACE_TWIN_SRC)
 
+$(FORMAL_BUILD)/grant_share_twin/Vtb: $(FORMAL_SHARE_TWIN_SRC)
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_share_proof $(FORMAL_SHARE_TWIN_SRC)
+
+$(FORMAL_BUILD)/grant_share_twin_verilator/Vtb: $(FORMAL_SHARE_TWIN_SRC)
+	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_share_proof $(FORMAL_SHARE_TWIN_SRC)
+
 FORMAL_CELLS_TWIN_SRC := formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
 	formal/cells/ask_cells_proof.sv $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv
 FORMAL_CELLS_TWIN_FILES := $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv \
@@ -125,6 +152,12 @@ formal-grant-map-place-twin: $(FORMAL_BUILD)/grant_place_twin/Vtb
 
 formal-grant-map-place-twin-verilator: $(FORMAL_BUILD)/grant_place_twin_verilator/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=2 +cycles=4000000
+
+formal-grant-map-share-twin: $(FORMAL_BUILD)/grant_share_twin/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=2000000
+
+formal-grant-map-share-twin-verilator: $(FORMAL_BUILD)/grant_share_twin_verilator/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=2 +cycles=2000000
 
 formal-cells-twin: $(FORMAL_BUILD)/cells_twin/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=1000000
