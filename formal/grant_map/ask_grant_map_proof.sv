@@ -622,6 +622,114 @@ module ask_grant_map_proof
   assign full_tally_wrong = place_scan && (u_dba.kind_q == MAP_FULL) &&
       (FILL_ACC_W'(tally_q) != full_handed_q);
 
+  // What the share proof assumes of the engine: the rows the share reads
+  // are the rows of the request sweep, the tally holds the reservations and
+  // sums of those rows and of the guaranteed grants, the divider's quotient
+  // is floor(words * 65,536 / weight), and the share starts only after the
+  // guaranteed step and runs alone.
+  logic [ALLOCS_PER_PORT-1:0][GRANT_WORDS_W-1:0] captured_non_assured_q;
+  logic [ALLOCS_PER_PORT-1:0][GRANT_WORDS_W-1:0] captured_best_effort_q;
+  logic [ALLOCS_PER_PORT-1:0][WEIGHT_W-1:0] captured_weight_q;
+  logic [ALLOCS_PER_PORT-1:0][GRANT_WORDS_W-1:0] captured_maximum_q;
+  logic [ALLOCS_PER_PORT-1:0][GRANT_WORDS_W-1:0] captured_granted_q;
+
+  always_ff @(posedge clk) begin
+    if (u_dba.answer_valid_s2) begin
+      captured_non_assured_q[u_dba.answer_alloc_s2] <= u_dba.answer_class_s2.non_assured;
+      captured_best_effort_q[u_dba.answer_alloc_s2] <= u_dba.answer_class_s2.best_effort;
+      captured_weight_q[u_dba.answer_alloc_s2] <= u_dba.answer_class_s2.weight;
+      captured_maximum_q[u_dba.answer_alloc_s2] <= u_dba.answer_class_s2.maximum;
+    end
+    if (u_dba.grant_valid_g3) begin
+      captured_granted_q[u_dba.grant_alloc_g3] <= u_dba.grant_size_g3;
+    end
+  end
+
+  logic [NUM_TERMS-1:0] share_granted_terms;
+  logic [NUM_TERMS-1:0] share_non_assured_terms;
+  logic [NUM_TERMS-1:0] share_best_effort_terms;
+  logic [SUM_W-1:0] share_reserve_na;
+  logic [SUM_W-1:0] share_reserve_be;
+  logic [SUM_W-1:0] share_sum_na;
+  logic [SUM_W-1:0] share_sum_be;
+  logic [SUM_W-1:0] share_weight_na;
+  logic [SUM_W-1:0] share_weight_be;
+
+  ask_grant_share_tally #(
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .NUM_TERMS      (NUM_TERMS)
+  ) u_share_tally (
+      .row_terminal     (captured_terminal_q),
+      .row_granted      (captured_granted_q),
+      .row_non_assured  (captured_non_assured_q),
+      .row_best_effort  (captured_best_effort_q),
+      .row_weight       (captured_weight_q),
+      .overhead         (overhead),
+      .granted_terms    (share_granted_terms),
+      .non_assured_terms(share_non_assured_terms),
+      .best_effort_terms(share_best_effort_terms),
+      .reserve_na       (share_reserve_na),
+      .reserve_be       (share_reserve_be),
+      .sum_na           (share_sum_na),
+      .sum_be           (share_sum_be),
+      .weight_na        (share_weight_na),
+      .weight_be        (share_weight_be)
+  );
+
+  logic share_tally_wrong;
+  logic share_row_read_wrong;
+  logic share_divide_wrong;
+  logic share_order_wrong;
+  logic [ALLOC_IDX_W-1:0] share_alloc_p1;
+  logic guaranteed_ended_q;
+  logic [GRANT_WORDS_W-1:0] share_divide_words;
+  logic [SUM_W-1:0] share_divide_weight;
+
+  assign share_tally_wrong = u_dba.u_share.in_class && (
+      (u_dba.tally_reserve_na != share_reserve_na) || (u_dba.tally_reserve_be != share_reserve_be) ||
+      (u_dba.tally_sum_na != share_sum_na) || (u_dba.tally_sum_be != share_sum_be) ||
+      (u_dba.tally_weight_na != share_weight_na) || (u_dba.tally_weight_be != share_weight_be) ||
+      (u_dba.u_share.dba_share_room != cut_plan_room));
+
+  assign share_alloc_p1 = u_dba.u_share.alloc_p1;
+  assign share_row_read_wrong = u_dba.u_share.valid_p1 && (
+      (u_dba.request_ram_rdata.terminal[TERM_IDX_W-1:0] != captured_terminal_q[share_alloc_p1]) ||
+      (u_dba.request_ram_rdata.guaranteed != captured_guaranteed_q[share_alloc_p1]) ||
+      (u_dba.class_ram_rdata.non_assured != captured_non_assured_q[share_alloc_p1]) ||
+      (u_dba.class_ram_rdata.best_effort != captured_best_effort_q[share_alloc_p1]) ||
+      (u_dba.class_ram_rdata.weight != captured_weight_q[share_alloc_p1]) ||
+      (u_dba.class_ram_rdata.maximum != captured_maximum_q[share_alloc_p1]) ||
+      (u_dba.u_share.guaranteed_ram_rdata != captured_granted_q[share_alloc_p1]));
+
+  ask_grant_divide_books #(
+      .WORDS_W (GRANT_WORDS_W),
+      .WEIGHT_W(SUM_W)
+  ) u_divide_books (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (u_dba.u_share.divide_start),
+      .words         (u_dba.u_share.divide_words),
+      .weight        (u_dba.u_share.divide_weight),
+      .done          (u_dba.u_share.divide_done),
+      .quotient      (u_dba.u_share.divide_quotient),
+      .started_words (share_divide_words),
+      .started_weight(share_divide_weight),
+      .quotient_wrong(share_divide_wrong)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guaranteed_ended_q <= 1'b0;
+    end else if (u_dba.enter_request) begin
+      guaranteed_ended_q <= 1'b0;
+    end else if (u_dba.guaranteed_done) begin
+      guaranteed_ended_q <= 1'b1;
+    end
+  end
+
+  assign share_order_wrong = (u_dba.enter_share && (!guaranteed_ended_q || u_dba.share_busy)) ||
+      (u_dba.share_busy && (u_dba.enter_request || u_dba.grant_valid_g3 || u_dba.guaranteed_done));
+
   // PROPERTIES
   logic over_room;
   logic grant_out_of_step;

@@ -30,6 +30,10 @@ module ask_grant_map_proof_check (
     input logic share_granted_wide,
     input logic share_over_room,
     input logic full_tally_wrong,
+    input logic share_tally_wrong,
+    input logic share_row_read_wrong,
+    input logic share_divide_wrong,
+    input logic share_order_wrong,
     input logic cut_sums_wrong,
     input logic cut_counts_wrong,
     input logic cut_terminals_wrong,
@@ -96,6 +100,12 @@ module ask_grant_map_proof_check (
   assert property (@(posedge clk) disable iff (!rst_n) !share_over_room);
   assert property (@(posedge clk) disable iff (!rst_n) !full_tally_wrong);
 
+  // ENGINE AS THE SHARE PROOF ASSUMES IT
+  assert property (@(posedge clk) disable iff (!rst_n) !share_tally_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !share_row_read_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !share_divide_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !share_order_wrong);
+
 endmodule
 
 bind ask_grant_map_proof ask_grant_map_proof_check u_ask_grant_map_proof_check (
@@ -129,6 +139,10 @@ bind ask_grant_map_proof ask_grant_map_proof_check u_ask_grant_map_proof_check (
     .share_granted_wide(share_granted_wide),
     .share_over_room(share_over_room),
     .full_tally_wrong(full_tally_wrong),
+    .share_tally_wrong(share_tally_wrong),
+    .share_row_read_wrong(share_row_read_wrong),
+    .share_divide_wrong(share_divide_wrong),
+    .share_order_wrong(share_order_wrong),
     .cut_sums_wrong(cut_sums_wrong),
     .cut_counts_wrong(cut_counts_wrong),
     .cut_terminals_wrong(cut_terminals_wrong),
