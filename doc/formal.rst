@@ -20,8 +20,9 @@ timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``). Results, logs and run times go
 to ``build/formal/results``. The proof scripts of the whole-engine map check
 and the placement also hold a ``prove`` task (PDR) for an unbounded attempt,
-which ``make formal`` does not run. The room lemmas and the cells are proved by
-k-induction (``formal-grant-map-cut``, ``-sweep``, ``-fill`` and
+which ``make formal`` does not run. The room lemmas, the round divider, the
+class steps of the share and the cells are proved by k-induction
+(``formal-grant-map-cut``, ``-sweep``, ``-fill``, ``-divide``, ``-share`` and
 ``formal-cells-prove``).
 
 Map invariants
@@ -44,7 +45,7 @@ copy of the package is needed and the RTL is read unchanged.
 Room of the maps
 ~~~~~~~~~~~~~~~~
 
-The room is split into three lemmas, each proved on one unit alone by
+The room is split into five lemmas, each proved on one unit alone by
 k-induction (smtbmc with bitwuzla):
 
 - the cut (``ask_dba_cut``) finds the cut of the rows it was given, and the
@@ -54,21 +55,31 @@ k-induction (smtbmc with bitwuzla):
   left, which makes the fallback map fit;
 - the fill (``ask_dba_fill``) never fills or extends past the words left,
   which makes the full map fit once the class steps have left their grants
-  within the room.
+  within the room;
+- the divider (``ask_dba_divide``) gives ``k = floor(R' * 65,536 / Wt)``;
+- the class steps (``ask_dba_share`` with its divider and fill) never give a
+  class more than its share, an ID more than its request or a round more than
+  its words, and leave the grants with their overheads within the room at the
+  fill start.
 
-============================== ================= =============================================== =====
-target                         unit              size                                            depth
-============================== ================= =============================================== =====
-``formal-grant-map-cut``       ``ask_dba_cut``   2 rows, 2 terminals, ``frames_left`` 1, words   6
-                                                 up to 15, overhead up to 7, frame and quiet
-                                                 window up to 63 words
-``formal-grant-map-sweep``     ``ask_dba_grant`` 2 rows, 2 terminals, ``frames_left`` 1 or 2,    7
-                                                 words up to 7, overhead up to 3, words left at
-                                                 the cut up to 31, any cut and serving order
-``formal-grant-map-fill``      ``ask_dba_fill``  one port, 4 IDs, 4 terminals, words up to 15,   8
-                                                 overhead up to 7, frame and quiet window up to
-                                                 63 words
-============================== ================= =============================================== =====
+============================== ================== =============================================== =====
+target                         unit               size                                            depth
+============================== ================== =============================================== =====
+``formal-grant-map-cut``       ``ask_dba_cut``    2 rows, 2 terminals, ``frames_left`` 1, words   6
+                                                  up to 15, overhead up to 7, frame and quiet
+                                                  window up to 63 words
+``formal-grant-map-sweep``     ``ask_dba_grant``  2 rows, 2 terminals, ``frames_left`` 1 or 2,    7
+                                                  words up to 7, overhead up to 3, words left at
+                                                  the cut up to 31, any cut and serving order
+``formal-grant-map-fill``      ``ask_dba_fill``   one port, 4 IDs, 4 terminals, words up to 15,   8
+                                                  overhead up to 7, frame and quiet window up to
+                                                  63 words
+``formal-grant-map-divide``    ``ask_dba_divide`` full widths, words below 64, weight sums below  1
+                                                  8, a start in any cycle
+``formal-grant-map-share``     ``ask_dba_share``  one port, 2 IDs, 2 terminals, requests up to 7, 6
+                                                  weights up to 3, overhead up to 3, frame and
+                                                  quiet window up to 63 words
+============================== ================== =============================================== =====
 
 The depth is that of both the base case and the induction step. Each target
 has a ``cover`` task (``formal-grant-map-cut-cover`` and so on) that reaches a
@@ -76,7 +87,12 @@ full operation: a cut in the assured parts with words left and an open
 terminal, and a cut that fits, at step 12; a sweep that ends with the whole
 room handed out, at step 8, and a grant that opens its terminal at the cut,
 at step 5; an extension of the last open grant after a fill, at step 7, and
-fill words given in the cycle after an item opened its terminal, at step 4.
+fill words given in the cycle after an item opened its terminal, at step 4; a
+quotient with a remainder, at step 34; a grant of the best-effort step's last
+sweep, at step 30, and an extension after both classes gave words, at step
+32. A weighted round needs the divider's 33 cycles, beyond the cover run's
+reach within the time limit, and is reached in the share's twin runs, which
+count its grants and fail without them.
 
 Each harness drives its unit from a stand-in that keeps the order of the
 engine, holds the rows and the port registers free but fixed, and keeps ghost
@@ -172,22 +188,110 @@ cut                      each row added once, in index order, between a clear  t
                          and the scan; port registers held                     request sweep writes and adds the same row
 sweep                    the rows read are the rows added; the cut holds and   cut proof (what the cut leaves); twin runs
                          counts every terminal with words ahead of it          (``cut_wrong``, ``row_read_wrong``)
-fill                     an item holding words before the fill sits on an      twin runs only (``share_held_closed``,
-                         open terminal; granted words below 65,536; registers  ``share_granted_wide``)
-                         change only after a clear
-full map (composition)   grants of the class steps with their overheads fit    twin runs only (``share_over_room``,
-                         the room at the fill start; the full map handed to    ``full_tally_wrong``)
-                         placement is exactly the granted and filled words
-                         with one overhead per open terminal and the
+fill                     an item holding words before the fill sits on an      share proof at 2 IDs and 2 terminals;
+                         open terminal; granted words below 65,536; registers  twin runs (``share_held_closed``,
+                         change only after a clear                             ``share_granted_wide``)
+full map (composition)   grants of the class steps with their overheads fit    share proof at 2 IDs and 2 terminals;
+                         the room at the fill start; the full map handed to    twin runs at 4 IDs and 4 terminals
+                         placement is exactly the granted and filled words     (``share_over_room``,
+                         with one overhead per open terminal and the           ``full_tally_wrong``)
                          extension
+share                    rows read are the rows of the request sweep; the      twin runs (``share_row_read_wrong``,
+                         tallies are those of the rows and guaranteed grants;  ``share_tally_wrong``,
+                         guaranteed grants at most ``G``, on the row's         ``share_order_wrong``); sweep proof
+                         terminal, once per ID, fitting the room or all zero;  (grant within ``G``, on its row,
+                         the share starts after the guaranteed step and runs   once, tally within what the cut left)
+                         alone                                                 and cut proof (what the cut leaves)
+share, divider           every quotient is ``floor(words * 65,536 / weight)``  divider proof at words below 64 and
+                         for words and weights in range                        weights below 8, asserted range;
+                                                                               twin runs (``share_divide_wrong``)
 ======================== ===================================================== =========================================
 
 The fallback map is therefore proved fit at the lemmas' sizes, given the
 request store, whose link is checked in the twin runs only. The full map
-rests on the class steps of ``ask_dba_share`` (the non-assured and
-best-effort shares, their weighted rounds with the divider and the release
-of reservations), which no proof covers: the facts of theirs in the last two
-rows are checked in the twin runs only (see Known issues).
+rests as well on the class steps of ``ask_dba_share``, whose lemma below
+proves the facts of the last row at two IDs and two terminals.
+
+Class steps of the share
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``ask_grant_share_proof`` runs ``ask_dba_share`` whole, with its
+divider and fill, at one port, two IDs and two terminals. Its stand-in keeps
+the engine's order for a pass: a clear, one guaranteed grant for every ID in
+index order with any gaps, the end of the guaranteed step, the share start,
+and the next clear only once the share is idle. The read data is the row of
+the ID read a cycle before. The class tallies are worked out from the rows and
+the guaranteed grants by ``ask_grant_share_tally``, as the interface note's
+non-assured and best-effort steps define them, not taken from the tally unit.
+
+=============================== ================================================
+input                           range offered
+=============================== ================================================
+``G``, ``N``, ``B``             up to 7 words each
+guaranteed grant                up to 7 words, cut to ``G``, and every grant
+                                zero unless the grants with one overhead for
+                                every terminal that gets words fit the room
+maximum                         up to 15 words
+weight                          0 to 3
+overhead                        up to 3 words
+frame, quiet window             up to 63 words each
+terminal, report flag, rotation free
+placement idle                  free in every cycle
+reset                           free after the first cycle
+=============================== ================================================
+
+Rows, rotation and port registers are free and taken at the clear, so they
+hold for the pass. It asserts:
+
+=============================== ================================================
+property                        violated when
+=============================== ================================================
+running tally                   the tally of a class sweep passes the words it
+                                was given (``R'`` of the round, ``R`` of the
+                                class, or what the last sweep has left)
+class share                     the words of the class in hand pass its share
+                                ``R``, or are above zero while ``R <= 0``
+both classes                    the class words pass ``L`` less the
+                                reservations of the classes that gave words
+requests                        an ID's class words pass its ``N`` or ``B``,
+                                its first fill words pass ``(G + N) - (g + n)``
+                                or its words pass ``G + N + B``
+weighted rounds                 the weight sum of a round is not that of the IDs
+                                whose request is not met, its words are not
+                                ``R'``, a grant is not
+                                ``min(N - n, floor(weight * k / 65,536))``, or
+                                these shares of the unmet IDs pass ``R'``
+fill start                      the grants and overheads pass the frame less
+                                the quiet window while any word is granted
+                                (``share_over_room``)
+held on an open terminal        an item holding words reaches the fill on a
+                                closed terminal (``share_held_closed``)
+granted words                   the fill's granted words reach 65,536
+                                (``share_granted_wide``)
+full map                        at the extension, the words and overheads
+                                placed differ from the fill's books
+                                (``full_tally_wrong``)
+full grants                     an ID gets a second grant, a grant other than
+                                ``g + n + b + f1 + f2`` or on another terminal,
+                                or an extension that does not grow its placed
+                                grant by the extra words to at most its maximum
+=============================== ================================================
+
+The books of the harness hold each ID's words by class and by fill sweep as
+the share hands them out, the age of the sweep, which gives the count and
+every valid flag, the IDs past each stage, and the class words at the sweep
+start. They are asserted against the share's RAMs, tallies and registers and
+against the fill's books (``ask_grant_fill_books``), whose properties are
+asserted here as well.
+
+The divider is proved on its own by ``ask_grant_divide_proof``, with starts at
+any time, also during a division, words below 64 and weight sums below 8,
+which covers what the share harness offers. It asserts that every quotient is
+``floor(words * 65,536 / weight)``, or zero for a zero weight
+(``ask_grant_divide_books``), and that after ``s`` steps the quotient holds the
+top ``s`` bits of the result and the remainder what is left of the top ``s``
+bits of the dividend, below the weight. The share harness assumes the
+quotient and asserts that the divider's inputs stay in that range.
 
 The harness ``ask_grant_map_proof`` runs ``ask_dba`` whole with one port,
 four allocation IDs, four terminals, ``frames_left`` from 1 to 2 and frames of
@@ -259,13 +363,18 @@ unit                 fault planted in the copy                result
                                                               induction step (scan), 11 s. BMC of
                                                               the same copy to depth 16 fails the
                                                               scan at step 8
+``ask_dba_share``    The last sweep gives every ID its unmet  ``formal-grant-map-share`` passes the
+                     words, whatever is left                  base case to depth 6 and fails the
+                                                              induction step (books of the sweep),
+                                                              41 s
 ==================== ======================================== ======================================
 
-Three of the copies were also run in the Verilator twin of the whole engine
-(seed 2). The cut without the overheads fails the cut's books (scan), the
-sweep without the overhead fails the sweep's books at cycle 4,759, and the
-fill without the overhead fails the engine's own checker (fill words within
-the words left) at cycle 62,613.
+The copy of ``ask_dba_share`` also fails the share's Verilator twin (seed 2)
+at cycle 174 on the books of the sweep. Three of the other copies were run in
+the Verilator twin of the whole engine (seed 2). The cut without the
+overheads fails the cut's books (scan), the sweep without the overhead fails
+the sweep's books at cycle 4,759, and the fill without the overhead fails the
+engine's own checker (fill words within the words left) at cycle 62,613.
 
 Placement
 ~~~~~~~~~
@@ -561,6 +670,15 @@ check                                        method and size                    
                                              placement, 2 IDs, 2 terminals
 ``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   18 s
                                                                                         step 22
+``formal-grant-map-divide``                  k-induction (smtbmc, bitwuzla), depth      pass                           1 s
+                                             1, divider, words below 64, weights
+                                             below 8
+``formal-grant-map-divide-cover``            cover to depth 40, same size               pass, 1 of 1 point at step 34  2 s
+``formal-grant-map-share``                   k-induction (smtbmc, bitwuzla), depth      pass                           259 s
+                                             6, share with divider and fill, 2 IDs,
+                                             2 terminals
+``formal-grant-map-share-cover``             cover to depth 34, same size               pass, 2 of 2 points at steps   54 s
+                                                                                        30 and 32
 ``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property but the   52 s
                                              4 cells, 2 queues                          return bound
 ``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           72 s
@@ -575,6 +693,10 @@ check                                        method and size                    
                                              terminals, 4,000,000 cycles                pairs checked
 ``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      7 s
                                                                                         pairs checked
+``formal-grant-map-share-twin``              simulator, share, 2 IDs, 2 terminals,      pass, 44,720 maps, 6,975 round 2 s
+                                             2,000,000 cycles                           grants, 50 extensions
+``formal-grant-map-share-twin-verilator``    Verilator, same, another seed              pass, 44,802 maps, 6,905 round 3 s
+                                                                                        grants, 58 extensions
 ``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   42 s
                                              1,000,000 cycles                           picked cell, 18,589 frame pops
 ``formal-cells-twin-verilator``              Verilator, same, seed 2                    pass, 36,858 handouts,         4 s
@@ -587,6 +709,16 @@ about eight minutes in a run on the cell proof's branch. The map rows are
 from the first run, with the whole-engine check beside them, and the cell
 rows from the second. The twin builds take under a minute each.
 
+The divider and share targets and the share's twins were run on their own
+(``make formal-grant-map-share`` and so on), not in a whole ``make formal``.
+They add about six core-minutes to it. The share proof took 259 s, and 479 s
+in an earlier run of the same proof on a machine loaded with about ten other
+jobs, just inside the time limit. Its cover run writes no waveform
+(``vcd off``), which took more than four of its first run's five and a half
+minutes.
+
+The engine's twin runs were run again on this tree with the checks of the
+share proof's assumptions added, with the counts above, in 11 s and 2 s.
 The engine's twin runs also bind its own checker (``ask_dba_check``), and the
 cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
 20,000 cycles, and the placement and cell twins draw a new pick at every
@@ -595,18 +727,23 @@ reset, which comes every 5,000 cycles.
 Known issues
 ------------
 
-- The room part of the map proof is not proved whole, so ``formal-grant-map``
-  stays listed in ``dv/known_failures.txt``. The class steps of
-  ``ask_dba_share`` (the non-assured and best-effort shares, their weighted
-  rounds with the divider, the last sweeps and the release of reservations)
-  have no proof. The three facts of theirs that the full map rests on (their
-  grants with their overheads fit the room at the fill start, an item holding
-  words sits on an open terminal, and the full map handed to placement equals
-  the fill's books) and the link through the request store are checked in
-  the twin runs only. A proof of the class steps needs the divider's quotient
-  tied to its inputs (``k * Wt <= R * 65,536``) and the tally's weight and
-  request sums tied to the rows the share reads, neither of which has been
-  written.
+- The room part of the map proof is proved in lemmas at small sizes, and not
+  whole, so ``formal-grant-map`` stays listed in ``dv/known_failures.txt``.
+  The share lemma reads the class tallies from ``ask_grant_share_tally``, not
+  from the tally unit, and its rows from the harness, not from the request
+  store. Both links, the order of the share start and the divider's quotient
+  at full size are checked in the twin runs only (``share_tally_wrong``,
+  ``share_row_read_wrong``, ``share_order_wrong``, ``share_divide_wrong``).
+- The share lemma runs at two IDs and two terminals, with requests up to 7
+  words, and the divider lemma only for words below 64 and weight sums below
+  8, which is all that the share lemma offers it. The share lemma's cover run
+  does not reach a weighted round, which needs the divider's 33 cycles. A
+  cover run that included one had reached step 32 after close to four
+  minutes without it, so the rounds are reached in the twin runs only. The
+  induction passes at depth 6. At depth 3 it fails from states that no pass
+  reaches, and a run at depth 5 was ended after four and a half minutes
+  without a result. Its run time is close to the time limit on a loaded
+  machine (see Results).
 - The lemmas are proved at small sizes: two rows and two terminals for the
   cut (one ``frames_left`` value) and the sweep (two values), and four IDs
   and four terminals for the fill. At two ``frames_left`` values (four parts)

@@ -148,8 +148,9 @@ This tree is not release 1.0. Every feature of the specification is built and
 tested at the top level, and the allocation fixes of the design review have
 landed, but these are still missing:
 
-- a whole proof of the map invariant: the class steps of the allocation
-  engine's share are not proved (see the formal note);
+- a whole proof of the map invariant: the lemmas, the class steps of the
+  allocation engine's share among them, are proved at small sizes only, and
+  the whole-engine check is undecided (see the formal note);
 - an unbounded proof of the cell proof's return bound;
 - a layout of every unit that meets every criterion (`make pnr` fails on
   five units), laid out and checked on the current tree;
@@ -170,7 +171,7 @@ landed, but these are still missing:
 | line and branch coverage | 90% each, every cover point | 99.7% of lines (4,383 of 4,394), 99.4% of branches (1,739 of 1,750); all 64 cover points hit, counted over every instance | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, except the 64-cycle return bound, which is checked to depth 19 | `make formal` (`formal-cells-prove`, `formal-cells`) |
-| map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share not proved, and the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-place`, `formal-grant-map`) |
+| map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share (rounds, last sweeps, release of reservations, with the divider and fill) proved by k-induction at 2 IDs and 2 terminals, with the divider proved for words below 64 and weight sums below 8, so the full map's room rests there on the tally and request-store links checked in the twin runs; the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 15 of 20 units met every criterion, with timing met at both corners in every unit that finished; `stat` ended with 219 router violations, `buf`, `dba_share` and `dem` stopped in routing, `map` was not run; laid out on the tree before the storage and mapper changes | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the netlist; no unknown control output in 40,000 cycles after reset; all 21 synthesized units and the 8 routed units proved equal to their RTL, the demand tracker on this tree and the rest on the tree before the storage and mapper changes | `make netlist-checks` (`netlist-test`, `netlist-reset-x`, `eqcheck`) |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 52 minutes for `.ci/run` on an 8-core machine; `make test` 221 core-minutes (180 tests), `make coverage` 114 core-minutes of runs, about 380 core-minutes in all, which would take over three hours on 2 cores | `.ci/run` in a clean clone, 8 cores |
@@ -181,7 +182,7 @@ landed, but these are still missing:
 |---|---|
 | Setup timing | `make synth` meets the clock in both builds, but the layout build's worst path (the timeline's delimiter outcome selecting one of the terminal rows) has only 28 ps to spare, too little for layout, and the worst path moves by 100 ps or more between runs among the demand read, the path from the queue manager through the scheduler into the buffer's free-list count and the allocation engine's share divider. Hold timing and the fast corner are not run in synthesis |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
-| Formal proof of the map invariants (`formal-grant-map`) | the cut, the guaranteed sweep and the fill are proved by k-induction on their own units at small sizes, so the fallback map is proved to fit there. The class steps of the share (the non-assured and best-effort rounds and last sweeps) have no proof, and the facts of theirs that the full map rests on are checked in the twin runs only. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit; listed in `dv/known_failures.txt`. The placement part is a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants |
+| Formal proof of the map invariants (`formal-grant-map`) | the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share are proved by k-induction on their own units at small sizes (the share at 2 IDs and 2 terminals, the divider for words below 64 and weight sums below 8). The share proof takes its class tallies and rows from the harness; their links to the tally unit and the request store are checked in the twin runs only, and its cover run does not reach a weighted round, which its twin runs do. Its run time is close to the 480 s limit on a loaded machine. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit; listed in `dv/known_failures.txt`. The placement part is a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
 | Cell conservation return bound (`formal-cells`) | every conservation property but one is proved unbounded (`formal-cells-prove`). The 64-cycle bound on the return of a released cell is not: no invariant ties the picked cell's age to its place, and checks of it from any state allowed by the invariants gave no answer in 10 to 15 minutes. It is checked to depth 19 from reset, which does not reach the longest wait, and in the twin runs (longest wait 20 cycles). The decision path and the scheduler stay stand-ins in the proof |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
