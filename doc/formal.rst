@@ -718,7 +718,7 @@ jobs, just inside the time limit. Its cover run writes no waveform
 minutes.
 
 The engine's twin runs were run again on this tree with the checks of the
-share proof's assumptions added, with the counts above, in 11 s and 2 s.
+share proof's assumptions added, with the counts above, in 11 s and 24 s.
 The engine's twin runs also bind its own checker (``ask_dba_check``), and the
 cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
 20,000 cycles, and the placement and cell twins draw a new pick at every
