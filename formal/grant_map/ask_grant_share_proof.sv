@@ -824,10 +824,10 @@ module ask_grant_share_proof
       ((u_share.factor_q != u_share.divide_quotient) || (divide_words != u_share.round_words_q));
   assign round_share_wrong = in_share && u_share.valid_p3 && u_share.mode_round &&
       (u_share.add_p3 != item_share);
-  // Within a class sweep: the tally is what the written IDs gained, the
-  // words of the round are the share less what the class had at the start,
-  // the weights of the written IDs still unmet are summed for the next round,
-  // and the last sweep's words left fall by every item past the third stage.
+  // In a class sweep the tally is what the written IDs gained, and the words
+  // of the round are the share less what the class had at the start. The
+  // weights of the written IDs still unmet are summed for the next round, and
+  // the last sweep's words left fall by every item past the third stage.
   logic [ACC_W-1:0] start_sum;
   logic [ACC_W-1:0] sweep_gain;
   logic [TALLY_W-1:0] served_unmet_weight;
@@ -873,9 +873,9 @@ module ask_grant_share_proof
   assign last_left_wrong = quiet && u_share.in_after && u_share.mode_last &&
       (TALLY_W'(u_share.last_left_q) != TALLY_W'(u_share.round_words_q) - u_share.given_q);
 
-  // Facts the full map needs: the grants and overheads fit the room at the
-  // fill start, an item holding words sits on an open terminal, the granted
-  // words stay narrow, and what is placed is exactly the fill's books.
+  // The full map needs the grants and overheads to fit the room at the fill
+  // start, an item holding words to sit on an open terminal, the granted
+  // words to stay narrow, and what is placed to be exactly the fill's books.
   assign placed_before_fill = (in_share && share_busy && (fill_filling != (in_fill && !u_share.in_fill_wait))) ||
       (in_share && share_busy && first_fill_seen_q && !u_share.in_extend &&
        !(u_share.in_sweep && u_share.fill_final)) ||
@@ -890,9 +890,9 @@ module ask_grant_share_proof
   assign full_tally_wrong = in_share && u_share.in_extend &&
       ((placed_tally_q != u_fill_books.handed_out) || (placed_q != '1));
 
-  // Full grants: one for every ID in the last fill sweep, of exactly its
-  // words, within its requests; the extension grows a placed grant to at
-  // most its maximum.
+  // The last fill sweep places one grant for every ID, of exactly its words
+  // and within its requests. The extension grows a placed grant to at most
+  // its maximum.
   assign grant_twice = out_valid && !out_extend && placed_q[out_alloc];
   assign grant_over_request = out_valid && !out_extend && ((GRANT_WORDS_W + 2)'(out_size) >
       (GRANT_WORDS_W + 2)'(row_guaranteed[out_alloc]) + (GRANT_WORDS_W + 2)'(row_non_assured[out_alloc]) +
