@@ -711,9 +711,10 @@ rows from the second. The twin builds take under a minute each.
 
 The divider and share targets and the share's twins were run on their own
 (``make formal-grant-map-share`` and so on), not in a whole ``make formal``.
-They add about six core-minutes to it. The share proof took 259 s, and 479 s
-in an earlier run of the same proof on a machine loaded with about ten other
-jobs, just inside the time limit. Its cover run writes no waveform
+They add about six core-minutes to it. The share proof took 259 s and 297 s
+in two runs on this tree, the second with the machine's load average near 14,
+and 479 s in an earlier run of the same proof with a load near 11, just
+inside the time limit. Its cover run writes no waveform
 (``vcd off``), which took more than four of its first run's five and a half
 minutes.
 
