@@ -148,9 +148,11 @@ This tree is not release 1.0. Every feature of the specification is built and
 tested at the top level, and the allocation fixes of the design review have
 landed, but these are still missing:
 
-- a whole proof of the map invariant: the lemmas, the class steps of the
-  allocation engine's share among them, are proved at small sizes only, and
-  the whole-engine check is undecided (see the formal note);
+- a whole proof of the map invariant: every step of the allocation engine
+  is proved on its own at small sizes, the share's class steps among them,
+  but the links of the share proof to the tally unit and the request store
+  are checked in simulation only, and the whole-engine check is undecided
+  (see the formal note);
 - a return bound for cells in the reader that holds with the real scheduler
   (the proved bound assumes the scheduler stand-in, see the formal note);
 - a layout of every unit that meets every criterion (`make pnr` fails on
