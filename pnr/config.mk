@@ -39,7 +39,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # the square core holds the macros with their halos. So do the two timeline
 # units with over 4,000 port bits, for the pins to fit on the die edge, and
 # qm_adm, where 1,186 pins and four macros crowded one edge at 45%. stat, whose
-# 28 macros are most of its area, does not route clean at 45% nor at 30%.
+# 28 macros are most of its area, keeps the 30% at which it was last tried, and
+# routes clean there once the macros are moved by macro_tracks.tcl.
 PNR_UTILIZATION_DEFAULT := 45
 PNR_UTILIZATION_cls := 17
 PNR_UTILIZATION_ing := 30
