@@ -254,8 +254,8 @@ floorplans, places, builds the clock tree, routes, fills and extracts it.
 table. It is not part of CI. ``make pnr-<unit>`` runs one unit, and
 ``make pnr-table`` prints the table from the reports that are there. Which
 tool runs each step is in ``tools/README.rst``. The figures below were
-measured on the RTL of commit 29fc583. The later changes to the demand
-tracker, the mapper, the buffer and the timeline storage are not laid out.
+measured on commit 609b5f8, on which every unit was synthesized and laid out
+again, so they cover the storage and mapper changes.
 
 Each unit's folder under ``build/pnr`` keeps these files at fixed paths:
 
@@ -282,13 +282,22 @@ variable ``UNIT``, and the units and their parameters are in
   both corners. Their Liberty
   files describe one typical corner, so both corners time the macros at
   typical. The flow places the macros with the platform's halo of 10 um.
+- After macro placement, ``pnr/macro_tracks.tcl`` moves each macro sideways
+  by at most half an M5 pitch (24 nm), so that its column of M4 pins lies
+  midway between two M5 tracks. In all but the smallest of the platform's
+  RAM macros, the pins end 24 nm short of the macro's own M4 supply rails.
+  Where a pin lay on or near an M5 track, the router reached it through a via
+  whose M4 patch came within spacing of a rail. This move alone took
+  ``dba_share`` from 204 violations at its register files to none in
+  ``make pnr-dba_share``. A run of the flow up to routing with the pins
+  centred on a track instead ended with 545.
 - The core is square at 45% utilization. Some units get a larger core: those
   whose macros are tall next to their logic, so that the macros fit with
   their halos (``cls`` 17%, ``ing`` and ``csr`` 30%, ``pol`` 28%), the two
   timeline units with over 4,000 port bits, so that the pins fit on the edge
   (``tl_timeline`` 8%, ``tl_delim`` 25%), and two units whose macros left the
-  router too little room at 45% (``qm_adm`` 25%, and ``stat`` 30%, which was
-  not enough).
+  router too little room at 45% before the macros were moved between tracks
+  (``qm_adm`` 25%, ``stat`` 30%). Neither was tried at 45% again.
 - Hold repair keeps a margin of 10 ps.
 
 Constraints
@@ -356,8 +365,9 @@ submodules), which holds the burst walkers and the grant stream, and the
 allocation engine's own logic (about 2,700 cells). The top's merging of
 configuration responses and status bits is not laid out either.
 
-The units, their parameters and their size after synthesis
-(``make pnr-synth-<unit>``, part of ``make pnr-<unit>``) are:
+The units, their parameters and their size after synthesis on the tree of
+the results below (``make pnr-synth-<unit>``, part of ``make pnr-<unit>``)
+are:
 
 =============== ============================================= ======= ================================
 unit            parameters                                    cells   macros
@@ -369,8 +379,8 @@ unit            parameters                                    cells   macros
 ``ing``         ``PORT=0``                                    6,005   1 ``fakeram7_256x256``
 ``csr``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           7,176   1 ``fakeram7_256x256``
                 ``NUM_POLICERS=512 NUM_CELLS=1024``
-``buf``         ``NUM_PORTS=1 NUM_CELLS=1024``                7,927   16 ``fakeram7_256x256``,
-                                                                      24 ``fakeregfile_128x64``
+``buf``         ``NUM_PORTS=1 NUM_CELLS=1024``                7,899   16 ``fakeram7_256x256``,
+                                                                      8 ``fakeregfile_128x64``
 ``tl_timeline``                                               8,409
 ``stat``        ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           10,776  24 ``fakeram7_256x256``,
                                                                       4 ``fakeregfile_128x64``
@@ -386,89 +396,116 @@ unit            parameters                                    cells   macros
 ``sch``                                                       26,719  2 ``fakeram7_256x32``
 ``tl_delim``                                                  27,888
 ``qm_list``     ``NUM_CELLS=1024``                            28,319  12 ``fakeram7_256x32``
-``dem``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           31,132  34 ``fakeregfile_128x64``
-``map``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           33,543  1 ``fakeram7_256x256``,
+``dem``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           16,557  24 ``fakeregfile_128x64``,
+                                                                      2 ``fakeregfile_32x46``
+``map``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           33,919  1 ``fakeram7_256x256``,
                                                                       2 ``fakeregfile_128x64``
 =============== ============================================= ======= ================================
 
-Three units already miss the clock in synthesis, where the netlist is timed
-with ideal clocks. ``buf`` misses by 394 ps and ``dba_share`` by 189 ps on
-paths that enter at a port and run through much logic, which the port budget
-above does not allow for. ``map`` misses by 131 ps from register to register
-in the scaling multipliers, where synthesis built a ripple adder that its
-own layout estimate still counts as met.
+Four units miss the clock in synthesis alone, where the netlist is timed
+with ideal clocks and wires estimated from fan-out (``make pnr-synth-<unit>``):
+``dem`` by 636 ps, ``dba_share`` by 189 ps, ``buf`` by 159 ps and ``map`` by
+42 ps. All four meet after layout, with 291 ps to 759 ps of setup slack at WC
+(see Results below), so no path of a unit's own logic is left for the RTL to
+pipeline. We timed the synthesized netlists of ``buf`` and ``dem`` by hand
+with OpenSTA to see why. Their worst paths end on nets where one small cell
+drives many macro or flop pins, which layout buffers:
+
+- ``dem``: from the input ``timer_dem_frame_start`` to ``wmask_in`` of the
+  used-word register files (``u_estimate.g_used[0].u_used_ram``), with two
+  X1 cells each driving 22 or 23 macro pins;
+- ``buf``: from ``u_reclaim.tail_cell[0]`` back to itself, through a net of
+  73 pins driven by an X1 flop and an X1 inverter.
 
 Results
 ~~~~~~~
 
 The table is the output of ``make pnr-table`` after ``make pnr-<unit>`` had
-run for each unit shown. Cells are counted after layout, with the clock tree,
-the repair and hold buffers and the tie cells, and without fillers, decaps
-and taps. Area is theirs and the macros', in square microns, and
-utilization is that area over the core. Slack figures are in picoseconds,
-with WNS the worst negative slack (0 where every path meets) and TNS the
-total. DRC counts the router's last report and its check of the filled
-layout, and unrouted counts nets without wires and faults of the wiring
-check. A unit that stopped in the flow has only its router count.
+run for every unit, one after another on three cores, on commit 609b5f8.
+The five units that had failed before (``stat``, ``dba_share``, ``buf``,
+``map`` and ``dem``) ran first. Cells are counted after layout, with the
+clock tree, the repair and hold buffers and the tie cells, and without
+fillers, decaps and taps. Area is theirs and the macros', in square microns,
+and utilization is that area over the core. Slack figures are in
+picoseconds, with WNS the worst negative slack (0 where every path meets) and
+TNS the total. DRC counts the router's last report and its check of the
+filled layout, and unrouted counts nets without wires and faults of the
+wiring check.
 
-=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== ==== ======== ==================
-unit        cells area um2 util % WC setup WNS WC setup TNS WC hold WNS WC hold TNS BC setup WNS BC setup TNS BC hold WNS BC hold TNS DRC  unrouted result
-=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== ==== ======== ==================
-tl_timer    431   58       53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-cls         2115  6994     17.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-dba_grant   2770  388      51.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-dba_tally   3167  491      48.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-ing         8959  4006     32.0   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-csr         11164 4188     32.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-buf         -     -        -      -            -            -           -           -            -            -           -           1734 -        failed in the flow
-tl_timeline 14191 1518     11.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-stat        21309 70701    30.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         438  0        missed DRC
-tl_terminal 17080 2656     48.1   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-pol         19043 13710    28.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-qm_adm      27403 4899     29.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-dba_share   -     -        -      -            -            -           -           -            -            -           -           204  -        failed in the flow
-dba_cut     22499 3464     47.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-dba_place   27416 4306     47.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-sch         32633 5649     49.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-tl_delim    35801 4471     29.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-qm_list     33563 9570     47.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0    0        met
-dem         -     -        -      -            -            -           -           -            -            -           -           2395 -        failed in the flow
-map         -     -        -      -            -            -           -           -            -            -           -           -    -        not run
-=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== ==== ======== ==================
+=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
+unit        cells area um2 util % WC setup WNS WC setup TNS WC hold WNS WC hold TNS BC setup WNS BC setup TNS BC hold WNS BC hold TNS DRC unrouted result
+=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
+tl_timer    431   58       53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+cls         1808  6973     17.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+dba_grant   2770  388      51.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+dba_tally   3167  491      48.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+ing         8671  3983     31.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+csr         11486 4212     32.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+buf         21825 49305    46.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+tl_timeline 14191 1518     11.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+stat        20638 70647    30.4   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+tl_terminal 17080 2656     48.1   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+pol         19446 13752    28.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+qm_adm      25829 4770     28.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+dba_share   25686 4024     51.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+dba_cut     22499 3464     47.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+dba_place   27104 4275     47.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+sch         32580 5640     49.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+tl_delim    35801 4471     29.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+qm_list     32800 9446     47.1   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+dem         25612 10150    48.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+map         52524 10370    53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
 
-Every unit that ran to the end met timing at both corners, and 15 of the 20
-units met every criterion. The misses are all routing faults around
-register files:
+Every unit met every criterion in its first run on this tree, and
+``make pnr-table`` passes. The worst slack of each unit, from the paths that
+the final report writes (``6_unit_setup.rpt`` at WC and ``6_unit_hold.rpt`` at
+BC), shows the margin that the WNS columns hide:
 
-- ``stat`` ended routing with 219 violations at 30% utilization, nearly all
-  on M4 in the channel between the pin side of one register file and a
-  larger macro. The check of the filled layout finds the same 219, so the
-  table shows 438. Setup and hold met at both corners on that layout.
-  Earlier runs of ``make pnr-stat`` at 45% ended routing with 530
-  violations (halo 2 um), 21 (halo 5 um, the best, at commit f6b7f14) and
-  149 (halo 10 um), and extraction refused the shorts among them.
-- ``buf`` ended routing with 1,734 violations at the pins of its 24
-  register files, in one run at 45% with the halo of 10 um, and stopped at
-  extraction. It would also miss setup, since its netlist already misses by
-  394 ps in synthesis.
-- ``dba_share`` ended routing with 204 violations around its two register
-  files, in one run at 45%, and stopped at extraction. Its netlist already
-  misses setup by 189 ps in synthesis.
-- ``dem``, with 34 register files, still had 2,395 violations after 20
-  passes of the router when its run was stopped for lack of time.
-- ``qm_adm`` ended routing with 603 violations at 45%, where its pins and
-  four macros crowded one edge, and met every criterion at 25%.
+=========== ============= ============
+unit        setup at WC   hold at BC
+=========== ============= ============
+tl_timer    +1976         +35
+cls         +2129         +26
+dba_grant   +1432         +28
+dba_tally   +1280         +29
+ing         +1345         +23
+csr         +1234         +10
+buf         +737          +39
+tl_timeline +1255         +35
+stat        +832          +34
+tl_terminal +1092         +40
+pol         +698          +24
+qm_adm      +1085         +22
+dba_share   +759          +24
+dba_cut     +1136         +39
+dba_place   +1433         +15
+sch         +584          +31
+tl_delim    +755          +23
+qm_list     +1163         +22
+dem         +291          +30
+map         +551          +27
+=========== ============= ============
 
-The units with few or no register files route clean at first. Units with many
-of them need more room around each register file than the macro placer
-leaves at these utilizations, and the next attempt should place the register
-files with a larger halo of their own or by hand.
+The tightest setup path is that of ``dem``, from its input
+``timer_dem_frame_number[0]`` into ``g_bank[0].u_bank.charge_frame_s1``, with
+291 ps to spare against the port budget. Hold repair leaves every unit above
+its margin of 10 ps except ``csr``, whose worst hold path has 9.6 ps.
+
+The register files now route clean. Before the macros were moved between the
+M5 tracks, ``dba_share`` ended routing on this tree with 204 violations, all
+at the pins of its two register files (``make pnr-dba_share``), and on the
+previous layout tree ``stat`` ended with 219 and ``buf`` (1,734) and ``dem``
+(2,395) stopped in routing, all around their register files. ``stat`` and
+``qm_adm`` keep the larger cores that were given to them then.
+
+The netlists of the five units that route for the first time were proved
+equal to their RTL (``make eqcheck-stat``, ``-dba_share``, ``-buf``,
+``-map`` and ``-dem``, each on ``final.v``).
 
 What was not run
 ~~~~~~~~~~~~~~~~
 
-- The units marked "not run" in the table, for lack of time. ``make pnr``
-  runs them in the order of ``pnr/units.mk``.
 - The timeline's own logic, the allocation engine's own logic and the top's
   merging of responses and status bits, which belong to no laid-out unit.
 - Timing across units. Each unit is timed against its port budgets only, and
@@ -477,4 +514,5 @@ What was not run
   antenna checks beyond the flow's repair, and a review of the flow's IR
   drop figures.
 - The macros at a slow or fast corner, since their Liberty files have one.
-- The RTL after commit 29fc583.
+- ``stat`` and ``qm_adm`` at the default 45% utilization with the macros
+  moved between tracks.
