@@ -499,9 +499,10 @@ previous layout tree ``stat`` ended with 219 and ``buf`` (1,734) and ``dem``
 (2,395) stopped in routing, all around their register files. ``stat`` and
 ``qm_adm`` keep the larger cores that were given to them then.
 
-The netlists of the five units that route for the first time were proved
-equal to their RTL (``make eqcheck-stat``, ``-dba_share``, ``-buf``,
-``-map`` and ``-dem``, each on ``final.v``).
+The routed netlist (``final.v``) of every unit was proved equal to its RTL on
+the same tree, first those of the five units that route for the first time
+(``make eqcheck-<unit>``) and then all 20 (``make eqcheck``, 0 of 20 without
+a pass).
 
 What was not run
 ~~~~~~~~~~~~~~~~
