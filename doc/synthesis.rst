@@ -284,8 +284,9 @@ variable ``UNIT``, and the units and their parameters are in
   typical. The flow places the macros with the platform's halo of 10 um.
 - After macro placement, ``pnr/macro_tracks.tcl`` moves each macro sideways
   by at most half an M5 pitch (24 nm), so that its column of M4 pins lies
-  midway between two M5 tracks. In all but the smallest of the platform's
-  RAM macros, the pins end 24 nm short of the macro's own M4 supply rails.
+  midway between two M5 tracks. In every RAM macro that the design uses but
+  ``fakeregfile_32x46``, the pins end 24 nm short of the macro's own M4
+  supply rails.
   Where a pin lay on or near an M5 track, the router reached it through a via
   whose M4 patch came within spacing of a rail. This move alone took
   ``dba_share`` from 204 violations at its register files to none in
