@@ -37,10 +37,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN
 # Units whose macros are tall next to their logic get a larger core, so that
 # the square core holds the macros with their halos. So do the two timeline
-# units with over 4,000 port bits, for the pins to fit on the die edge, and
-# qm_adm, where 1,186 pins and four macros crowded one edge at 45%. stat, whose
-# 28 macros are most of its area, keeps the 30% at which it was last tried, and
-# routes clean there once the macros are moved by macro_tracks.tcl.
+# units with over 4,000 port bits, for the pins to fit on the die edge. stat
+# and qm_adm route clean at 45% since the macros are moved by macro_tracks.tcl.
 PNR_UTILIZATION_DEFAULT := 45
 PNR_UTILIZATION_cls := 17
 PNR_UTILIZATION_ing := 30
@@ -48,8 +46,6 @@ PNR_UTILIZATION_csr := 30
 PNR_UTILIZATION_pol := 28
 PNR_UTILIZATION_tl_timeline := 8
 PNR_UTILIZATION_tl_delim := 25
-PNR_UTILIZATION_qm_adm := 25
-PNR_UTILIZATION_stat := 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(UNIT)),$(PNR_UTILIZATION_DEFAULT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
