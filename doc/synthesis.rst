@@ -254,8 +254,11 @@ floorplans, places, builds the clock tree, routes, fills and extracts it.
 table. It is not part of CI. ``make pnr-<unit>`` runs one unit, and
 ``make pnr-table`` prints the table from the reports that are there. Which
 tool runs each step is in ``tools/README.rst``. The figures below were
-measured on commit 609b5f8, on which every unit was synthesized and laid out
-again, so they cover the storage and mapper changes.
+measured on the tree of commit fbabe4f, on which every unit was synthesized
+and laid out again, so they cover the storage and mapper changes. Eighteen
+units ran at commit 609b5f8 or the one before it, which differ from fbabe4f
+only in comments and in the utilization of ``stat`` and ``qm_adm``, and those
+two ran at fbabe4f.
 
 Each unit's folder under ``build/pnr`` keeps these files at fixed paths:
 
@@ -296,9 +299,8 @@ variable ``UNIT``, and the units and their parameters are in
   whose macros are tall next to their logic, so that the macros fit with
   their halos (``cls`` 17%, ``ing`` and ``csr`` 30%, ``pol`` 28%), the two
   timeline units with over 4,000 port bits, so that the pins fit on the edge
-  (``tl_timeline`` 8%, ``tl_delim`` 25%), and two units whose macros left the
-  router too little room at 45% before the macros were moved between tracks
-  (``qm_adm`` 25%, ``stat`` 30%). Neither was tried at 45% again.
+  (``tl_timeline`` 8%, ``tl_delim`` 25%). ``stat`` and ``qm_adm``, which had
+  30% and 25% while their register files did not route, are back at 45%.
 - Hold repair keeps a margin of 10 ps.
 
 Constraints
@@ -422,9 +424,9 @@ Results
 ~~~~~~~
 
 The table is the output of ``make pnr-table`` after ``make pnr-<unit>`` had
-run for every unit, one after another on three cores, on commit 609b5f8.
-The five units that had failed before (``stat``, ``dba_share``, ``buf``,
-``map`` and ``dem``) ran first. Cells are counted after layout, with the
+run for every unit, one after another on three cores. The five units that
+had failed before (``stat``, ``dba_share``, ``buf``, ``map`` and ``dem``) ran
+first. Cells are counted after layout, with the
 clock tree, the repair and hold buffers and the tie cells, and without
 fillers, decaps and taps. Area is theirs and the macros', in square microns,
 and utilization is that area over the core. Slack figures are in
@@ -444,10 +446,10 @@ ing         8671  3983     31.8   0.0          0.0          0.0         0.0     
 csr         11486 4212     32.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 buf         21825 49305    46.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 tl_timeline 14191 1518     11.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-stat        20638 70647    30.4   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+stat        19899 70543    45.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 tl_terminal 17080 2656     48.1   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 pol         19446 13752    28.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-qm_adm      25829 4770     28.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+qm_adm      25119 4713     50.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dba_share   25686 4024     51.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dba_cut     22499 3464     47.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dba_place   27104 4275     47.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
@@ -459,7 +461,8 @@ map         52524 10370    53.7   0.0          0.0          0.0         0.0     
 =========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
 
 Every unit met every criterion in its first run on this tree, and
-``make pnr-table`` passes. The worst slack of each unit, from the paths that
+``make pnr-table`` passes. ``stat`` first met at 30% and ``qm_adm`` at 25%,
+and the table shows their second runs, at 45%. The worst slack of each unit, from the paths that
 the final report writes (``6_unit_setup.rpt`` at WC and ``6_unit_hold.rpt`` at
 BC), shows the margin that the WNS columns hide:
 
@@ -474,10 +477,10 @@ ing         +1345         +23
 csr         +1234         +10
 buf         +737          +39
 tl_timeline +1255         +35
-stat        +832          +34
+stat        +1090         +27
 tl_terminal +1092         +40
 pol         +698          +24
-qm_adm      +1085         +22
+qm_adm      +1128         +21
 dba_share   +759          +24
 dba_cut     +1136         +39
 dba_place   +1433         +15
@@ -497,13 +500,12 @@ The register files now route clean. Before the macros were moved between the
 M5 tracks, ``dba_share`` ended routing on this tree with 204 violations, all
 at the pins of its two register files (``make pnr-dba_share``), and on the
 previous layout tree ``stat`` ended with 219 and ``buf`` (1,734) and ``dem``
-(2,395) stopped in routing, all around their register files. ``stat`` and
-``qm_adm`` keep the larger cores that were given to them then.
+(2,395) stopped in routing, all around their register files.
 
 The routed netlist (``final.v``) of every unit was proved equal to its RTL on
 the same tree, first those of the five units that route for the first time
-(``make eqcheck-<unit>``) and then all 20 (``make eqcheck``, 0 of 20 without
-a pass).
+(``make eqcheck-<unit>``), then all 20 (``make eqcheck``, 0 of 20 without
+a pass), and ``stat`` and ``qm_adm`` once more after their runs at 45%.
 
 What was not run
 ~~~~~~~~~~~~~~~~
@@ -516,5 +518,3 @@ What was not run
   antenna checks beyond the flow's repair, and a review of the flow's IR
   drop figures.
 - The macros at a slow or fast corner, since their Liberty files have one.
-- ``stat`` and ``qm_adm`` at the default 45% utilization with the macros
-  moved between tracks.
