@@ -173,7 +173,7 @@ landed, but these are still missing:
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, except the 64-cycle return bound, which is checked to depth 19 | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share not proved, and the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-place`, `formal-grant-map`) |
-| layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 20 of 20 units met every criterion on this tree, each in its first run; worst setup slack +291 ps at WC (`dem`), worst hold slack +9.6 ps at BC (`csr`); the register files route clean since each macro's pin column is moved between two M5 tracks | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
+| layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 20 of 20 units met every criterion on this tree, `stat` and `qm_adm` now at the default 45% utilization; worst setup slack +291 ps at WC (`dem`), worst hold slack +9.6 ps at BC (`csr`); the register files route clean since each macro's pin column is moved between two M5 tracks | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the netlist; no unknown control output in 40,000 cycles after reset; all 20 routed units proved equal to their RTL on this tree (`make eqcheck`); the netlist tests, the reset run and the 21 synthesized units' proofs are from the tree before the storage and mapper changes | `make netlist-checks` (`netlist-test`, `netlist-reset-x`, `eqcheck`) |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 52 minutes for `.ci/run` on an 8-core machine; `make test` 221 core-minutes (180 tests), `make coverage` 114 core-minutes of runs, about 380 core-minutes in all, which would take over three hours on 2 cores | `.ci/run` in a clean clone, 8 cores |
 
@@ -192,5 +192,5 @@ landed, but these are still missing:
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | `.ci/run` takes 52 minutes on 8 cores, over the half hour aimed at, and its 380 core-minutes would take over three hours on a 2-core machine, past the 120 minutes that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and nearly all of the time is spent simulating the design. The proofs, tests, coverage and mutants now share the cores under one make, and the service-interval check is split into three tests, but no simulated cycles have been cut |
 | Long tests | the fixed-and-assured service check is split into three tests of about 460 processor-seconds each (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`), 270 processor-seconds more than the single test took, so that none holds the end of the run. Nearly all of a top-level test's time is spent simulating the design (1.1% in the testbench and model) |
-| Layout (`make pnr`) | every unit meets every criterion on its own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Four units miss the clock when synthesized alone (`make pnr-synth-<unit>`: `dem` by 636 ps, `dba_share` 189, `buf` 159, `map` 42), on nets where one small cell drives many macro or flop pins, and all four meet after layout, so a unit's synthesis figure says little about its layout. `stat` (30%) and `qm_adm` (25%) keep the larger cores they were given before the register files routed clean, and were not tried at 45% again |
+| Layout (`make pnr`) | every unit meets every criterion on its own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Four units miss the clock when synthesized alone (`make pnr-synth-<unit>`: `dem` by 636 ps, `dba_share` 189, `buf` 159, `map` 42), on nets where one small cell drives many macro or flop pins, and all four meet after layout, so a unit's synthesis figure says little about its layout. |
 | Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, and the wiring between routed units is not checked. On this tree every routed unit was proved equal to its RTL (`make eqcheck` on each `final.v`), seven of them (`csr`, `dba_cut`, `dba_share`, `ing`, `map`, `qm_adm`, `sch`) with the RTL's unknown values as don't-care. The netlist tests, the reset run and the proofs of the synthesized units were not run again on this tree |
