@@ -462,9 +462,9 @@ map         52524 10370    53.7   0.0          0.0          0.0         0.0     
 
 Every unit met every criterion in its first run on this tree, and
 ``make pnr-table`` passes. ``stat`` first met at 30% and ``qm_adm`` at 25%,
-and the table shows their second runs, at 45%. The worst slack of each unit, from the paths that
-the final report writes (``6_unit_setup.rpt`` at WC and ``6_unit_hold.rpt`` at
-BC), shows the margin that the WNS columns hide:
+and the table shows their second runs, at 45%. The worst slack of each unit,
+from the paths that the final report writes (``6_unit_setup.rpt`` at WC and
+``6_unit_hold.rpt`` at BC), shows the margin that the WNS columns hide:
 
 =========== ============= ============
 unit        setup at WC   hold at BC

@@ -192,5 +192,5 @@ landed, but these are still missing:
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | `.ci/run` takes 52 minutes on 8 cores, over the half hour aimed at, and its 380 core-minutes would take over three hours on a 2-core machine, past the 120 minutes that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and nearly all of the time is spent simulating the design. The proofs, tests, coverage and mutants now share the cores under one make, and the service-interval check is split into three tests, but no simulated cycles have been cut |
 | Long tests | the fixed-and-assured service check is split into three tests of about 460 processor-seconds each (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`), 270 processor-seconds more than the single test took, so that none holds the end of the run. Nearly all of a top-level test's time is spent simulating the design (1.1% in the testbench and model) |
-| Layout (`make pnr`) | every unit meets every criterion on its own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Four units miss the clock when synthesized alone (`make pnr-synth-<unit>`: `dem` by 636 ps, `dba_share` 189, `buf` 159, `map` 42), on nets where one small cell drives many macro or flop pins, and all four meet after layout, so a unit's synthesis figure says little about its layout. |
+| Layout (`make pnr`) | every unit meets every criterion on its own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Four units miss the clock when synthesized alone (`make pnr-synth-<unit>`: `dem` by 636 ps, `dba_share` 189, `buf` 159, `map` 42), on nets where one small cell drives many macro or flop pins, and all four meet after layout, so a unit's synthesis figure says little about its layout |
 | Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, and the wiring between routed units is not checked. On this tree every routed unit was proved equal to its RTL (`make eqcheck` on each `final.v`), seven of them (`csr`, `dba_cut`, `dba_share`, `ing`, `map`, `qm_adm`, `sch`) with the RTL's unknown values as don't-care. The netlist tests, the reset run and the proofs of the synthesized units were not run again on this tree |
