@@ -25,13 +25,15 @@ puts $summary [format "area %.1f" $area]
 puts $summary [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
 
 # TIMING BY CORNER
+# The timer returns seconds. The summary gives picoseconds, the library's unit, because a
+# negative slack of some picoseconds printed in seconds reads as zero.
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
-    puts $summary [format "%s_%s_wns %.1f" $corner $check \
-      [expr {min(0.0, [sta::worst_slack_scene $scene $min_max])}]]
-    puts $summary [format "%s_%s_tns %.1f" $corner $check \
-      [sta::total_negative_slack_scene_cmd $scene $min_max]]
+    set wns [expr {min(0.0, [sta::worst_slack_scene $scene $min_max])}]
+    set tns [sta::total_negative_slack_scene_cmd $scene $min_max]
+    puts $summary [format "%s_%s_wns %.2f" $corner $check [sta::time_sta_ui $wns]]
+    puts $summary [format "%s_%s_tns %.2f" $corner $check [sta::time_sta_ui $tns]]
   }
 }
 report_checks -path_delay max -scenes [sta::find_scene WC] -group_path_count 5 \

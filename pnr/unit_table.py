@@ -23,7 +23,11 @@ def read_summary(path):
         match = re.fullmatch(r"(\w+) (-?\d+(?:\.\d+)?)", line.strip())
         if not match or match.group(1) not in FIELDS or match.group(1) in values:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-        values[match.group(1)] = float(match.group(2))
+        value = float(match.group(2))
+        # A negative slack that rounds to zero in the summary is still a miss.
+        if match.group(2).startswith("-") and value == 0:
+            value = -sys.float_info.min
+        values[match.group(1)] = value
     missing = [field for field in FIELDS if field not in values]
     if missing:
         raise ReportError(f"{path}: no value for {', '.join(missing)}")
