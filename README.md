@@ -173,13 +173,13 @@ landed, but these are still missing:
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +235 ps full build (scheduler's read command into the buffer's free-list count), +173 ps layout build (AXI4-Lite write address into the register block's commit divider). The timeline's delimiter outcome into its terminal rows has +502 ps in the layout build, against +28 ps before the rows were read a cycle ahead | `make synth` |
-| line and branch coverage | 90% each, every cover point | 99.7% of lines (4,383 of 4,394), 99.4% of branches (1,739 of 1,750); all 64 cover points hit, counted over every instance | `make coverage` |
+| line and branch coverage | 90% each, every cover point | 99.8% of lines (4,408 of 4,419), 99.4% of branches (1,753 of 1,764); all 64 cover points hit, counted over every instance; from the 26 runs that `make coverage-select` keeps, which reach every point that all 180 tests reach | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the 64-cycle return bound included (the invariants hold 42 cycles), against stand-ins that take a row in at least one of any two cycles | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share (rounds, last sweeps, release of reservations, with the divider and fill) proved by k-induction at 2 IDs and 2 terminals, with the divider proved for words below 64 and weight sums below 8, so the full map's room rests there on the tally and request-store links checked in the twin runs; the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 20 of 20 units met every criterion on this tree, `stat` and `qm_adm` now at the default 45% utilization; worst setup slack +291 ps at WC (`dem`), worst hold slack +9.6 ps at BC (`csr`); the register files route clean since each macro's pin column is moved between two M5 tracks | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the netlist; no unknown control output in 40,000 cycles after reset; all 20 routed units proved equal to their RTL on this tree (`make eqcheck`); the netlist tests, the reset run and the 21 synthesized units' proofs are from the tree before the storage and mapper changes | `make netlist-checks` (`netlist-test`, `netlist-reset-x`, `eqcheck`) |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 52 minutes for `.ci/run` on an 8-core machine; `make test` 221 core-minutes (180 tests), `make coverage` 114 core-minutes of runs, about 380 core-minutes in all, which would take over three hours on 2 cores | `.ci/run` in a clean clone, 8 cores |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 11 minutes for `.ci/run` on an 8-core machine shared with a layout run, 48 core-minutes in all; `make test` 10 core-minutes of runs (180 tests), `make coverage` 2 core-minutes of runs | `.ci/run` in a clean clone, 8 cores |
 
 ## Known issues
 
@@ -194,7 +194,6 @@ landed, but these are still missing:
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 90 s of processor time in `make unit-tl-drift-wrap`), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
-| CI run time | `.ci/run` takes 52 minutes on 8 cores, over the half hour aimed at, and its 380 core-minutes would take over three hours on a 2-core machine, past the 120 minutes that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and nearly all of the time is spent simulating the design. The proofs, tests, coverage and mutants now share the cores under one make, and the service-interval check is split into three tests, but no simulated cycles have been cut |
-| Long tests | the fixed-and-assured service check is split into three tests of about 460 processor-seconds each (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`), 270 processor-seconds more than the single test took, so that none holds the end of the run. Nearly all of a top-level test's time is spent simulating the design (1.1% in the testbench and model) |
+| CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs take a third of the processor time, and the whole-engine map check alone spends its 480 s limit |
 | Layout (`make pnr`) | every unit meets every criterion on its own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Four units miss the clock when synthesized alone (`make pnr-synth-<unit>`: `dem` by 636 ps, `dba_share` 189, `buf` 159, `map` 42), on nets where one small cell drives many macro or flop pins, and all four meet after layout, so a unit's synthesis figure says little about its layout |
 | Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, and the wiring between routed units is not checked. On this tree every routed unit was proved equal to its RTL (`make eqcheck` on each `final.v`), seven of them (`csr`, `dba_cut`, `dba_share`, `ing`, `map`, `qm_adm`, `sch`) with the RTL's unknown values as don't-care. The netlist tests, the reset run and the proofs of the synthesized units were not run again on this tree |
