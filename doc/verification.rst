@@ -1452,84 +1452,83 @@ design has one clock, so no crossing is checked.
 Results
 -------
 
-The figures below were measured on the RTL of commit ``29fc583`` (tree of
-``rtl/`` ``0ddca7acb814``) on the shared 8-core machine under a load average
-of about 25. A later change of the RTL needs the targets run again.
+The figures below were measured on commit ``a98c937`` (tree of ``rtl/``
+``cefb918bca48``), the tree with the timeline's terminal rows read a cycle
+ahead and the changed buffer free list, demand tracker and mapper. They ran on
+the shared 8-core machine under a load average of about 17, with two threads
+for synthesis and for the equivalence check. A later change of the RTL needs
+the targets run again.
 
 ======================================== =============================== ==================================================
 check                                    measured by                     result
 ======================================== =============================== ==================================================
-layout netlist                           ``make synth-layout``           347,208 cells, 76,016 of them registers, 148
-                                                                         macros
+layout netlist                           ``make synth-layout``           332,835 cells, 72,021 of them registers, 124
+                                                                         macros, +173 ps setup slack
 frame case on the netlist                ``make netlist-test-frames``    passed, 65,543 cycles, 3,451 checks, 272 frames
                                                                          out, 13 VLAN rows and 5 policer rows (none
-                                                                         committed in this seed), 81 processor-seconds
+                                                                         committed in this seed), 55 processor-seconds
 grant case on the netlist                ``make netlist-test-grants``    passed, 233,388 cycles, 5,934 checks, 6 maps
-                                                                         with 1,024 grants compared, 273
+                                                                         with 1,024 grants compared, 179
                                                                          processor-seconds
 mode case on the netlist                 ``make netlist-test-modes``     passed, 662,203 cycles, 4,657 checks, 12
                                                                          commits, 874 frames out, 17 maps with 76
-                                                                         grants compared, 814 processor-seconds
-mode case seed 1 on the RTL              ``make                          passed, 662,203 cycles, 4,477 checks, 12
-                                         top-layout-modes-random-1``     commits, 646 frames out, 17 maps with 77
-                                                                         grants compared, 128 processor-seconds
+                                                                         grants compared, 540 processor-seconds
 reset from unknown state                 ``make netlist-reset-x``        passed, 40,000 cycles after reset with no
                                                                          unknown sample, 931 reads, 1 grant record,
-                                                                         ``init_done`` seen, 141 processor-seconds
+                                                                         ``init_done`` seen, 75 s with the build
 cut reset caught                         ``make netlist-reset-x-mutant`` passed, 2,000 unknown samples of
                                                                          ``s_axil_rvalid`` and ``s_axil_arready`` in
                                                                          1,000 cycles
 ======================================== =============================== ==================================================
 
-The equivalence check was run on synthesized netlists, made in the build
-folder with the layout's own synthesis settings (``make eqcheck-<unit>
-EQ_ROOT=<folder> EQ_NETLIST=synth.v``), of the 13 whole units and of the eight
-submodules that layout takes in place of the timeline, the allocation engine
-and the queue manager. The cells of the whole units add up to 349,076, which
-is the layout build but for the wiring of ``ask_top``. It was then run on the
-routed netlists of the eight units that layout had finished, with ``make
-eqcheck`` and the unit list cut to those eight. ``dba_grant`` and
-``dba_tally`` were checked in their routed netlists only.
+The equivalence check ran on synthesized netlists only. ``make
+pnr-synth-<unit>`` synthesized each of the 20 units of the layout's unit list
+alone with the layout's settings, and ``make eqcheck EQ_NETLIST=synth.v`` then
+proved all 20 equal to their RTL (``0 of 20 units without a pass``). The
+timeline, the allocation engine and the queue manager, which layout takes
+apart, were also synthesized whole in a folder of their own and proved with
+``make eqcheck-<unit> PNR_UNITS=<unit> EQ_ROOT=<folder> EQ_NETLIST=synth.v``.
+The 13 whole units (the twelve below ``ask_top`` and the timer) add up to
+334,795 cells, against 332,835 in the layout build, which optimizes across
+unit borders. The check was shown to fail on this tree as well. With the
+``AND2`` cell that drives ``timer_all_frame_cycle`` bit 6 in the timer's
+netlist changed to an ``OR2`` it reported the difference at that output in
+4 s.
 
-=========== ========== ============== ======= ================================================
-unit        cells      netlist        seconds result
-=========== ========== ============== ======= ================================================
-tl_timer    322        synthesized    5       proved
-cls         953        synthesized    4       proved
-ing         6,005      synthesized    11      proved, x as don't-care
-csr         7,176      synthesized    25      proved, x as don't-care
-buf         7,927      synthesized    34      proved
-stat        10,776     synthesized    19      proved
-pol         15,252     synthesized    22      proved
-sch         26,719     synthesized    266     proved, x as don't-care
-dem         31,132     synthesized    2       no answer, see below
-map         33,543     synthesized    139     proved, x as don't-care
-qm          46,050     synthesized    208     proved, x as don't-care
-dba         73,162     synthesized    267     proved, x as don't-care
-tl          90,059     synthesized    129     proved, x as don't-care
-tl_timeline 8,409      synthesized    15      proved
-tl_terminal 15,145     synthesized    38      proved
-tl_delim    27,888     synthesized    74      proved
-qm_adm      18,884     synthesized    56      proved, x as don't-care
-qm_list     28,319     synthesized    134     proved
-dba_share   20,069     synthesized    88      proved, x as don't-care
-dba_cut     20,378     synthesized    79      proved, x as don't-care
-dba_place   25,089     synthesized    34      proved
-tl_timer    322        routed         2       proved
-cls         953        routed         2       proved
-dba_grant   2,170      routed         3       proved
-dba_tally   2,779      routed         3       proved
-ing         6,005      routed         4       proved, x as don't-care
-csr         7,176      routed         11      proved, x as don't-care
-tl_timeline 8,409      routed         9       proved
-tl_terminal 15,145     routed         22      proved
-=========== ========== ============== ======= ================================================
+=========== ========== ======= ================================================
+unit        cells      seconds result
+=========== ========== ======= ================================================
+tl_timer    322        1       proved
+cls         953        1       proved
+dba_grant   2,170      2       proved
+dba_tally   2,779      1       proved
+ing         6,005      2       proved, x as don't-care
+csr         7,176      5       proved, x as don't-care
+buf         7,870      3       proved
+tl_timeline 8,409      4       proved
+stat        10,776     5       proved
+pol         15,252     7       proved
+tl_terminal 15,448     12      proved
+dem         16,557     10      proved
+qm_adm      18,884     25      proved, x as don't-care
+dba_share   20,069     13      proved, x as don't-care
+dba_cut     20,378     13      proved, x as don't-care
+dba_place   25,089     8       proved
+sch         26,719     52      proved, x as don't-care
+tl_delim    27,806     16      proved
+qm_list     28,319     28      proved
+map         33,919     29      proved, x as don't-care
+qm          46,050     39      proved, x as don't-care
+dba         73,162     42      proved, x as don't-care
+tl          90,034     48      proved, x as don't-care
+=========== ========== ======= ================================================
 
-On that tree the demand tracker's check ended without an answer. Synthesis
-removed the two register-file macros that held bits 128 and up of the report
-path's history copy (``u_report_history_ram``, column 2), because nothing
-read those bits, and the reference kept them, so the check found a macro
-without a partner. The demand tracker now packs its RAMs and has no unread
-columns, and its synthesized netlist of the later tree with the packed RAMs
-was proved equal to its RTL in 14 s (``make pnr-synth-dem`` then
-``make eqcheck-dem EQ_NETLIST=synth.v``). The cell counts are those after synthesis.
+The cell counts are those after synthesis. Some checks were not run on this
+tree:
+
+- No unit of this tree has been laid out, so no routed netlist was checked.
+- ``make netlist-checks`` was not run as one target, because its equivalence
+  step takes the routed netlists (``final.v``) by default. Its parts were run
+  one by one as listed above.
+- ``top-layout-modes-random-1``, seed 1 of the mode case on the RTL at the
+  layout size, was not run again.

@@ -173,7 +173,7 @@ landed, but these are still missing:
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the 64-cycle return bound included (the invariants hold 42 cycles), against stand-ins that take a row in at least one of any two cycles | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share not proved, and the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 15 of 20 units met every criterion, with timing met at both corners in every unit that finished; `stat` ended with 219 router violations, `buf`, `dba_share` and `dem` stopped in routing, `map` was not run; laid out on the tree before the storage and mapper changes | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
-| synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the netlist; no unknown control output in 40,000 cycles after reset; all 21 synthesized units and the 8 routed units proved equal to their RTL, the demand tracker on this tree and the rest on the tree before the storage and mapper changes | `make netlist-checks` (`netlist-test`, `netlist-reset-x`, `eqcheck`) |
+| synthesized layout netlist | one top-level test passes, every control output known after reset from X | on this tree, frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 332,835-cell netlist, and no control output is unknown in 40,000 cycles after reset. The 20 units of the layout's list and the whole timeline, allocation engine and queue manager, each synthesized alone, are proved equal to their RTL (23 of 23). No routed netlist was checked, because this tree has not been laid out | `make synth-layout`, `make netlist-test`, `make netlist-reset-x`, `make netlist-reset-x-mutant`; `make pnr-synth-<unit>` then `make eqcheck EQ_NETLIST=synth.v` |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 52 minutes for `.ci/run` on an 8-core machine; `make test` 221 core-minutes (180 tests), `make coverage` 114 core-minutes of runs, about 380 core-minutes in all, which would take over three hours on 2 cores | `.ci/run` in a clean clone, 8 cores |
 
 ## Known issues
@@ -192,4 +192,4 @@ landed, but these are still missing:
 | CI run time | `.ci/run` takes 52 minutes on 8 cores, over the half hour aimed at, and its 380 core-minutes would take over three hours on a 2-core machine, past the 120 minutes that CI allows there. The tests run twice, once in the simulator for `make test` and once under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`), and nearly all of the time is spent simulating the design. The proofs, tests, coverage and mutants now share the cores under one make, and the service-interval check is split into three tests, but no simulated cycles have been cut |
 | Long tests | the fixed-and-assured service check is split into three tests of about 460 processor-seconds each (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`), 270 processor-seconds more than the single test took, so that none holds the end of the run. Nearly all of a top-level test's time is spent simulating the design (1.1% in the testbench and model) |
 | Layout (`make pnr`) | 15 of 20 units meet every criterion. `stat` ends routing with 219 violations around its register files (21 in its best run), `buf` (1,734) and `dem` (2,395) stop in routing with violations around their register files, and `dba_share` (204) too; `buf` and `dba_share` already miss the clock by 394 ps and 189 ps when synthesized alone, on paths that cross unit borders without a register, which the per-unit port budget does not allow for, and `map` (131 ps short alone) was not run. The demand tracker of this tree misses by 636 ps when synthesized alone (`make pnr-synth-dem`), against +316 ps inside the full build (`make synth`), so its ports need budgets of their own. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, the layout is of the tree before the storage and mapper changes, and no KLayout DRC or LVS is run |
-| Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, nine units are proved with the RTL's unknown values as don't-care, and the wiring between routed units is not checked. Only the demand tracker was checked again on this tree (`make eqcheck-dem` on its synthesized netlist, proved); the other units' results are from the tree before the storage and mapper changes |
+| Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, ten of the 23 units are proved with the RTL's unknown values as don't-care, and the wiring of `ask_top` between the units is not checked. This tree has not been laid out, so the equivalence check ran on synthesized netlists only (`make eqcheck EQ_NETLIST=synth.v` after `make pnr-synth-<unit>`), and `make netlist-checks` as one target was not run, because its equivalence step takes the routed netlists. The mode case's seed 1 on the RTL at the layout size (`top-layout-modes-random-1`) was not run again |
