@@ -288,7 +288,8 @@ measured on the tree of commit fbabe4f, on which every unit was synthesized
 and laid out again, so they cover the storage and mapper changes. Eighteen
 units ran at commit 609b5f8 or the one before it, which differ from fbabe4f
 only in comments and in the utilization of ``stat`` and ``qm_adm``, and those
-two ran at fbabe4f.
+two ran at fbabe4f. ``buf``, ``tl_terminal`` and ``tl_delim`` were laid out
+again on commit 684426d, after their RTL changed (see Results).
 
 Each unit's folder under ``build/pnr`` keeps these files at fixed paths:
 
@@ -437,10 +438,11 @@ unit            parameters                                    cells   macros
 
 Four units miss the clock in synthesis alone, where the netlist is timed
 with ideal clocks and wires estimated from fan-out (``make pnr-synth-<unit>``):
-``dem`` by 636 ps, ``dba_share`` by 189 ps, ``buf`` by 159 ps and ``map`` by
-42 ps. All four meet after layout, with 291 ps to 759 ps of setup slack at WC
-(see Results below), so no path of a unit's own logic is left for the RTL to
-pipeline. We timed the synthesized netlists of ``buf`` and ``dem`` by hand
+``dem`` by 636 ps, ``dba_share`` by 189 ps, ``buf`` by 159 ps (536 ps on the
+tree of this note) and ``map`` by 42 ps. ``dem``, ``dba_share`` and ``map``
+meet after layout, with 291 ps to 759 ps of setup slack at WC (see Results
+below), and ``buf`` met on the earlier tree but misses by 41.8 ps on this
+one. We timed the synthesized netlists of ``buf`` and ``dem`` by hand
 with OpenSTA to see why. Their worst paths end on nets where one small cell
 drives many macro or flop pins, which layout buffers:
 
@@ -474,24 +476,40 @@ dba_grant   2770  388      51.9   0.0          0.0          0.0         0.0     
 dba_tally   3167  491      48.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 ing         8671  3983     31.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 csr         11486 4212     32.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-buf         21825 49305    46.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+buf         18576 49014    46.0   -41.8        -41.8        -8.3        -10.6       0.0          0.0          0.0         0.0         0   0        missed
 tl_timeline 14191 1518     11.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 stat        19899 70543    45.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-tl_terminal 17080 2656     48.1   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+tl_terminal 17603 2707     48.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 pol         19446 13752    28.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 qm_adm      25119 4713     50.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dba_share   25686 4024     51.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dba_cut     22499 3464     47.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dba_place   27104 4275     47.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 sch         32580 5640     49.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-tl_delim    35801 4471     29.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+tl_delim    35936 4485     29.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 qm_list     32800 9446     47.1   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dem         25612 10150    48.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 map         52524 10370    53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 =========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
 
-Every unit met every criterion in its first run on this tree, and
-``make pnr-table`` passes. ``stat`` first met at 30% and ``qm_adm`` at 25%,
+Every unit met every criterion in its first run on that tree. The timeline's
+terminal rows were then read a cycle ahead and the buffer's free-list count
+formed from its register, so ``tl_terminal``, ``tl_delim`` and ``buf`` were
+laid out again on the tree of commit 684426d (the RTL of the other 17 units did not
+change), and their rows above are from those runs. ``tl_terminal`` and
+``tl_delim`` meet every criterion. ``buf`` misses setup at WC by 41.8 ps, on
+the path from the scheduler's read command (input ``sch_buf_read[4]``, with
+its port budget) into the free list's count (``g_free[1].u_free.free_ram_count``),
+and hold at WC by 8.3 ps (TNS -10.6 ps), from a row input to a data RAM
+macro. A second run gave the same figures, so ``make pnr-table`` fails on
+``buf``. Its read command returns a cell to the free list in the cycle it is
+taken, and that return is what a register would take off this path (see
+the known issues in the README). The summary of the earlier runs gave its
+slacks in the timer's seconds, which printed a negative slack of a few
+picoseconds as zero. It now gives picoseconds, and the table counts a value
+that rounds to minus zero as a miss. The 17 summaries of the earlier runs
+print every slack as 0.0, never -0.0, so none of those units has a negative
+slack. ``stat`` first met at 30% and ``qm_adm`` at 25%,
 and the table shows their second runs, at 45%. The worst slack of each unit,
 from the paths that the final report writes (``6_unit_setup.rpt`` at WC and
 ``6_unit_hold.rpt`` at BC), shows the margin that the WNS columns hide:
@@ -505,17 +523,17 @@ dba_grant   +1432         +28
 dba_tally   +1280         +29
 ing         +1345         +23
 csr         +1234         +10
-buf         +737          +39
+buf         -41.8         +11.3
 tl_timeline +1255         +35
 stat        +1090         +27
-tl_terminal +1092         +40
+tl_terminal +1321         +36
 pol         +698          +24
 qm_adm      +1128         +21
 dba_share   +759          +24
 dba_cut     +1136         +39
 dba_place   +1433         +15
 sch         +584          +31
-tl_delim    +755          +23
+tl_delim    +701          +27
 qm_list     +1163         +22
 dem         +291          +30
 map         +551          +27
@@ -536,6 +554,9 @@ The routed netlist (``final.v``) of every unit was proved equal to its RTL on
 the same tree, first those of the five units that route for the first time
 (``make eqcheck-<unit>``), then all 20 (``make eqcheck``, 0 of 20 without
 a pass), and ``stat`` and ``qm_adm`` once more after their runs at 45%.
+The routed netlists of ``buf``, ``tl_terminal`` and ``tl_delim`` from their
+runs on the tree of commit 684426d were proved equal to its RTL as well
+(``make eqcheck-<unit>``).
 
 What was not run
 ~~~~~~~~~~~~~~~~
