@@ -121,56 +121,38 @@ cores), so that their 480 s limits run out early. The top-level binaries are
 built first in ``make test`` and ``make coverage``, and coverage no longer waits
 for the tests. Lint and the synthesis front end run while the steps start.
 
-We measured the pieces on the shared 8-core machine while other sessions ran
-builds and tests beside them, with the load average between 17 and 28. Wall
-times stretch with that load by three to five times, so only processor seconds
-(user and system) are given. They still include the slowdown of sharing the
-cores.
+Nearly all of a top-level test's time went to the bound checkers. With every
+checker bound, ``top-grant-strobes`` (311,148 cycles) took 77 processor-seconds
+in the simulator, and 2.4 to 4.4 s with none bound. The cost was in what the
+assertions sample, not in their number: an assertion that takes ``$past`` or
+``$stable`` of a design signal, indexes a whole table or waits through a
+``##N`` sequence makes the simulator keep that value on every clock (see
+``tools/README.rst``). The checkers now take past values from registers of
+their own, look up single bits of their tables outside the assertion and
+check sequences against short histories cleared by reset. Every property keeps
+its condition, cycle, label and message. The rewritten sequences were compared
+with the originals in Verilator on 200,000 random cycles with random resets
+and failed on the same cycles. ``top-grant-strobes`` now takes about 7 s.
 
-======================================= ================================== ======================================================
-step                                    measured by                        result
-======================================= ================================== ======================================================
-the 24 binaries of ``make test``        their build rules, ``JOBS=4``,     386 processor-seconds, of them 136 for the top-level
-                                        each build timed                   binary and 134 for the layout binary
-top-level binary with coverage          its coverage rule, ``JOBS=4``      992 processor-seconds with unsplit functions, 328
-                                                                           with functions split at 1,000 statements (``JOBS=2``)
-layout binary with coverage             its coverage rule, ``JOBS=1``      258 processor-seconds with split functions
-``top-yellow-flood`` on that binary     the binary alone                   37.5 and 34.0 processor-seconds for 141,347 cycles,
-                                                                           unsplit and split, with the same coverage file
-the three service-interval tests         their targets, ``JOBS=3``          460, 459 and 458 processor-seconds, 1,377 in all,
-                                                                           against 1,103 for the single test they replace
-                                                                           (measured in an earlier run, at another load)
-one row of the mutation table           ``mutant.py run``, 15 rows         1.3 to 8.0 processor-seconds, 4.5 on average,
-                                                                           each a build of one unit and its test
-unmutated copy of the table's tests     ``mutant.py baseline --jobs 1``    93 processor-seconds for 21 tests and their builds
-======================================= ================================== ======================================================
+Coverage runs only the tests that ``make coverage-select`` keeps (see *Code
+coverage*, Choice of runs), because the Verilator coverage build gained little
+from the checker change (62 s against 66 s for ``top-grant-strobes``).
 
-A 60 s ``perf record`` sample of the binary running the earlier
-``top-grant-intervals-assured`` put 1.1% of the samples in the testbench and
-model and the rest in the simulator's evaluation of the design. Of the simulator's build
-options we tried only the optimization level, on the unit timeline binary built
-by hand from its build rule and run for 40 frames of ``unit-tl-drift-wrap``. At
-``-O0`` it ran 6.7 times as long as at ``-O2``, and ``-O3`` was no faster than
-``-O2``, so the tests keep ``-O2``. Cutting simulated cycles is the only other
-way to shorten a test, and no test other than the service-interval check was
-shortened.
+=========================================== ============================================ ============================
+run                                         measured by                                  result
+=========================================== ============================================ ============================
+``.ci/run`` on 8 cores, beside a layout     ``.ci/run`` in a clean clone, ``env -i``     11 min 16 s, 48 core-minutes
+``.ci/run``, 2 cores                        the same, pinned to two cores (``taskset``)  27 min 41 s, 48 core-minutes
+the 180 runs of ``make test``               ``make test`` in the 8-core run              645 processor-seconds
+the 26 runs of ``make coverage``            ``make coverage`` in the 8-core run          133 processor-seconds
+the proofs and twins                        ``make formal`` in the 2-core run            about 18 minutes, 8 of them
+                                                                                         in the whole-engine check's
+                                                                                         480 s limit
+=========================================== ============================================ ============================
 
-The last full CI run took 169 core-minutes for ``make test`` and 93 for the
-runs of ``make coverage`` (README, Measured results). The run times in *Formal
-proofs at small sizes* (Results) add up to about 24 core-minutes for the proofs
-and their twins, 16 of them in the two proofs that end at their 480 s limit.
-These three were not run again here. From the rows measured above, the 48 rows
-of the mutation table and its unmutated copy come to about 5 core-minutes, and
-the coverage builds to about 13. The split functions save about 11 core-minutes
-on the full-size coverage build and, we expect, a similar amount on the layout
-one, whose unsplit build was not measured. The split service-interval check
-costs about 5 core-minutes more. Added up, CI needs about 315 core-minutes,
-against about 330 by the same count before. On eight cores that is at least 40
-minutes, over the half hour aimed at, and on two cores at least 158 minutes,
-over the 120-minute limit of a 2-core CI machine. The half hour and the 2-core
-limit can only be met with fewer simulated cycles in the top-level tests, which
-use nearly all of the time twice, once in ``make test`` and once in ``make
-coverage``.
+The 2-core run included the share proof (321 s there), which the 8-core run
+did not yet have. On two cores the proofs run one after another and end
+last.
 
 Reading of the specification
 ----------------------------
