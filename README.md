@@ -178,7 +178,7 @@ landed, but these are still missing:
 | map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share (rounds, last sweeps, release of reservations, with the divider and fill) proved by k-induction at 2 IDs and 2 terminals, with the divider proved for words below 64 and weight sums below 8, so the full map's room rests there on the tally and request-store links checked in the twin runs; the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 19 of 20 units meet every criterion on the current RTL; `buf` misses setup at WC by 41.8 ps (the scheduler's read command into the free list's count) and hold at WC by 8.3 ps, in both of two runs; every unit routes with no violation, the register files since each macro's pin column is moved between two M5 tracks; worst setup slack of the others +291 ps at WC (`dem`), worst hold slack +9.6 ps at BC (`csr`) | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | on this tree, frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 332,835-cell netlist, and no control output is unknown in 40,000 cycles after reset. The 20 units of the layout's list and the whole timeline, allocation engine and queue manager, each synthesized alone, are proved equal to their RTL (23 of 23). The 20 routed netlists are proved equal to their RTL as well (`make eqcheck`), 17 on the tree the layout started from, whose RTL of those units is unchanged, and `buf`, `tl_terminal` and `tl_delim` on the current tree | `make synth-layout`, `make netlist-test`, `make netlist-reset-x`, `make netlist-reset-x-mutant`; `make pnr-synth-<unit>` then `make eqcheck EQ_NETLIST=synth.v` |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 11 minutes for `.ci/run` on 8 cores shared with a layout run, 48 core-minutes in all, of which `make test` took 10 core-minutes of runs (180 tests) and `make coverage` 2; 28 minutes on 2 cores (the same script pinned to two cores, with the share proof added) | `.ci/run` in a clean clone, 8 cores and 2 cores |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 2 minutes 44 s for `make lint test elab` on 8 cores; 11 minutes for `.ci/run` on 8 cores shared with a layout run, 48 core-minutes in all, of which `make test` took 10 core-minutes of runs (180 tests) and `make coverage` 2; 28 minutes on 2 cores (the same script pinned to two cores, with the share proof added) | `make lint test elab` and `.ci/run` in clean clones, 8 cores and 2 cores |
 
 ## Known issues
 
@@ -194,5 +194,5 @@ landed, but these are still missing:
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
-| Layout (`make pnr`) | `buf` misses the clock after layout on the current tree, by 41.8 ps of setup at WC on the path from the scheduler's read command into the free list's count and by 8.3 ps of hold at WC (two runs of `make pnr-buf`, same figures). It met on the tree before its free-list count was formed from its register; that change gave the whole layout build 59 ps it lacked in `make synth`. The reader returns a cell in the cycle its read command is taken, and registering that return, which the cell proof expects in the same cycle, is the fix left to do. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Units synthesized alone miss the clock (`make pnr-synth-<unit>`: `dem` by 636 ps, `buf` 536, `dba_share` 189, `map` 42) on nets where one small cell drives many macro or flop pins, and all but `buf` meet after layout |
+| Layout (`make pnr`) | `buf` misses the clock after layout on the current tree, by 41.8 ps of setup at WC on the path from the scheduler's read command into the free list's count and by 8.3 ps of hold at WC (two runs of `make pnr-buf`, same figures). It met on the tree before its free-list count was formed from its register; that change gave the whole layout build 59 ps it lacked in `make synth`. The reader returns a cell in the cycle its read command is taken. A trial that registered that return (with the cell proof's harness counting the register as a place, proved) met setup with 546 ps to spare, but missed hold at WC by 28 ps on a row data bit that one cell drives to all eight macros of a bank, and moved the layout build's `make synth` result to -142 ps on a path of the register block, so it was not kept. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Units synthesized alone miss the clock (`make pnr-synth-<unit>`: `dem` by 636 ps, `buf` 536, `dba_share` 189, `map` 42) on nets where one small cell drives many macro or flop pins, and all but `buf` meet after layout |
 | Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, ten of the 23 units are proved with the RTL's unknown values as don't-care, and the wiring of `ask_top` between the units is not checked. `make netlist-checks` as one target was not run on the current tree: its parts were run one by one, and the routed netlists were checked unit by unit (`make eqcheck`, `make eqcheck-<unit>`). The mode case's seed 1 on the RTL at the layout size (`top-layout-modes-random-1`) was not run again |
