@@ -141,18 +141,17 @@ from the checker change (62 s against 66 s for ``top-grant-strobes``).
 =========================================== ============================================ ============================
 run                                         measured by                                  result
 =========================================== ============================================ ============================
-``.ci/run`` on 8 cores, beside a layout     ``.ci/run`` in a clean clone, ``env -i``     11 min 16 s, 48 core-minutes
+``.ci/run`` on 8 cores                      ``.ci/run`` in a clean clone, ``env -i``     8 min 53 s, 47 core-minutes
 ``.ci/run``, 2 cores                        the same, pinned to two cores (``taskset``)  27 min 41 s, 48 core-minutes
-the 180 runs of ``make test``               ``make test`` in the 8-core run              645 processor-seconds
-the 26 runs of ``make coverage``            ``make coverage`` in the 8-core run          133 processor-seconds
+the 180 runs of ``make test``               ``make test`` in an 8-core run               645 processor-seconds
+the 26 runs of ``make coverage``            ``make coverage`` in an 8-core run           133 processor-seconds
 the proofs and twins                        ``make formal`` in the 2-core run            about 18 minutes, 8 of them
                                                                                          in the whole-engine check's
                                                                                          480 s limit
 =========================================== ============================================ ============================
 
-The 2-core run included the share proof (321 s there), which the 8-core run
-did not yet have. On two cores the proofs run one after another and end
-last.
+The share proof took 321 s in the 2-core run. On two cores the proofs run
+one after another and end last.
 
 Reading of the specification
 ----------------------------
