@@ -143,8 +143,8 @@ run                                         measured by                         
 =========================================== ============================================ ============================
 ``.ci/run`` on 8 cores                      ``.ci/run`` in a clean clone, ``env -i``     8 min 53 s, 47 core-minutes
 ``.ci/run``, 2 cores                        the same, pinned to two cores (``taskset``)  27 min 41 s, 48 core-minutes
-the 180 runs of ``make test``               ``make test`` in an 8-core run               645 processor-seconds
-the 26 runs of ``make coverage``            ``make coverage`` in an 8-core run           133 processor-seconds
+the 180 runs of ``make test``               ``make test`` in the 8-core run              529 processor-seconds
+the 26 runs of ``make coverage``            ``make coverage`` in the 8-core run          115 processor-seconds
 the proofs and twins                        ``make formal`` in the 2-core run            about 18 minutes, 8 of them
                                                                                          in the whole-engine check's
                                                                                          480 s limit

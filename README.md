@@ -178,7 +178,7 @@ landed, but these are still missing:
 | map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share (rounds, last sweeps, release of reservations, with the divider and fill) proved by k-induction at 2 IDs and 2 terminals, with the divider proved for words below 64 and weight sums below 8, so the full map's room rests there on the tally and request-store links checked in the twin runs; the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 19 of 20 units meet every criterion on the current RTL; `buf` misses setup at WC by 41.8 ps (the scheduler's read command into the free list's count) and hold at WC by 8.3 ps, in both of two runs; every unit routes with no violation, the register files since each macro's pin column is moved between two M5 tracks; worst setup slack of the others +291 ps at WC (`dem`), worst hold slack +9.6 ps at BC (`csr`) | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | on this tree, frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 332,835-cell netlist, and no control output is unknown in 40,000 cycles after reset. The 20 units of the layout's list and the whole timeline, allocation engine and queue manager, each synthesized alone, are proved equal to their RTL (23 of 23). The 20 routed netlists are proved equal to their RTL as well (`make eqcheck`), 17 on the tree the layout started from, whose RTL of those units is unchanged, and `buf`, `tl_terminal` and `tl_delim` on the current tree | `make synth-layout`, `make netlist-test`, `make netlist-reset-x`, `make netlist-reset-x-mutant`; `make pnr-synth-<unit>` then `make eqcheck EQ_NETLIST=synth.v` |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 2 minutes 44 s for `make lint test elab` on 8 cores; 8 minutes 53 s for `.ci/run` on 8 cores, 47 core-minutes in all, of which `make test` took 10 core-minutes of runs (180 tests) and `make coverage` 2; 28 minutes on 2 cores (the same script pinned to two cores) | `make lint test elab` and `.ci/run` in clean clones, 8 cores and 2 cores |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 2 minutes 44 s for `make lint test elab` on 8 cores; 8 minutes 53 s for `.ci/run` on 8 cores, 47 core-minutes in all, of which `make test` took 9 core-minutes of runs (180 tests) and `make coverage` 2; 28 minutes on 2 cores (the same script pinned to two cores) | `make lint test elab` and `.ci/run` in clean clones, 8 cores and 2 cores |
 
 ## Known issues
 
