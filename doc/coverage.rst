@@ -63,7 +63,7 @@ Choice of runs
 
 Most tests reach no line, branch or cover point that other tests do not
 reach too, and the coverage runs of every test take 96 processor-minutes,
-against 13 for the runs of ``make test`` since the checkers were made cheap in
+against 9 to 12 for the runs of ``make test`` since the checkers were made cheap in
 its simulator. ``make coverage-select`` therefore runs every test with coverage
 and hands the data files to ``dv/coverage/choose_runs.py``, which reads each
 run's hit points the way the report counts them (lines and branches inside the
