@@ -3,7 +3,7 @@ import argparse
 import os
 import sys
 
-from report import in_scope, parse_points, read_exclusions, span_lines
+from report import parse_points, point_keys, read_exclusions
 
 
 def hit_keys(path, exclusions, problems):
@@ -13,24 +13,8 @@ def hit_keys(path, exclusions, problems):
 
     keys = set()
     for fields, count in parse_points(path, problems):
-        if count == 0:
-            continue
-        file_name = fields["f"]
-        first = int(fields["l"])
-        kind = fields["t"]
-        comment = fields.get("o", "")
-        if kind == "user" and file_name.startswith("rtl/"):
-            keys.add(("cover", file_name, first))
-            continue
-        if kind not in ("line", "branch") or not in_scope(file_name):
-            continue
-        if excluded(file_name, first):
-            continue
-        if kind == "branch" or comment == "case":
-            keys.add(("branch", file_name, first, fields.get("n", ""), comment))
-        for line in span_lines(fields.get("S"), first):
-            if not excluded(file_name, line):
-                keys.add(("line", file_name, line))
+        if count:
+            keys.update(point_keys(fields, excluded))
     return keys
 
 

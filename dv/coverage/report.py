@@ -74,6 +74,28 @@ def read_exclusions(path, problems):
     return exclusions
 
 
+def point_keys(fields, excluded):
+    """The cover point, branch and lines that one point of a data file counts for."""
+    file_name = fields["f"]
+    first = int(fields["l"])
+    kind = fields["t"]
+    comment = fields.get("o", "")
+    if kind == "user" and file_name.startswith("rtl/"):
+        # Like lines, a cover point counts once per source line, summed over instances and builds.
+        return [("cover", (file_name, first))]
+    if kind not in ("line", "branch") or not in_scope(file_name):
+        return []
+    if excluded(file_name, first):
+        return []
+    keys = []
+    if kind == "branch" or comment == "case":
+        keys.append(("branch", (file_name, first, fields.get("n", ""), comment)))
+    for line in span_lines(fields.get("S"), first):
+        if not excluded(file_name, line):
+            keys.append(("line", (file_name, line)))
+    return keys
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -150,23 +172,12 @@ def main():
     line_counts = defaultdict(int)
     cover_counts = defaultdict(int)
     for fields, count in points:
-        file_name = fields["f"]
-        first = int(fields["l"])
-        kind = fields["t"]
-        comment = fields.get("o", "")
-        if kind == "user" and file_name.startswith("rtl/"):
-            # Like lines, a cover point counts once per source line, summed over instances and builds.
-            cover_counts[(file_name, first)] += count
-            continue
-        if kind not in ("line", "branch") or not in_scope(file_name):
-            continue
-        if excluded(file_name, first):
-            continue
-        if kind == "branch" or comment == "case":
-            branch_counts[(file_name, first, fields.get("n", ""), comment)] += count
-        for line in span_lines(fields.get("S"), first):
-            if not excluded(file_name, line):
-                key = (file_name, line)
+        for kind, key in point_keys(fields, excluded):
+            if kind == "cover":
+                cover_counts[key] += count
+            elif kind == "branch":
+                branch_counts[key] += count
+            else:
                 line_counts[key] = max(line_counts[key], count)
     for index, exclusion in enumerate(exclusions):
         if index not in used:
