@@ -113,23 +113,25 @@ formal-cells-cover: $(FORMAL_CELLS_PKG)
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/cells/cells.sby cover $(FORMAL_BUILD)/cells_cover
 
 # TWINS IN SIMULATION
+FORMAL_TWIN_HEADER := formal/twins/twin_bench.h
+
 # Each map twin is built by the simulator and again by plain Verilator.
-$(FORMAL_BUILD)/grant_map_twin/Vtb: $(FORMAL_MAP_TWIN_SRC)
+$(FORMAL_BUILD)/grant_map_twin/Vtb: $(FORMAL_MAP_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_map_proof $(FORMAL_MAP_TWIN_SRC)
 
-$(FORMAL_BUILD)/grant_map_twin_verilator/Vtb: $(FORMAL_MAP_TWIN_SRC)
+$(FORMAL_BUILD)/grant_map_twin_verilator/Vtb: $(FORMAL_MAP_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_map_proof $(FORMAL_MAP_TWIN_SRC)
 
-$(FORMAL_BUILD)/grant_place_twin/Vtb: $(FORMAL_PLACE_TWIN_SRC)
+$(FORMAL_BUILD)/grant_place_twin/Vtb: $(FORMAL_PLACE_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_place_proof $(FORMAL_PLACE_TWIN_SRC)
 
-$(FORMAL_BUILD)/grant_place_twin_verilator/Vtb: $(FORMAL_PLACE_TWIN_SRC)
+$(FORMAL_BUILD)/grant_place_twin_verilator/Vtb: $(FORMAL_PLACE_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_place_proof $(FORMAL_PLACE_TWIN_SRC)
 
-$(FORMAL_BUILD)/grant_share_twin/Vtb: $(FORMAL_SHARE_TWIN_SRC)
+$(FORMAL_BUILD)/grant_share_twin/Vtb: $(FORMAL_SHARE_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_share_proof $(FORMAL_SHARE_TWIN_SRC)
 
-$(FORMAL_BUILD)/grant_share_twin_verilator/Vtb: $(FORMAL_SHARE_TWIN_SRC)
+$(FORMAL_BUILD)/grant_share_twin_verilator/Vtb: $(FORMAL_SHARE_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_share_proof $(FORMAL_SHARE_TWIN_SRC)
 
 FORMAL_CELLS_TWIN_SRC := formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
@@ -137,11 +139,11 @@ FORMAL_CELLS_TWIN_SRC := formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_
 FORMAL_CELLS_TWIN_FILES := $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv \
 	formal/cells/ask_cells_proof.sv formal/twins/ask_cells_proof_check.sv formal/twins/tb_cells.cpp
 
-$(FORMAL_BUILD)/cells_twin/Vtb: $(FORMAL_CELLS_TWIN_SRC)
+$(FORMAL_BUILD)/cells_twin/Vtb: $(FORMAL_CELLS_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_cells_proof \
 		$(FORMAL_CELLS_TWIN_FILES)
 
-$(FORMAL_BUILD)/cells_twin_verilator/Vtb: $(FORMAL_CELLS_TWIN_SRC)
+$(FORMAL_BUILD)/cells_twin_verilator/Vtb: $(FORMAL_CELLS_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_cells_proof \
 		$(FORMAL_CELLS_TWIN_FILES)
 

@@ -1,39 +1,17 @@
 // Random run of the cell proof harness with its concurrent twins.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <memory>
-#include <random>
-#include <string>
 
 #include "Vask_cells_proof.h"
-#include "verilated.h"
+#include "twin_bench.h"
 
 namespace {
 
 constexpr int NUM_CELLS = 4;
 constexpr uint64_t RESET_EVERY = 5000;  // new picked cell
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vask_cells_proof> dut;
-  std::mt19937_64 random;
-
-  explicit Bench(uint64_t seed) : context(new VerilatedContext), random(seed) {
-    dut.reset(new Vask_cells_proof(context.get()));
-  }
-
-  uint64_t draw(uint64_t limit) { return random() % limit; }
-
-  // Inputs have settled before the rising edge.
-  void step() {
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    dut->clk = 0;
-    dut->eval();
-    context->timeInc(1);
-  }
+struct Bench : TwinBench<Vask_cells_proof> {
+  using TwinBench::TwinBench;
 
   // Each stretch leans toward filling, draining or mixing so that the lists run empty at times.
   void drive(int mood) {
@@ -56,15 +34,9 @@ struct Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  uint64_t cycles = 400000;
-  for (int i = 1; i < argc; i++) {
-    std::string arg(argv[i]);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
-    if (arg.rfind("+cycles=", 0) == 0) cycles = std::strtoull(arg.c_str() + 8, nullptr, 10);
-  }
-  Verilated::commandArgs(argc, argv);
-  Bench bench(seed);
+  TwinArguments arguments = twin_arguments(argc, argv, 400000);
+  uint64_t cycles = arguments.cycles;
+  Bench bench(arguments.seed);
 
   uint64_t handouts = 0;
   uint64_t returns = 0;

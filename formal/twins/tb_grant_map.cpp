@@ -2,13 +2,9 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <memory>
-#include <random>
-#include <string>
 
 #include "Vask_grant_map_proof.h"
-#include "verilated.h"
+#include "twin_bench.h"
 
 namespace {
 
@@ -16,28 +12,11 @@ constexpr uint64_t RESET_EVERY = 20000;
 constexpr int WORDS_BITS = 9;  // as the harness offers them
 constexpr int FRAMES_LEFT = 2;
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vask_grant_map_proof> dut;
-  std::mt19937_64 random;
-
-  explicit Bench(uint64_t seed) : context(new VerilatedContext), random(seed) {
-    dut.reset(new Vask_grant_map_proof(context.get()));
-  }
-
-  uint64_t draw(uint64_t limit) { return random() % limit; }
+struct Bench : TwinBench<Vask_grant_map_proof> {
+  using TwinBench::TwinBench;
 
   // Small words most of the time, so that some maps fit and some are cut.
   uint64_t words() { return draw(4) == 0 ? draw(1u << WORDS_BITS) : draw(64); }
-
-  void step() {
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    dut->clk = 0;
-    dut->eval();
-    context->timeInc(1);
-  }
 
   // Registers are drawn per cycle and taken at the pass start.
   void drive() {
@@ -68,15 +47,9 @@ struct Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  uint64_t cycles = 400000;
-  for (int i = 1; i < argc; i++) {
-    std::string arg(argv[i]);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
-    if (arg.rfind("+cycles=", 0) == 0) cycles = std::strtoull(arg.c_str() + 8, nullptr, 10);
-  }
-  Verilated::commandArgs(argc, argv);
-  Bench bench(seed);
+  TwinArguments arguments = twin_arguments(argc, argv, 400000);
+  uint64_t cycles = arguments.cycles;
+  Bench bench(arguments.seed);
 
   uint64_t maps = 0;
   uint64_t grants = 0;

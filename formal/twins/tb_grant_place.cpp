@@ -1,38 +1,17 @@
 // Random run of the placement proof harness with its concurrent twins.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <memory>
-#include <random>
-#include <string>
 
 #include "Vask_grant_place_proof.h"
-#include "verilated.h"
+#include "twin_bench.h"
 
 namespace {
 
 constexpr int ALLOCS = 4;
 constexpr uint64_t RESET_EVERY = 5000;  // new pair of picked records
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vask_grant_place_proof> dut;
-  std::mt19937_64 random;
-
-  explicit Bench(uint64_t seed) : context(new VerilatedContext), random(seed) {
-    dut.reset(new Vask_grant_place_proof(context.get()));
-  }
-
-  uint64_t draw(uint64_t limit) { return random() % limit; }
-
-  void step() {
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    dut->clk = 0;
-    dut->eval();
-    context->timeInc(1);
-  }
+struct Bench : TwinBench<Vask_grant_place_proof> {
+  using TwinBench::TwinBench;
 
   void pick() {
     dut->pick_a = draw(ALLOCS);
@@ -62,15 +41,9 @@ struct Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  uint64_t cycles = 1000000;
-  for (int i = 1; i < argc; i++) {
-    std::string arg(argv[i]);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
-    if (arg.rfind("+cycles=", 0) == 0) cycles = std::strtoull(arg.c_str() + 8, nullptr, 10);
-  }
-  Verilated::commandArgs(argc, argv);
-  Bench bench(seed);
+  TwinArguments arguments = twin_arguments(argc, argv, 1000000);
+  uint64_t cycles = arguments.cycles;
+  Bench bench(arguments.seed);
 
   uint64_t maps = 0;
   uint64_t pairs = 0;

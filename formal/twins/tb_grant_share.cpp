@@ -1,13 +1,9 @@
 // Random run of the share proof harness with its concurrent twins.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <memory>
-#include <random>
-#include <string>
 
 #include "Vask_grant_share_proof.h"
-#include "verilated.h"
+#include "twin_bench.h"
 
 namespace {
 
@@ -15,25 +11,8 @@ constexpr uint64_t RESET_EVERY = 20000;
 constexpr int ALLOCS = 2;
 constexpr int WORDS_BITS = 3;  // as the harness offers them
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vask_grant_share_proof> dut;
-  std::mt19937_64 random;
-
-  explicit Bench(uint64_t seed) : context(new VerilatedContext), random(seed) {
-    dut.reset(new Vask_grant_share_proof(context.get()));
-  }
-
-  uint64_t draw(uint64_t limit) { return random() % limit; }
-
-  void step() {
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    dut->clk = 0;
-    dut->eval();
-    context->timeInc(1);
-  }
+struct Bench : TwinBench<Vask_grant_share_proof> {
+  using TwinBench::TwinBench;
 
   // Rows and registers are drawn every cycle and taken by the harness at the clear.
   void drive() {
@@ -72,15 +51,9 @@ struct Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  uint64_t cycles = 1000000;
-  for (int i = 1; i < argc; i++) {
-    std::string arg(argv[i]);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
-    if (arg.rfind("+cycles=", 0) == 0) cycles = std::strtoull(arg.c_str() + 8, nullptr, 10);
-  }
-  Verilated::commandArgs(argc, argv);
-  Bench bench(seed);
+  TwinArguments arguments = twin_arguments(argc, argv, 1000000);
+  uint64_t cycles = arguments.cycles;
+  Bench bench(arguments.seed);
 
   uint64_t maps = 0;
   uint64_t rounds = 0;
