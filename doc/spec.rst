@@ -66,13 +66,14 @@ requests, map records) and the configuration bus. Every RAM is an instance of
 In synthesis the wrappers map arrays above 4,096 bits to ASAP7 macros:
 ``fakeram7_256x256`` for rows wider than 64 bits, ``fakeram7_2048x39`` for
 deep narrow arrays and ``fakeram7_256x32`` otherwise, and
-``fakeregfile_128x64`` for two-port arrays. A two-port array of narrow
-entries can set ``LANES`` (a power of two) to pack that many entries into one
-64-bit macro row, each written through the macro's write mask. A two-port RAM
-built packed (``PACKED``) takes macros from 1,024 bits and lets several rows
-share the macro row that holds their last bits, in a ``fakeregfile_32x46``
-where that takes less area, and reads zero in the cycle after no read, as the
-demand tracker's note describes. Behavioural models of those macros sit in
+``fakeregfile_128x64`` for two-port arrays. A two-port RAM built packed
+(``PACKED``) takes macros from 1,024 bits. Its whole 64-bit columns hold the
+low bits of an entry, and the remaining bits of a power of two of entries
+share one macro row, each written through the macro's write mask, in a
+``fakeregfile_32x46`` where that takes less area. It reads zero in the cycle
+after no read, so that RAMs read one at a time can be merged with an OR, as
+the demand tracker's note describes. The buffer packs its narrow link, list
+and returned-cell arrays this way. Behavioural models of those macros sit in
 ``rtl/ram/macros`` for netlist simulation, and defining ``ASK_RAM_MACROS``
 maps the two-port wrapper onto them in any simulation.
 

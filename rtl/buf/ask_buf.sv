@@ -34,7 +34,6 @@ module ask_buf
   localparam int unsigned BANK_ADDR_W = BANK_CELL_W + ROW_IN_CELL_W;
   localparam int unsigned FREE_W = BANK_CELL_W + 1;
   localparam int unsigned NUM_SOURCES = NUM_PORTS + 1;
-  localparam int unsigned REGFILE_W = 64;  // row of the register-file macro
 
   // OUT OF RESET
   // Ready outputs stay low until the first cycle after reset so that nothing is accepted in reset.
@@ -116,12 +115,10 @@ module ask_buf
 
   // Links are packed into register-file rows in a power of two per row, so that the row and the
   // lane are slices of the read address, which comes late from the walker and the reader.
-  localparam int unsigned LINK_LANES = 2 ** ($clog2(REGFILE_W / CELL_IDX_W + 1) - 1);
-
   ask_ram_2p #(
       .WIDTH(CELL_IDX_W),
       .DEPTH(NUM_CELLS),
-      .LANES(LINK_LANES)
+      .PACKED(1)
   ) u_link (
       .clk  (clk),
       .ren  (reclaim_link_read_valid || reader_link_read_valid),

@@ -17,7 +17,6 @@ module ask_buf_free #(
 );
 
   localparam int unsigned PREFETCH_DEPTH = 4;
-  localparam int unsigned REGFILE_W = 64;  // row of the register-file macro
 
   // RETURN PATH
   // A returned cell skips the RAM when the RAM holds nothing and no fill is landing, so that a
@@ -36,13 +35,10 @@ module ask_buf_free #(
   logic [BANK_CELL_W-1:0] ram_rdata;
   logic                   ram_read;
 
-  // Entries per register-file row, a power of two so that the lane is a slice of the pointer
-  localparam int unsigned RETURNED_LANES = 2 ** ($clog2(REGFILE_W / BANK_CELL_W + 1) - 1);
-
   ask_ram_2p #(
       .WIDTH(BANK_CELL_W),
       .DEPTH(BANK_CELLS),
-      .LANES(RETURNED_LANES)
+      .PACKED(1)
   ) u_returned (
       .clk  (clk),
       .ren  (ram_read),

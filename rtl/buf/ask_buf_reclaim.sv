@@ -28,8 +28,6 @@ module ask_buf_reclaim
     logic [CELL_COUNT_W-1:0] cell_count;
   } chain_t;
 
-  localparam int unsigned REGFILE_W = 64;  // row of the register-file macro
-
   // SOURCE QUEUES
   reclaim_req_t [NUM_SOURCES-1:0] queue_head;
   logic [NUM_SOURCES-1:0][2:0] queue_count;
@@ -106,13 +104,10 @@ module ask_buf_reclaim
   assign list_ram_write = append && !append_head;
   assign list_ram_read = chain_load && (list_count > (CELL_IDX_W + 1)'(1));
 
-  // Chains per register-file row, a power of two so that the lane is a slice of the first cell
-  localparam int unsigned LIST_LANES = 2 ** ($clog2(REGFILE_W / $bits(chain_t) + 1) - 1);
-
   ask_ram_2p #(
       .WIDTH($bits(chain_t)),
       .DEPTH(NUM_CELLS),
-      .LANES(LIST_LANES)
+      .PACKED(1)
   ) u_list_ram (
       .clk  (clk),
       .ren  (list_ram_read),

@@ -3,7 +3,6 @@ module ask_ram_2p #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned PACKED = 0,
-    parameter  int unsigned LANES  = 1,                               // entries per macro row
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -96,7 +95,7 @@ module ask_ram_2p #(
         mem[waddr] <= wdata;
       end
     end
-  end else if (PACKED == 0 && LANES == 1) begin : g_macro
+  end else if (PACKED == 0) begin : g_macro
     logic [COLS*MACRO_W-1:0] wide_wdata;
     logic [COLS*MACRO_W-1:0] wide_rdata[ROWS];
     logic [ROW_SEL_W-1:0] rrow_sel;
@@ -139,7 +138,7 @@ module ask_ram_2p #(
     end else begin : g_single_row
       assign rdata = WIDTH'(wide_rdata[0]);
     end
-  end else if (PACKED != 0) begin : g_packed
+  end else begin : g_packed
     // WHOLE COLUMNS
     if (FULL_COLS > 0) begin : g_full
       logic [FULL_COLS*MACRO_W-1:0] full_rdata[ROWS];
@@ -267,85 +266,6 @@ module ask_ram_2p #(
         end
       end
     end
-  end else begin : g_lanes
-    // Narrow entries share a macro row, and a write changes only its own lane through the write
-    // mask. A read of one lane while another lane of the row is written returns the stored
-    // lane, so the wrapper behaves as one row per entry.
-    localparam int unsigned WORDS = (DEPTH + LANES - 1) / LANES;
-    localparam int unsigned WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1;
-    localparam int unsigned LANE_W = $clog2(LANES);
-    localparam int unsigned PACKED_ROWS = (WORDS + MACRO_D - 1) / MACRO_D;
-    localparam int unsigned PACKED_SEL_W = (PACKED_ROWS > 1) ? $clog2(PACKED_ROWS) : 1;
-
-    if (LANES * WIDTH > MACRO_W) begin : g_lanes_too_wide
-      $error("ask_ram_2p: %0d lanes of %0d bits exceed a macro row", LANES, WIDTH);
-    end
-
-    // A lane is picked by the low address bits, so the lane count must be a power of two.
-    if ((LANES & (LANES - 1)) != 0) begin : g_lanes_not_power
-      $error("ask_ram_2p: %0d lanes is not a power of two", LANES);
-    end
-
-    logic [WORD_W-1:0] read_word;
-    logic [WORD_W-1:0] write_word;
-    logic [LANE_W-1:0] read_lane;
-    logic [LANE_W-1:0] write_lane;
-    logic [LANE_W-1:0] read_lane_s1;
-    logic [PACKED_SEL_W-1:0] read_row;
-    logic [PACKED_SEL_W-1:0] write_row;
-    logic [PACKED_SEL_W-1:0] read_row_s1;
-    logic [MACRO_W-1:0] lane_wdata;
-    logic [MACRO_W-1:0] lane_mask;
-    logic [MACRO_W-1:0] packed_rdata[PACKED_ROWS];
-    logic [MACRO_W-1:0] row_rdata;
-
-    assign read_word  = WORD_W'(raddr >> LANE_W);
-    assign write_word = WORD_W'(waddr >> LANE_W);
-    assign read_lane  = LANE_W'(raddr);
-    assign write_lane = LANE_W'(waddr);
-    assign lane_wdata = MACRO_W'({LANES{wdata}});
-    assign lane_mask  = MACRO_W'({WIDTH{1'b1}}) << (32'(write_lane) * WIDTH);
-
-    if (PACKED_ROWS > 1) begin : g_row_sel
-      assign read_row  = PACKED_SEL_W'(read_word >> MACRO_A);
-      assign write_row = PACKED_SEL_W'(write_word >> MACRO_A);
-    end else begin : g_one_row
-      assign read_row  = '0;
-      assign write_row = '0;
-    end
-
-    always_ff @(posedge clk) begin
-      if (ren) begin
-        read_row_s1  <= read_row;
-        read_lane_s1 <= read_lane;
-      end
-    end
-
-    for (genvar r = 0; r < PACKED_ROWS; r++) begin : g_row
-      fakeregfile_128x64 u_macro (
-          .rclk     (clk),
-          .ren_in   (ren && (read_row == PACKED_SEL_W'(r))),
-          .raddr_in (MACRO_A'(read_word)),
-          .rdata_out(packed_rdata[r]),
-          .wclk     (clk),
-          .wen_in   (wen && (write_row == PACKED_SEL_W'(r))),
-          .waddr_in (MACRO_A'(write_word)),
-          .wdata_in (lane_wdata),
-          .wmask_in (lane_mask)
-      );
-    end
-
-    // Rows by compare, so that a row count below a power of two never reads past the last macro.
-    always_comb begin
-      row_rdata = packed_rdata[0];
-      for (int r = 1; r < PACKED_ROWS; r++) begin
-        if (read_row_s1 == PACKED_SEL_W'(r)) begin
-          row_rdata = packed_rdata[r];
-        end
-      end
-    end
-
-    assign rdata = WIDTH'(row_rdata >> (32'(read_lane_s1) * WIDTH));
   end
 
 endmodule

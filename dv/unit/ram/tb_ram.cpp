@@ -1,4 +1,4 @@
-// Unit test of the register-file wrapper as synthesis maps it, lanes packed into macro rows.
+// Unit test of the packed register-file wrapper as synthesis maps it, narrow entries sharing macro rows.
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -83,11 +83,12 @@ int main(int argc, char** argv) {
     top.eval();
     tick();
 
-    // The read data of the last cycle sits on rdata until the next read.
+    // A packed RAM reads zero in the cycle after no read.
+    expect = true;
+    expected = 0;
+    expected_entry = raddr;
     if (read) {
-      expect = true;
       expected = model[raddr];
-      expected_entry = raddr;
       if (write && waddr / lanes == raddr / lanes) ++same_row;
       if (write && waddr == raddr) ++same_entry;
     }
