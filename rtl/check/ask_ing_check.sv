@@ -45,21 +45,8 @@ module ask_ing_check
   // Assertions are disabled through a copy of the reset, which lint would otherwise flag as a
   // reset used both asynchronously and synchronously.
   logic in_reset;
-  logic unused_fields;
 
   assign in_reset = !rst_n;
-  assign unused_fields = ^{
-      csr_ing_regs,
-      framer_ing_word,
-      ing_cls_desc,
-      ing_buf_reclaim,
-      ing_dem_report,
-      ing_dem_used,
-      ing_tl_delim,
-      ing_csr_event,
-      csr_ing_cfg_req,
-      ing_csr_cfg_rsp
-  };
 
   // PAST VALUES
   // The previous cycles' values are kept in local registers in place of $past and $stable, which
