@@ -1231,7 +1231,7 @@ test                           what it checks                                   
                                ``F``, the pacer never early and a waiting frame started as soon
                                as its credit allows
 ``top-commit-rate``            port 0 dropped to 2.48832 Gb/s by a commit in ``F - 3`` and      port rate with old maps due,
-                               raised by one in ``F - 2`` while both low-rate maps are due,      quiet window, overhead,
+                               raised by one in ``F - 2`` while both low-rate maps are due,     quiet window, overhead,
                                quiet-window and overhead changes on other ports, demand mode    demand mode
                                switched on port 3, every record, strobe, window, delimiter
                                outcome and ``tl_framer_rate_low`` against the model
