@@ -487,14 +487,14 @@ handed back in turn             the pop that must return the cell's frame return
                                 another first cell
 =============================== ======================================================
 
-A one-row frame that finds the reader idle is read, and its cell returned, in
-the cycle its command is taken, so a return in the same cycle as the release
-is allowed. The bound of 64 cycles allows four cycles for each of the 16 rows
-of all four cells, twice what the bank sharing and the scheduler stand-in each
-allow (one row per two cycles). The proof holds a tighter bound as well: a
-copy of the harness with ``RETURN_BOUND = 42`` passes the ``prove`` task, and
-one with 36 fails its induction step. The longest wait seen in the twin runs
-is 20 cycles.
+The reader returns a cell in the cycle after its last row is read, so a
+return never shares a cycle with the release of its frame, though the
+property still allows it. The bound of 64 cycles allows four cycles for each
+of the 16 rows of all four cells, twice what the bank sharing and the
+scheduler stand-in each allow (one row per two cycles). The proof holds a
+tighter bound as well: a copy of the harness with ``RETURN_BOUND = 43``
+passes the ``prove`` task, and one with 42 fails its induction step. The
+longest wait seen in the twin runs is 22 cycles.
 
 Four cells work since the prefetch room in ``ask_buf_free`` is counted in four
 bits. The twins bind ``ask_buf_check``, whose six-cycle answer to every cell
@@ -520,7 +520,8 @@ its cell count, length or rows give. The places are:
 - the two reclaim pulses, both source queues, the chain list, found from its
   head through the chain RAM, and the walker,
 - the reader's command queue and its current frame, whose next cell is the
-  fetched link, the link being read or the link RAM row.
+  fetched link, the link being read or the link RAM row, and the reader's
+  return register.
 
 The other invariants make the count meaningful, tie the picked cell's
 tracking state to the place that holds it, and bound its age by its place
@@ -635,8 +636,8 @@ apart, because the stand-in raises them eight cycles apart and each waits at
 most one cycle for the reader's turn (``row_pace``). The link of a frame that goes on past its first cell is
 read from the cycle after the frame loads and waits at most one cycle for the
 walker, so the cell's last row waits at most one cycle for it. The age of a
-cell in the reader is therefore at most 41, and 42 cycles is the bound the
-proof holds.
+cell in the reader is therefore at most 41 when its last row is read. The
+cell is returned a cycle later, so 43 cycles is the bound the proof holds.
 
 The bound rests on three rules of the stand-ins: the scheduler stand-in takes
 a row in at least one of any two cycles, it pops at least four cycles apart,
@@ -659,8 +660,9 @@ unit                names read
 ``ask_buf``         the rows of ``u_link``, ``link_next``,
                     ``alloc_link_write_*``, ``running``, ``reader_turn``,
                     ``write_reader_bank_busy``, ``reader_bank_want``,
-                    ``reader_bank_read_bank``, ``reclaim_free_return_valid``
-                    and ``free_reclaim_return_ready``
+                    ``reader_bank_read_bank``, ``reclaim_free_return_valid``,
+                    ``free_reclaim_return_ready`` and
+                    ``reader_free_return_*``
 ``ask_buf_reclaim`` the entries, pointers and count of each source queue,
                     ``list_count``, ``head``, ``head_valid``, ``head_read_s1``,
                     ``tail_cell``, the rows of ``u_list_ram``, ``walk_*`` and

@@ -137,9 +137,14 @@ from the bank in the next cycle and is queued only when the scheduler does not
 take it. The bank's read data thus reaches the scheduler's row queue through
 two multiplexers and no flop.
 
-A cell goes back to its free list in the cycle in which its last needed row is
-read from the bank. The reader's returns never wait. When the walker returns a
-cell to the same bank in the same cycle, the walker holds its step for a cycle.
+A cell goes back to its free list in the cycle after its last needed row is
+read from the bank. The return is held in a register for that cycle, so the
+read command's path ends in the reader. When the return came straight from
+the row read, the command ran on through the reader into the free lists'
+counts, which was the full build's latest path in synthesis and missed setup
+by 41.8 ps after layout. The reader's returns never wait. When the walker
+returns a cell to the same bank in the same cycle, the walker holds its step
+for a cycle.
 
 Rows for the uplink
 ~~~~~~~~~~~~~~~~~~~
@@ -193,6 +198,8 @@ reclaim pulse               0     chain enters its source queue
                             3     first cell returned, its link read
                             4     link registered
                             5     second cell returned, and so on
+last needed row of a cell   0     row read from its bank
+                            1     cell returned to its free list
 cell returned               0     free list push
                             1     cell counted free; in the prefetch queue on bypass
                             3     in the prefetch queue through the FIFO RAM

@@ -414,8 +414,7 @@ module ask_cells_proof
 
   // SYMBOLIC CELL
   // The picked cell is in use from its handout until its frame is given up, then it must reach a
-  // free list within the bound, and only then. A one-row frame that finds the reader idle is read
-  // and returned in the cycle its command is taken, so a return may share that cycle.
+  // free list within the bound, and only then.
   sym_state_e pick_state_q;
   logic [CELL_IDX_W-1:0] pick_first_q;
   logic [AGE_W-1:0] pick_age_q;
@@ -641,6 +640,13 @@ module ask_cells_proof
   assign frame_next_valid = u_buf.u_reader.next_valid;
   assign frame_next_cell = u_buf.u_reader.next_cell;
   assign frame_link_wait = u_buf.u_reader.link_wait;
+
+  // A cell whose last row has been read waits one cycle in the reader's return register.
+  logic return_valid;
+  logic [CELL_IDX_W-1:0] return_cell;
+
+  assign return_valid = u_buf.reader_free_return_valid;
+  assign return_cell = u_buf.reader_free_return_cell;
 
   // Output queue, bank turns and row writes that pace the reader
   logic [2:0] out_load;  // rows queued or in flight
@@ -881,6 +887,9 @@ module ask_cells_proof
       end
       if (frame_active) begin
         held_reader[c] = held_reader[c] + chain_hits(frame_cell, frame_second, frame_cells, target);
+      end
+      if (return_valid && (return_cell == target)) begin
+        held_reader[c] = held_reader[c] + 1'b1;
       end
 
       held_total[c] = held_free[c] + held_answer[c] + held_building[c] + held_decision[c] +

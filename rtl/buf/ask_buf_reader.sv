@@ -129,9 +129,22 @@ module ask_buf_reader
   assign reader_bank_read_bank = view_cell[0];
   assign reader_bank_read_addr = {view_cell[CELL_IDX_W-1:1], view_row};
 
-  // Cells go back to their free list when their last needed row is read.
-  assign reader_free_return_valid = row_issue && row_last_of_cell;
-  assign reader_free_return_cell = view_cell;
+  // FREE LIST RETURN
+  // A cell goes back to its free list in the cycle after its last needed row is read. The return
+  // comes from a register so that the read command's path ends here and not in the free lists.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_free_return_valid <= 1'b0;
+    end else begin
+      reader_free_return_valid <= row_issue && row_last_of_cell;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_issue && row_last_of_cell) begin
+      reader_free_return_cell <= view_cell;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
