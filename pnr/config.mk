@@ -55,3 +55,15 @@ export PLACE_DENSITY = $(or $(PNR_DENSITY_$(UNIT)),0.60)
 export HOLD_SLACK_MARGIN = 10
 export PRE_CTS_TCL = $(PNR_HOME)/reset_recovery.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/unit_report.tcl
+
+# BUFFER HOLD
+# Every input bit of buf reaches a flop or macro whose clock arrives 250 to 700 ps after the
+# port's 50 ps minimum delay at WC, so its hold repair needs more buffers than the repair's cap
+# allows. The row data and addresses fan out to all eight macros of a bank, over wires whose
+# routed delay the repair can only estimate. The global route step therefore asks for
+# ASK_MACRO_HOLD_MARGIN more at the macro clock pins and finishes hold repair without the cap.
+ifeq ($(UNIT),buf)
+export ASK_MACRO_HOLD_MARGIN = 50
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/macro_hold_margin.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold_repair.tcl
+endif
