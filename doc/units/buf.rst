@@ -359,11 +359,63 @@ test                            lengths, ``tready``              result
                                 25 Gb/s MAC
 =============================== ================================ ============================================
 
+Layout
+------
+
+``make pnr-buf`` lays out the unit alone at the layout size (``NUM_PORTS=1``,
+``NUM_CELLS=1024``) with the flow settings of the synthesis note, and
+``make eqcheck-buf`` proves the routed netlist equal to the RTL. Each bank is
+eight ``fakeram7_256x256`` macros, and every row data and address bit reaches
+all eight of them.
+
+The unit budget starts every input 50 ps after the clock edge at the port, but
+at WC the clock tree reaches the unit's flops about 650 to 700 ps and its
+macros about 270 to 300 ps after that edge. Every input bit therefore needs a
+few hundred picoseconds of hold delay before its first flop or macro. In the
+block, the neighbours launch from the same tree, so most of this delay is owed
+to the unit budget. Hold repair stops at a cap of added buffers, and the unit
+reached it in the clock tree step (5,041 buffers) and again in the global
+route step (6,075), with paths still failing. For this unit alone, the global
+route step therefore:
+
+- keeps 50 ps more hold slack at the macro clock pins
+  (``pnr/macro_hold_margin.tcl``), because the delay of the routed nets to
+  eight macros is only estimated there,
+- repairs hold once more without the cap (3,553 more buffers) and routes the
+  changed nets again (``pnr/hold_repair.tcl``),
+- takes the macro margin off again, so that routing and the final report time
+  the macros against the unit SDC alone.
+
+======================================= ===========================================
+figure                                  ``make pnr-buf``
+======================================= ===========================================
+cells, without fillers, taps and decaps 25,108
+area, with the macros                   49,638 um2
+utilization                             46.6%
+worst setup slack at WC                 +551 ps, ``sch_buf_read[4]`` into
+                                        ``u_reader.rows_left``
+worst hold slack at WC                  +24 ps, a data macro into the output queue
+worst hold slack at BC                  +38 ps
+negative setup or hold slack            none, at WC and BC
+router DRC violations                   0
+unrouted nets and wiring faults         0
+======================================= ===========================================
+
+A second run of ``make pnr-buf`` gave the same routed netlist.
+
+Before the reader's return was registered, the unit missed setup at WC by
+41.8 ps on the path from ``sch_buf_read`` into ``free_ram_count``, and hold
+at WC by 8.3 ps at a data macro.
+
+The final report counts 147 pins above the library's slew limit of 320 ps, the
+worst at 781 ps, all at pins of hold buffers. Slew is not one of the layout
+criteria. A trial that repaired slew and then hold once more after the last
+hold repair left 32 such pins, the worst at 797 ps, with 2,473 more cells, and
+was not kept.
+
 Not built yet
 -------------
 
 - Reclaim runs at exactly one cell per two cycles on long chains. A second
   walker interleaved with the first would double it if the decision path ever
   needs more.
-- The unit has been through synthesis with the whole block, but not through
-  layout.
