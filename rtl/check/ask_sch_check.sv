@@ -7,6 +7,8 @@ module ask_sch_check
     input logic                                      qm_sch_admit_valid,
     input logic                                      sch_qm_pop_valid,
     input logic                                      qm_sch_pop_valid,
+    input logic        [    CELL_W-1:0]              pop_first_cell,
+    input logic        [     LEN_W-1:0]              pop_length,
     input logic                                      sch_qm_release_valid,
     input logic                                      sch_buf_read_valid,
     input logic                                      buf_sch_read_ready,
@@ -56,6 +58,7 @@ module ask_sch_check
   logic [BEAT_BYTES-1:0] tkeep_q;
   logic                  tlast_q;
   read_cmd_t             read_q;
+  logic                  read_waiting_q;
   read_row_t             row_q;
 
   always_ff @(posedge clk) begin
@@ -65,6 +68,7 @@ module ask_sch_check
     tkeep_q <= sch_mac_tkeep;
     tlast_q <= sch_mac_tlast;
     read_q <= sch_buf_read;
+    read_waiting_q <= sch_buf_read_valid && !buf_sch_read_ready;
     row_q <= buf_sch_row;
   end
 
@@ -117,6 +121,16 @@ module ask_sch_check
       sch_buf_read_valid && (sch_buf_read == read_q));
   assert property (@(posedge clk) disable iff (in_reset) qm_sch_pop_valid |-> !read_hold);
 
+  // The cell proof's scheduler stand-in keeps these: one command a pop, sent in the cycle the
+  // descriptor returns and held until taken, and no pop while a command waits.
+  assert property (@(posedge clk) disable iff (in_reset)
+      qm_sch_pop_valid |-> sch_buf_read_valid && (sch_buf_read.first_cell == pop_first_cell) &&
+      (sch_buf_read.length == pop_length));
+  assert property (@(posedge clk) disable iff (in_reset)
+      sch_buf_read_valid |-> qm_sch_pop_valid || read_waiting_q);
+  assert property (@(posedge clk) disable iff (in_reset)
+      sch_qm_pop_valid |-> !sch_buf_read_valid && !qm_sch_pop_valid);
+
   // FRAME AND ROW QUEUES
   assert property (@(posedge clk) disable iff (in_reset)
       frame_push |-> frame_count_tx != 2'd2 || frame_pop);
@@ -140,6 +154,8 @@ bind ask_sch ask_sch_check u_sch_check (
     .qm_sch_admit_valid  (qm_sch_admit_valid),
     .sch_qm_pop_valid    (sch_qm_pop_valid),
     .qm_sch_pop_valid    (qm_sch_pop_valid),
+    .pop_first_cell      (qm_sch_pop_desc.first_cell),
+    .pop_length          (qm_sch_pop_desc.length),
     .sch_qm_release_valid(sch_qm_release_valid),
     .sch_buf_read_valid  (sch_buf_read_valid),
     .buf_sch_read_ready  (buf_sch_read_ready),
