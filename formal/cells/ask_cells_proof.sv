@@ -13,6 +13,7 @@ module ask_cells_proof
     input  logic                  env_cell_req,
     input  logic                  env_bank,
     input  logic                  env_row,
+    input  logic                  env_row_first,
     input  logic [           1:0] env_row_index,
     input  logic                  env_close_good,
     input  logic                  env_close_bad,
@@ -27,12 +28,12 @@ module ask_cells_proof
     output logic                  proof_handout,
     output logic                  proof_return,
     output logic                  proof_release,
-    output logic                  proof_pop_pick
+    output logic                  proof_pop_pick,
+    output logic                  proof_row_held_back
 );
 
   localparam int unsigned COUNT_W = $clog2(MAX_FRAME_CELLS + 1);
   localparam int unsigned FRAMES_W = $clog2(NUM_CELLS + 1);
-  localparam int unsigned ROW_GAP = 8;  // a 32-bit port fills a row in eight words
   localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
 
   typedef enum logic [1:0] {
@@ -116,14 +117,14 @@ module ask_cells_proof
   );
 
   // INGRESS STAND-IN
-  // One frame is built at a time. Cells are linked in request order, rows go only into the newest
-  // cell, and a frame closes only with no request or row write in flight.
+  // One frame is built at a time, its cells linked in request order, and a frame closes only with
+  // no request or row write in flight. Rows go to any cell of the frame, back to back as staged
+  // rows can after a wait, so the reader may lose its bank in every cycle that the buffer allows.
   logic build_active_q;
   logic build_holds_pick_q;
   logic [CELL_IDX_W-1:0] build_first_q;
   logic [CELL_IDX_W-1:0] build_last_q;
   logic [COUNT_W-1:0] build_count_q;
-  logic [2:0] row_gap_q;
   logic [1:0] ing_reclaim_wait_q;
   logic cell_taken;
   logic handout_pick;
@@ -135,7 +136,7 @@ module ask_cells_proof
 
   assign cell_taken = buf_ing_cell_rsp_valid && !buf_ing_cell_rsp.none;
   assign handout_pick = cell_taken && (buf_ing_cell_rsp.cell_index == CELL_W'(pick_cell));
-  assign row_start = env_row && !ing_buf_row_valid && build_active_q && (row_gap_q == '0);
+  assign row_start = env_row && build_active_q && (!ing_buf_row_valid || buf_ing_row_ready);
   assign build_idle = build_active_q && !ing_buf_cell_req_valid && !ing_buf_row_valid;
   assign close_bad = build_idle && env_close_bad && (ing_reclaim_wait_q == '0) &&
       !u_buf.reclaim_queue_full[0];
@@ -187,20 +188,15 @@ module ask_cells_proof
     if (!rst_n) begin
       ing_buf_row_valid <= 1'b0;
       ing_buf_row <= '0;
-      row_gap_q <= '0;
-    end else begin
-      if (row_start) begin
-        ing_buf_row_valid <= 1'b1;
-        ing_buf_row <= '{cell_index: CELL_W'(build_last_q), row: env_row_index, data: '0};
-        row_gap_q <= 3'(ROW_GAP - 1);
-      end else begin
-        if (buf_ing_row_ready) begin
-          ing_buf_row_valid <= 1'b0;
-        end
-        if (row_gap_q != '0) begin
-          row_gap_q <= row_gap_q - 1'b1;
-        end
-      end
+    end else if (row_start) begin
+      ing_buf_row_valid <= 1'b1;
+      ing_buf_row <= '{
+          cell_index: CELL_W'(env_row_first ? build_first_q : build_last_q),
+          row: env_row_index,
+          data: '0
+      };
+    end else if (buf_ing_row_ready) begin
+      ing_buf_row_valid <= 1'b0;
     end
   end
 
@@ -307,15 +303,19 @@ module ask_cells_proof
   end
 
   // SCHEDULER STAND-IN
-  // One frame at a time: pop a non-empty queue, then send the descriptor's first cell and length to
-  // the reader. Pops keep four cycles apart.
+  // One frame at a time: pop a non-empty queue and send the descriptor's first cell and length to
+  // the reader in the cycle it returns, held until taken. Pops keep four cycles apart. Rows are
+  // taken or held back at will, for as long as the uplink likes.
   logic [1:0] pop_wait_q;
-  logic [1:0] row_stall_q;
-  logic read_holds_pick_q;
+  logic read_hold_q;
+  read_cmd_t read_held_q;
+  logic read_hold_pick_q;
+  logic read_holds_pick;
+  logic pop_holds_pick_q;
 
   assign sch_qm_pop_queue = env_pop_queue;
-  assign sch_qm_pop_valid = env_pop && (pop_wait_q == '0) && !qm_sch_pop_valid &&
-      !sch_buf_read_valid && u_list.nonempty_q[env_pop_queue];
+  assign sch_qm_pop_valid = env_pop && (pop_wait_q == '0) && !sch_buf_read_valid &&
+      u_list.nonempty_q[env_pop_queue];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -327,30 +327,25 @@ module ask_cells_proof
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_buf_read_valid <= 1'b0;
-      sch_buf_read <= '0;
-    end else if (qm_sch_pop_valid) begin
-      sch_buf_read_valid <= 1'b1;
-      sch_buf_read <= '{first_cell: qm_sch_pop_desc.first_cell, length: qm_sch_pop_desc.length};
-    end else if (buf_sch_read_ready) begin
-      sch_buf_read_valid <= 1'b0;
-    end
-  end
+  assign sch_buf_read_valid = qm_sch_pop_valid || read_hold_q;
+  assign sch_buf_read = read_hold_q ? read_held_q :
+      '{first_cell: qm_sch_pop_desc.first_cell, length: qm_sch_pop_desc.length};
+  assign read_holds_pick = sch_buf_read_valid &&
+      (read_hold_q ? read_hold_pick_q : pop_holds_pick_q);
 
-  // The scheduler holds a row back for at most one cycle in two
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_stall_q <= '0;
-    end else if (buf_sch_row_valid && !sch_buf_row_ready) begin
-      row_stall_q <= row_stall_q + 1'b1;
+      read_hold_q <= 1'b0;
+      read_held_q <= '0;
+      read_hold_pick_q <= 1'b0;
     end else begin
-      row_stall_q <= '0;
+      read_hold_q <= sch_buf_read_valid && !buf_sch_read_ready;
+      read_held_q <= sch_buf_read;
+      read_hold_pick_q <= read_holds_pick;
     end
   end
 
-  assign sch_buf_row_ready = env_row_ready || (row_stall_q != '0);
+  assign sch_buf_row_ready = env_row_ready;
 
   // QUEUED FRAMES OF THE PICKED CELL
   // Frames are counted per queue, and the frame holding the picked cell knows how many frames are
@@ -359,7 +354,6 @@ module ask_cells_proof
   logic pick_listed_q;
   logic [QUEUE_W-1:0] pick_queue_q;
   logic [FRAMES_W-1:0] pick_ahead_q;
-  logic pop_holds_pick_q;
   logic pop_of_pick_queue;
   logic [FRAMES_W-1:0] push_queue_frames;
 
@@ -402,23 +396,17 @@ module ask_cells_proof
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_holds_pick_q <= 1'b0;
-    end else if (qm_sch_pop_valid) begin
-      read_holds_pick_q <= pop_holds_pick_q;
-    end else if (sch_buf_read_valid && buf_sch_read_ready) begin
-      read_holds_pick_q <= 1'b0;
-    end
-  end
-
   // SYMBOLIC CELL
   // The picked cell is in use from its handout until its frame is given up, then it must reach a
-  // free list within the bound, and only then. A one-row frame that finds the reader idle is read
-  // and returned in the cycle its command is taken, so a return may share that cycle.
+  // free list within the bound, and only then. The bound counts open cycles only, those in which
+  // the scheduler does not hold back a row that the reader offers, because the reader waits on the
+  // uplink for as long as the uplink likes. A one-row frame that finds the reader idle is read and
+  // returned in the cycle its command is taken, so a return may share that cycle.
   sym_state_e pick_state_q;
   logic [CELL_IDX_W-1:0] pick_first_q;
-  logic [AGE_W-1:0] pick_age_q;
+  logic [AGE_W-1:0] pick_age_q;  // every cycle since the release
+  logic [AGE_W-1:0] pick_open_age_q;  // open cycles since the release
+  logic row_held_back;
   logic pick_release;
   logic pick_return;
   logic [CELL_IDX_W-2:0] pick_bank_cell;
@@ -428,12 +416,14 @@ module ask_cells_proof
       (u_buf.ret_free_push_cell[pick_cell[0]] == pick_bank_cell);
   assign pick_release = (close_bad && build_holds_pick_q) ||
       (decide_drop && decision_frame_q.holds_pick) ||
-      (sch_buf_read_valid && buf_sch_read_ready && read_holds_pick_q);
+      (sch_buf_read_valid && buf_sch_read_ready && read_holds_pick);
+  assign row_held_back = buf_sch_row_valid && !sch_buf_row_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_state_q <= SYM_FREE;
-      pick_age_q   <= '0;
+      pick_age_q <= '0;
+      pick_open_age_q <= '0;
     end else begin
       if (pick_return) begin
         pick_state_q <= SYM_FREE;
@@ -446,6 +436,11 @@ module ask_cells_proof
         pick_age_q <= '0;
       end else if (pick_age_q != AGE_W'(RETURN_BOUND)) begin
         pick_age_q <= pick_age_q + 1'b1;
+      end
+      if (pick_state_q != SYM_RELEASED) begin
+        pick_open_age_q <= '0;
+      end else if (!row_held_back && (pick_open_age_q != AGE_W'(RETURN_BOUND))) begin
+        pick_open_age_q <= pick_open_age_q + 1'b1;
       end
     end
   end
@@ -477,7 +472,8 @@ module ask_cells_proof
 
   assign handout_twice = handout_pick && (pick_state_q != SYM_FREE);
   assign return_early = pick_return && (pick_state_q != SYM_RELEASED) && !pick_release;
-  assign return_late = (pick_state_q == SYM_RELEASED) && (pick_age_q == AGE_W'(RETURN_BOUND));
+  assign return_late = (pick_state_q == SYM_RELEASED) &&
+      (pick_open_age_q == AGE_W'(RETURN_BOUND));
   assign list_lost = pick_listed_q && !u_list.nonempty_q[pick_queue_q];
   assign list_wrong_frame = qm_sch_pop_valid && pop_holds_pick_q &&
       (qm_sch_pop_desc.first_cell != CELL_W'(pick_first_q));
@@ -486,6 +482,7 @@ module ask_cells_proof
   assign proof_return = pick_return;
   assign proof_release = pick_release;
   assign proof_pop_pick = qm_sch_pop_valid && pop_holds_pick_q;
+  assign proof_row_held_back = row_held_back;
 
   // RTL STATE FOR THE INVARIANTS
   // Every place that can hold a cell is read here by hierarchical reference, so that a change of
@@ -642,15 +639,16 @@ module ask_cells_proof
   assign frame_next_cell = u_buf.u_reader.next_cell;
   assign frame_link_wait = u_buf.u_reader.link_wait;
 
-  // Output queue, bank turns and row writes that pace the reader
+  // Output queue and bank turns that pace the reader
   logic [2:0] out_load;  // rows queued or in flight
-  logic bank_held;
-  logic row_write_turn;
+  logic [1:0] reader_turn;
+  logic reader_want;
+  logic reader_bank;
 
   assign out_load = 3'(u_buf.u_reader.reader_out_count) + 3'(u_buf.u_reader.in_flight_s1);
-  assign bank_held = u_buf.reader_bank_want &&
-      u_buf.write_reader_bank_busy[u_buf.reader_bank_read_bank];
-  assign row_write_turn = u_buf.running && !u_buf.reader_turn[ing_buf_row.cell_index[0]];
+  assign reader_turn = u_buf.reader_turn;
+  assign reader_want = u_buf.reader_bank_want;
+  assign reader_bank = u_buf.reader_bank_read_bank;
 
   // Frame lists
   logic [NUM_QUEUES-1:0][CELL_IDX_W-1:0] list_head;
@@ -775,7 +773,6 @@ module ask_cells_proof
   logic [NUM_CELLS-1:0][PLACE_W-1:0] held_decision;
   logic [NUM_CELLS-1:0][PLACE_W-1:0] held_push;
   logic [NUM_CELLS-1:0][PLACE_W-1:0] held_lists;
-  logic [NUM_CELLS-1:0][PLACE_W-1:0] held_pop;
   logic [NUM_CELLS-1:0][PLACE_W-1:0] held_read;
   logic [NUM_CELLS-1:0][PLACE_W-1:0] held_reclaim;
   logic [NUM_CELLS-1:0][PLACE_W-1:0] held_reader;
@@ -829,8 +826,7 @@ module ask_cells_proof
         end
       end
 
-      held_pop[c] = pop_valid ? frame_hits(pop_cell, pop_count, target) : '0;
-
+      // The read command carries the popped frame from the cycle its descriptor returns
       held_read[c] = sch_buf_read_valid ? frame_hits(
           CELL_IDX_W'(sch_buf_read.first_cell), cells_of_length(sch_buf_read.length), target) : '0;
 
@@ -884,7 +880,7 @@ module ask_cells_proof
       end
 
       held_total[c] = held_free[c] + held_answer[c] + held_building[c] + held_decision[c] +
-          held_push[c] + held_lists[c] + held_pop[c] + held_read[c] + held_reclaim[c] +
+          held_push[c] + held_lists[c] + held_read[c] + held_reclaim[c] +
           held_reader[c];
     end
   end
@@ -1007,7 +1003,7 @@ module ask_cells_proof
   assign ingress_order = !ing_buf_reclaim_valid || (ing_reclaim_wait_q == 2'd3);
   assign decision_order = (!(adm_list_push_valid || qm_buf_reclaim_valid) ||
       (decision_wait_q == 2'd3)) && (!held_write || (decision_wait_q == 2'd2));
-  assign scheduler_order = (!pop_valid || (!sch_buf_read_valid && (pop_wait_q == 2'd3))) &&
+  assign scheduler_order = (!pop_valid || (!read_hold_q && (pop_wait_q == 2'd3))) &&
       (!held_write || (pop_wait_q == 2'd3));
 
   assign build_chain = (build_active_q == (build_count_q != '0)) &&
@@ -1074,21 +1070,21 @@ module ask_cells_proof
       (frame_hits(
       pick_frame, list_count(pick_frame), pick_cell
   ) != '0));
-  assign pick_pop = pop_holds_pick_q == (held_pop[pick_cell] != '0);
-  assign pick_read = read_holds_pick_q == (held_read[pick_cell] != '0);
+  assign pick_pop = !pop_holds_pick_q || pop_valid;
+  assign pick_read = read_holds_pick == (held_read[pick_cell] != '0);
   assign pick_first_building = (!build_holds_pick_q || (pick_first_q == build_first_q)) &&
       (!(decision_valid_q && decision_frame_q.holds_pick) ||
       (pick_first_q == decision_frame_q.first)) && (!push_holds_pick_q ||
       (pick_first_q == CELL_IDX_W'(adm_list_push.first_cell)));
   assign pick_first_queued = (!pick_listed_q || (pick_first_q == pick_frame)) &&
-      (!pop_holds_pick_q || (pick_first_q == pop_cell)) && (!read_holds_pick_q ||
+      (!pop_holds_pick_q || (pick_first_q == pop_cell)) && (!read_holds_pick ||
       (pick_first_q == CELL_IDX_W'(sch_buf_read.first_cell)));
 
   // RETURN TIME OF THE PICKED CELL
   // While the picked cell is released, its age plus the cycles of work still ahead of it is bounded
-  // per place, plus the holds counted since the release. The walker is held only by a reader return
-  // to the same bank, so every such hold takes a cell out of the reader, which gains at most two
-  // cells a pop.
+  // per place, plus the walker holds counted since the release. The walker is held only by a reader
+  // return to the same bank, so every such hold takes a cell out of the reader, which gains at most
+  // two cells a pop. The reclaim path does not wait on the uplink and is bounded in every cycle.
   localparam int unsigned TIME_W = 8;
   localparam int unsigned SOURCE_LIMIT = 8;
   localparam int unsigned WALK_LIMIT = 15;
@@ -1096,32 +1092,20 @@ module ask_cells_proof
 
   logic [TIME_W-1:0] walk_holds_q;  // walker holds since the release
   logic [TIME_W-1:0] pick_pops_q;  // pops since the release
-  logic [TIME_W-1:0] bank_holds_q;  // reader held off its bank since the release
-  logic [TIME_W-1:0] row_writes_q;  // row writes since the release
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_holds_q <= '0;
       pick_pops_q  <= '0;
-      bank_holds_q <= '0;
-      row_writes_q <= '0;
     end else if (pick_state_q != SYM_RELEASED) begin
       walk_holds_q <= '0;
       pick_pops_q  <= '0;
-      bank_holds_q <= '0;
-      row_writes_q <= '0;
     end else begin
       if (walk_held) begin
         walk_holds_q <= walk_holds_q + 1'b1;
       end
       if (sch_qm_pop_valid) begin
         pick_pops_q <= pick_pops_q + 1'b1;
-      end
-      if (bank_held) begin
-        bank_holds_q <= bank_holds_q + 1'b1;
-      end
-      if (ing_buf_row_valid && buf_ing_row_ready) begin
-        row_writes_q <= row_writes_q + 1'b1;
       end
     end
   end
@@ -1194,19 +1178,19 @@ module ask_cells_proof
   always_comb begin
     reader_load = '0;
     for (int c = 0; c < NUM_CELLS; c++) begin
-      reader_load = reader_load + TIME_W'(held_reader[c]) + TIME_W'(held_pop[c]) +
-          TIME_W'(held_read[c]);
+      reader_load = reader_load + TIME_W'(held_reader[c]) + TIME_W'(held_read[c]);
     end
   end
 
   // Rows the reader issues up to the picked cell's last needed row, and the frames ahead of it
   // whose second cell can still hold a row for its link
-  localparam int unsigned READ_LIMIT = 36;
+  localparam int unsigned READ_LIMIT = 58;
 
   logic pick_in_reader;
   logic [TIME_W-1:0] reader_rows;
   logic [TIME_W-1:0] link_debt;
   logic [TIME_W-1:0] out_cost;
+  logic turn_pending;
   logic [FRAME_ROW_W-1:0] rows_in_cell;
 
   assign rows_in_cell = (frame_rows_beyond != '0) ?
@@ -1242,8 +1226,20 @@ module ask_cells_proof
     end
   end
 
-  // A full output queue costs up to two cycles more, one if the scheduler must take a row now
-  assign out_cost = (out_load == 3'd3) ? ((row_stall_q != '0) ? TIME_W'(1) : TIME_W'(2)) : '0;
+  // Open cycles still owed to the output queue and the bank. A row costs three open cycles at
+  // most: its read, one bank hold before it and one cycle of a full queue. Every open cycle moves
+  // a row on, because the scheduler then takes one if any is offered, and a full queue can only
+  // have filled in held-back cycles, in which rows were read at no cost.
+  always_comb begin
+    case (out_load)
+      3'd0: out_cost = TIME_W'(0);
+      3'd1: out_cost = TIME_W'(1);
+      3'd2: out_cost = TIME_W'(3);
+      default: out_cost = TIME_W'(5);
+    endcase
+  end
+
+  assign turn_pending = !reader_turn[reader_bank];
 
   logic pick_pulse_age;
   logic pick_source_age;
@@ -1252,9 +1248,8 @@ module ask_cells_proof
   logic pop_pace;
   logic out_state;
   logic link_fetch;
-  logic row_pace;
-  logic write_pace;
-  logic bank_hold_budget;
+  logic turn_state;
+  logic open_age_order;
   logic pick_read_age;
 
   assign pick_pulse_age = !pick_in_pulse || (pick_age_q == '0);
@@ -1266,21 +1261,18 @@ module ask_cells_proof
       (TIME_W + 1)'(reader_load)) <= ((TIME_W + 1)'(HOLD_LIMIT) + ((TIME_W + 1)'(pick_pops_q) << 1)));
   assign pop_pace = !pick_reclaimed || (((TIME_W + 2)'(pick_pops_q) << 2) <=
       ((TIME_W + 2)'(pick_age_q) + (TIME_W + 2)'(pop_wait_q)));
-  assign out_state = (out_load <= 3'd3) && (row_stall_q <= 2'd1) &&
-      ((row_stall_q == '0) || (out_load != '0));
+  assign out_state = out_load <= 3'd3;
   assign link_fetch = !(frame_active && (frame_rows_beyond != '0) && !frame_next_valid &&
       !frame_link_wait) || (frame_row <= ROW_IN_CELL_W'(1)) ||
       ((frame_row == ROW_IN_CELL_W'(2)) && walk_link_wait);
-  assign row_pace = !ing_buf_row_valid ||
-      (u_buf.running && ((row_gap_q == 3'd7) || ((row_gap_q == 3'd6) && row_write_turn)));
-  assign write_pace = !(pick_in_reader && (pick_state_q == SYM_RELEASED)) ||
-      (((TIME_W + 3)'(row_writes_q) * (TIME_W + 3)'(7)) <= ((TIME_W + 3)'(pick_age_q) +
-      (ing_buf_row_valid ? (TIME_W + 3)'(0) : ((TIME_W + 3)'(row_gap_q) + (TIME_W + 3)'(1)))));
-  assign bank_hold_budget = !(pick_in_reader && (pick_state_q == SYM_RELEASED)) ||
-      (bank_holds_q <= row_writes_q);
+  assign turn_state = (!reader_turn[0] || (reader_want && !reader_bank)) &&
+      (!reader_turn[1] || (reader_want && reader_bank));
+  assign open_age_order = (pick_open_age_q <= pick_age_q) &&
+      (pick_age_q <= AGE_W'(RETURN_BOUND));
   assign pick_read_age = !(pick_in_reader && (pick_state_q == SYM_RELEASED)) ||
-      (((TIME_W + 2)'(pick_age_q) + ((TIME_W + 2)'(reader_rows) << 1) + (TIME_W + 2)'(out_cost) +
-      (TIME_W + 2)'(link_debt)) <= ((TIME_W + 2)'(READ_LIMIT) + (TIME_W + 2)'(bank_holds_q)));
+      (((TIME_W + 2)'(pick_open_age_q) + (TIME_W + 2)'(reader_rows) * (TIME_W + 2)'(3) +
+      (TIME_W + 2)'(out_cost) + (TIME_W + 2)'(turn_pending) + ((TIME_W + 2)'(link_debt) << 1)) <=
+      (TIME_W + 2)'(READ_LIMIT));
 
 `ifdef FORMAL
   // PROOF SETUP
@@ -1375,9 +1367,8 @@ module ask_cells_proof
       assert (pop_pace);
       assert (out_state);
       assert (link_fetch);
-      assert (row_pace);
-      assert (write_pace);
-      assert (bank_hold_budget);
+      assert (turn_state);
+      assert (open_age_order);
       assert (pick_read_age);
     end
   end
@@ -1390,6 +1381,8 @@ module ask_cells_proof
     cover (rst_n && handout_pick && (pick_state_q == SYM_FREE) && (buf_csr_free_cells == '0));
     cover (rst_n && pop_of_pick_queue && (pick_ahead_q != '0));
     cover (rst_n && handout_pick && pick_returned_once_q);
+    cover (rst_n && pick_return && (pick_state_q == SYM_RELEASED) &&
+           ((pick_age_q - pick_open_age_q) > AGE_W'(2)));
   end
 `endif
 

@@ -12,7 +12,7 @@ module ask_cells_proof_check #(
     input logic                   pick_return,
     input logic                   pick_release,
     input logic [            1:0] pick_state_q,
-    input logic [      AGE_W-1:0] pick_age_q,
+    input logic [      AGE_W-1:0] pick_open_age_q,
     input logic                   pick_listed_q,
     input logic                   pick_queue_nonempty,
     input logic                   pop_returns_pick,
@@ -60,9 +60,8 @@ module ask_cells_proof_check #(
     input logic                   pop_pace,
     input logic                   out_state,
     input logic                   link_fetch,
-    input logic                   row_pace,
-    input logic                   write_pace,
-    input logic                   bank_hold_budget,
+    input logic                   turn_state,
+    input logic                   open_age_order,
     input logic                   pick_read_age
 );
 
@@ -76,9 +75,9 @@ module ask_cells_proof_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_return |-> pick_state_q == SYM_RELEASED || pick_release);
 
-  // RETURNED WITHIN THE BOUND
+  // RETURNED WITHIN THE BOUND OF OPEN CYCLES
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_state_q == SYM_RELEASED |-> pick_age_q < AGE_W'(RETURN_BOUND));
+      pick_state_q == SYM_RELEASED |-> pick_open_age_q < AGE_W'(RETURN_BOUND));
 
   // KEPT BY ITS QUEUE AND HANDED BACK IN TURN
   assert property (@(posedge clk) disable iff (!rst_n) pick_listed_q |-> pick_queue_nonempty);
@@ -143,9 +142,8 @@ module ask_cells_proof_check #(
   assert property (@(posedge clk) disable iff (!rst_n) pop_pace);
   assert property (@(posedge clk) disable iff (!rst_n) out_state);
   assert property (@(posedge clk) disable iff (!rst_n) link_fetch);
-  assert property (@(posedge clk) disable iff (!rst_n) row_pace);
-  assert property (@(posedge clk) disable iff (!rst_n) write_pace);
-  assert property (@(posedge clk) disable iff (!rst_n) bank_hold_budget);
+  assert property (@(posedge clk) disable iff (!rst_n) turn_state);
+  assert property (@(posedge clk) disable iff (!rst_n) open_age_order);
   assert property (@(posedge clk) disable iff (!rst_n) pick_read_age);
 
 endmodule
@@ -162,7 +160,7 @@ bind ask_cells_proof ask_cells_proof_check #(
     .pick_return(pick_return),
     .pick_release(pick_release),
     .pick_state_q(pick_state_q),
-    .pick_age_q(pick_age_q),
+    .pick_open_age_q(pick_open_age_q),
     .pick_listed_q(pick_listed_q),
     .pick_queue_nonempty(u_list.nonempty_q[pick_queue_q]),
     .pop_returns_pick(qm_sch_pop_valid && pop_holds_pick_q),
@@ -210,8 +208,7 @@ bind ask_cells_proof ask_cells_proof_check #(
     .pop_pace(pop_pace),
     .out_state(out_state),
     .link_fetch(link_fetch),
-    .row_pace(row_pace),
-    .write_pace(write_pace),
-    .bank_hold_budget(bank_hold_budget),
+    .turn_state(turn_state),
+    .open_age_order(open_age_order),
     .pick_read_age(pick_read_age)
 );
