@@ -434,9 +434,10 @@ package made in the build folder with ``CELL_W = 2``, ``CELL_COUNT_W = 3``,
 unchanged.
 
 Reset is free after the first cycle, and every choice of the stand-ins below
-is a free input in every cycle: cell requests and their bank, row writes and
-their row, closing a frame good or bad, the decision, admit or drop and the
-queue, the pop and its queue, the tail bytes of the length, and the row ready.
+is a free input in every cycle: cell requests and their bank, row writes with
+their cell and row, closing a frame good or bad, the decision, admit or drop
+and the queue, the pop and its queue, the tail bytes of the length, and the
+row ready.
 
 The neighbours that stay stand-ins only offer work. They hold no cell the RTL
 could lose, and each follows the rule that the real unit keeps:
@@ -446,8 +447,8 @@ stand-in         what it assumes                           where the real unit i
 ================ ========================================= ==========================================
 ingress          One frame of one or two cells at a time,  ``ask_buf_check`` (rows only into owned
                  each cell linked to the one before, rows  cells, reclaim pulses four cycles apart,
-                 only into the newest cell and at least    no pulse into a full queue, the first
-                 eight cycles apart, a frame closed with   cell of a pulse not free), and the
+                 into either cell of the frame in any      no pulse into a full queue, the first
+                 cycle, back to back, a frame closed with  cell of a pulse not free), and the
                  no request or row in flight. A bad frame  top-level tests ``top-truncation`` and
                  is reclaimed with one pulse, at least     ``top-errors`` (every cell back on the
                  four cycles after the last one and never  free lists)
@@ -458,11 +459,15 @@ decision path    Every good frame is decided once in       ``ask_qm_check`` (adm
                  onto one queue's list with its first      push)
                  cell, cell count and length, or
                  reclaimed with one pulse.
-scheduler        Pops only a non-empty queue, pops four    ``ask_qm_check`` (pops four cycles apart,
-                 cycles apart, sends one read command with only a non-empty queue) and the joined
-                 the popped first cell and length, and     tests ``unit-bufqm-*`` of the real buffer,
-                 holds a row back at most one cycle in     queue manager and scheduler (the owner of
-                 two.                                      every cell tracked, every cell free after
+scheduler        Pops only a non-empty queue, four cycles  ``ask_qm_check`` (pops four cycles apart,
+                 apart and never while a read command      only a non-empty queue), ``ask_sch_check``
+                 waits. Sends the popped first cell and    (a command in the cycle each descriptor
+                 length as a read command in the cycle     returns, with its first cell and length,
+                 the descriptor returns, and holds it      no command without a pop or a held one,
+                 until taken. Takes or holds back rows     no pop beside a command), and the joined
+                 at will, for any number of cycles.        tests ``unit-bufqm-*`` of the real buffer,
+                                                           queue manager and scheduler (the owner of
+                                                           every cell tracked, every cell free after
                                                            the drain)
 ================ ========================================= ==========================================
 
@@ -481,20 +486,26 @@ property                        violated when
 =============================== ======================================================
 never handed out twice          the cell is handed out while not free
 never returned twice or early   the cell reaches a free list while not released
-returned within the bound       the cell stays released for 64 cycles
+returned within the bound       the cell stays released for 64 open cycles
 kept by its queue               the queue that holds the cell's frame reads as empty
 handed back in turn             the pop that must return the cell's frame returns
                                 another first cell
 =============================== ======================================================
 
+An open cycle is a cycle in which the scheduler does not hold back a row that
+the reader offers (not ``buf_sch_row_valid`` with ``sch_buf_row_ready`` low).
+The bound counts open cycles only, because a cell in the reader waits on the
+uplink, which the real scheduler passes on through its row ready for as long
+as ``tready`` and the pacer hold beats back. The bound of 64 open cycles
+allows four for each of the 16 rows of all four cells. The proof holds a
+tighter bound as well: a copy of the harness with ``RETURN_BOUND = 56`` passes
+the ``prove`` task, and one with 55 fails its induction step. A cell on the
+reclaim path does not wait on the uplink, and its wait is bounded in every
+cycle (see Return bound).
+
 A one-row frame that finds the reader idle is read, and its cell returned, in
 the cycle its command is taken, so a return in the same cycle as the release
-is allowed. The bound of 64 cycles allows four cycles for each of the 16 rows
-of all four cells, twice what the bank sharing and the scheduler stand-in each
-allow (one row per two cycles). The proof holds a tighter bound as well: a
-copy of the harness with ``RETURN_BOUND = 42`` passes the ``prove`` task, and
-one with 36 fails its induction step. The longest wait seen in the twin runs
-is 20 cycles.
+is allowed.
 
 Four cells work since the prefetch room in ``ask_buf_free`` is counted in four
 bits. The twins bind ``ask_buf_check``, whose six-cycle answer to every cell
@@ -516,7 +527,8 @@ its cell count, length or rows give. The places are:
 - the allocator's answer, the frame in building, the frame waiting for its
   decision and the push to the frame lists,
 - every frame on a queue's list, found from the head through the list's link
-  RAM, the pop in flight and the read command,
+  RAM, and the read command, which carries a popped frame from the cycle its
+  descriptor returns,
 - the two reclaim pulses, both source queues, the chain list, found from its
   head through the chain RAM, and the walker,
 - the reader's command queue and its current frame, whose next cell is the
@@ -558,14 +570,15 @@ invariant                       holds that
                                 the current cell
 ``*_order``                     each reclaim pulse, push, drop, held list write and pop in
                                 flight of the stand-ins shows the wait count that follows it,
-                                and no pop is in flight beside a read command
+                                and a returning descriptor never meets a held read command
 ``pick_state_valid``            the picked cell's state is one of its three states
 ``pick_*_place``                the picked cell is free exactly when it is on a free list or in
                                 the answer, and released exactly when it is in a reclaim pulse,
                                 a source queue, the chain list, the walker or the reader
 ``pick_<place>``                the flag that marks the frame in building, the decision, the
-                                push, the lists, the pop or the read command as holding the
-                                picked cell is set exactly when that frame holds it
+                                push, the lists or the read command as holding the picked
+                                cell is set exactly when that frame holds it, and the flag of
+                                the pop only while its descriptor returns
 ``pick_position``               a listed picked cell is in the frame at its counted position
                                 of its queue
 ``pick_first_*``                the first cell recorded for the picked cell is that of the
@@ -579,27 +592,21 @@ invariant                       holds that
                                 walker needs to reach it is at most 15 plus the walker holds
                                 since the release
 ``walk_hold_budget``            while it is reclaimed, the walker holds plus the cells in the
-                                reader, the pop and the read command are at most 3 plus two
-                                for each pop since the release
+                                reader and the read command are at most 3 plus two for each
+                                pop since the release
 ``pop_pace``                    while it is reclaimed, four times the pops since the release
                                 is at most its age plus the pop wait count
-``pick_read_age``               in the reader, its age plus twice the rows up to its last
-                                needed row, the cost of a full output queue and the frames
-                                still waiting for their link is at most 36 plus the bank holds
-                                since the release
-``out_state``                   the output queue and the row in flight hold at most three rows,
-                                and the scheduler stand-in holds a row back for one cycle only
-                                while one is offered
+``open_age_order``              the open age is at most the age, and the age at most 64
+``pick_read_age``               in the reader, its open age plus three for each row up to its
+                                last needed row, the cost of the output queue (0, 1, 3 or 5
+                                for 0 to 3 rows queued or in flight), one unless the reader
+                                has its bank turn, and two for each frame ahead still waiting
+                                for its link is at most 58
+``out_state``                   the output queue and the row in flight hold at most three rows
+``turn_state``                  the reader has a bank turn only while it wants that bank
 ``link_fetch``                  a frame going on past its current cell that has neither the
                                 link nor its read has read at most one row of the cell, or two
                                 when the walker read the link port in the cycle before
-``row_pace``                    a row write waits for the reader's turn at most once, in the
-                                cycle after it is raised
-``write_pace``                  while it is in the reader, seven times the row writes since the
-                                release is at most its age plus the cycles until the next write
-                                can be taken
-``bank_hold_budget``            while it is in the reader, the bank holds are at most the row
-                                writes since the release
 =============================== ==============================================================
 
 Return bound
@@ -607,9 +614,9 @@ Return bound
 
 The return bound is proved by the same 1-induction. It rests on invariants
 that bound the picked cell's age by the work ahead of it in the place that
-holds it, and on four ghost counters kept from its release: the cycles in
-which the walker was held, the pops, the cycles in which the reader was held
-off its bank, and the row writes.
+holds it. Two ages are kept from the release, one in every cycle and one in
+open cycles, with two ghost counters: the cycles in which the walker was held,
+and the pops.
 
 On the reclaim path the pulse lasts one cycle, and the source queues move one
 head a cycle, round robin, so a chain waits at most two cycles for each chain
@@ -621,29 +628,37 @@ The walker is held only when the reader returns a cell to the same bank. Every
 hold therefore takes a cell out of the reader, which holds at most three
 cells while the picked cell is reclaimed and gains at most two cells for each
 pop, and pops come at least four cycles apart. The age of a reclaimed cell is
-therefore at most 39.
+therefore at most 39 cycles, whatever the uplink does, and its open age is no
+larger.
 
 In the reader the order of work is the current frame and then the command
 queue, so the rows that must be read up to the picked cell's last needed row
 are known. A row is read in every cycle unless the output queue is full, the
 bank is taken by a row write, or the last row of a cell waits for the next
-link. The cost of the output queue follows from the scheduler stand-in, which
-takes a row in at least one of any two cycles: from any state, two cycles a
-row plus at most two more cycles when the queue is full. Every row write
-holds the reader once at most, and row writes come at least seven cycles
-apart, because the stand-in raises them eight cycles apart and each waits at
-most one cycle for the reader's turn (``row_pace``). The link of a frame that goes on past its first cell is
-read from the cycle after the frame loads and waits at most one cycle for the
-walker, so the cell's last row waits at most one cycle for it. The age of a
-cell in the reader is therefore at most 41, and 42 cycles is the bound the
-proof holds.
+link. We charge each row three open cycles:
 
-The bound rests on three rules of the stand-ins: the scheduler stand-in takes
-a row in at least one of any two cycles, it pops at least four cycles apart,
-and the ingress stand-in writes rows at least eight cycles apart. Without the
-first the bound fails, because a scheduler that never takes a row keeps the
-cell in the reader for ever. The real scheduler does not keep that rule (see
-Known issues).
+- its own read,
+- one bank hold, because a write that held the reader off gives it the bank in
+  the next cycle (``reader_turn``), and the reader still wants it then,
+- one cycle of a full output queue. In an open cycle the scheduler takes a row
+  whenever one is offered, so the queue fills only in held-back cycles, and
+  every row read then was read without cost. The queue's cost of 0, 1, 3 or 5
+  open cycles for 0 to 3 rows covers the difference.
+
+The link of a frame that goes on past its first cell is read from the cycle
+after the frame loads. When the cell's last row must wait for it, the link
+read is already in flight (``link_fetch``), so a frame costs at most two open
+cycles for its link. Row writes may come in every cycle, back to back, and
+held-back cycles may come in any number, and neither moves the sum of the open
+age and these costs up. The sum is at most 58 when the cell is released into
+the reader, since the four cells hold at most 16 rows, so the open age of a
+cell in the reader stays at most 55.
+
+The bound rests on two rules of the scheduler stand-in: it pops at least four
+cycles apart, and it sends a read command only for a popped descriptor, in the
+cycle the descriptor returns. ``ask_qm_check`` and ``ask_sch_check`` assert
+both on the real scheduler. It does not rest on the ingress beyond the rules
+in the stand-in table, nor on how often the scheduler takes rows.
 
 The invariants read the internal names below. A change of storage in the
 buffer or the frame lists must keep them or rename them in the harness, where
@@ -657,10 +672,10 @@ unit                names read
                     ``fill_cell_s1``, ``ram_rdata``, the rows of ``u_returned``
                     and the entries, pointers and count of ``u_prefetch``
 ``ask_buf``         the rows of ``u_link``, ``link_next``,
-                    ``alloc_link_write_*``, ``running``, ``reader_turn``,
-                    ``write_reader_bank_busy``, ``reader_bank_want``,
-                    ``reader_bank_read_bank``, ``reclaim_free_return_valid``
-                    and ``free_reclaim_return_ready``
+                    ``alloc_link_write_*``, ``reader_turn``,
+                    ``reader_bank_want``, ``reader_bank_read_bank``,
+                    ``reclaim_free_return_valid`` and
+                    ``free_reclaim_return_ready``
 ``ask_buf_reclaim`` the entries, pointers and count of each source queue,
                     ``list_count``, ``head``, ``head_valid``, ``head_read_s1``,
                     ``tail_cell``, the rows of ``u_list_ram``, ``walk_*`` and
@@ -692,9 +707,11 @@ We run the properties three ways:
 reachability point                                          first step
 =========================================================== ===============
 the cell returned by the walker                             9
-the cell returned by the reader after its frame was read    11
+the cell returned by the reader after its frame was read    10
 the cell handed out a second time                           11
 the frame popped after another frame of its queue           12
+the cell returned by the reader after more than two         13
+held-back cycles
 the cell handed out as the last free cell                   14
 =========================================================== ===============
 
@@ -705,37 +722,38 @@ stand-ins may keep a frame in the building, in the decision or on a list for
 as long as they like. The bounded check of the return bound reaches only
 waits of up to 19 cycles, and the bound itself rests on the ``prove`` task.
 
-Four faults, each planted once by hand in a copy of the RTL in the build
-folder, make ``formal-cells-prove`` fail. Each breaks the induction step, and
-the first two also fail the bounded check and the Verilator twin:
+Seven faults, each planted once in a copy of the RTL outside the tree, make
+``formal-cells-prove`` fail in its induction step, each within 13 to 21 s.
+The failing assertions named are those the solver reported:
 
-- a walker that returns one cell more than its chain holds (``cell_once`` and
-  ``pick_released_place``, bounded check at step 11 on never returned twice or
-  early),
-- frame lists that link a push onto a list that a pop empties in the same
-  cycle (``cell_once`` and ``queue_state``, bounded check at step 12 on kept
-  by its queue),
-- a free list that writes a returned cell to its FIFO also when it passes it
-  straight to the prefetch queue, a duplicate (``cell_once`` and
-  ``free_tally``, and the same two at step 10 in a bounded check with the
-  invariants asserted),
-- a reader that does not return the last cell of a frame when the frame ends
-  on the cell's last row, a loss (``cell_once``, and the same with
-  ``pick_released_place`` at step 14 in a bounded check with the invariants
-  asserted). The bounded check of the five properties alone passes with this
-  fault, because only the return bound would fail, 64 cycles after the
-  release.
+============================================================== ============================
+fault                                                          failed
+============================================================== ============================
+a walker that returns one cell more than its chain holds       ``walker_state``
+frame lists that link a push onto a list that a pop empties    ``cell_once``,
+in the same cycle                                              ``queue_state``,
+                                                               ``pick_listed``, kept by its
+                                                               queue
+a free list that writes a returned cell to its FIFO also when  ``cell_once``, ``free_tally``
+it passes it straight to the prefetch queue (a duplicate)
+a reader that does not return the last cell of a frame when    ``cell_once``
+the frame ends on the cell's last row (a loss)
+a reader that reads a cell's link only from the cell's third   ``link_fetch``
+row
+an arbiter whose pointer never moves                           ``pick_source_age``
+a buffer whose row writes always beat the reader               ``pick_read_age``
+============================================================== ============================
 
-A copy of the harness without any one of the eleven invariants of the return
-bound fails the induction step, each in 10 to 14 s. Four more faults, each
-planted once in a copy in the build folder, make the ``prove`` task fail in
-its induction step:
-
-- a reader that reads a cell's link only from the cell's third row
-  (``link_fetch``),
-- a source arbiter whose pointer never moves (``pick_source_age``),
-- a scheduler stand-in that may hold a row back for two cycles in a row, and
-  one that may hold it back for ever (``out_state`` in both).
+A copy of the harness that counts the return bound in every cycle fails the
+induction step on the bound, because the stand-in may hold rows back for
+ever. A copy without any one of the ten invariants of the return bound
+(``pick_pulse_age``, ``pick_source_age``, ``pick_walk_age``,
+``walk_hold_budget``, ``pop_pace``, ``out_state``, ``link_fetch``,
+``turn_state``, ``open_age_order`` and ``pick_read_age``) fails the induction
+step as well, each in 16 to 22 s. The bounded check and the twins were not
+run against these faults on this harness. On the harness before the bound was
+counted in open cycles, the first two faults also failed the bounded check
+(at steps 11 and 12) and the Verilator twin.
 
 Results
 -------
@@ -768,11 +786,12 @@ check                                        method and size                    
                                              2 terminals
 ``formal-grant-map-share-cover``             cover to depth 34, same size               pass, 2 of 2 points at steps   54 s
                                                                                         30 and 32
-``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property, the      46 s
-                                             4 cells, 2 queues                          return bound included
-``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           51 s
+``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property, the      57 s
+                                             4 cells, 2 queues                          bound of 64 open cycles
+                                                                                        included
+``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           78 s
                                              2 queues
-``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            15 s
+``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 6 of 6 points            17 s
 ``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     17 s
                                              books, 4 IDs, 4 terminals, 4,000,000       grants, 466 extensions
                                              cycles
@@ -786,21 +805,28 @@ check                                        method and size                    
                                              2,000,000 cycles                           grants, 50 extensions
 ``formal-grant-map-share-twin-verilator``    Verilator, same, another seed              pass, 44,802 maps, 6,905 round 3 s
                                                                                         grants, 58 extensions
-``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   20 s
-                                             1,000,000 cycles                           picked cell, 18,589 frame pops
-``formal-cells-twin-verilator``              Verilator, same, seed 2                    pass, 36,858 handouts,         3 s
-                                                                                        18,589 frame pops
+``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 27,762 handouts of the   1 s
+                                             1,000,000 cycles                           picked cell, 13,965 frame
+                                                                                        pops, longest wait 303 cycles
+                                                                                        or 17 open cycles
+``formal-cells-twin-verilator``              Verilator, same, seed 2                    pass, 27,663 handouts, 13,959  1 s
+                                                                                        frame pops, longest wait 317
+                                                                                        cycles or 19 open cycles
 ============================================ ========================================== ============================== ========
 
 ``make formal`` took 13.5 minutes with ``JOBS=2`` in a run on the map
-proofs' branch, set by the time limit of the whole-engine map check, and
-about eight minutes in a run on the cell proof's branch. The map rows are
-from the first run, with the whole-engine check beside them. The cell rows
-are from runs of the cell targets alone after the return bound was proved
-(``make formal-cells formal-cells-cover formal-cells-prove`` with ``JOBS=2``,
-two at a time, and the two twins), and ``make formal`` was not run whole
-after that change. The ``prove`` task took 32 s when it ran alone. The twin
-builds take under a minute each.
+proofs' branch, set by the time limit of the whole-engine map check. The map
+rows are from that run. The cell rows are from a whole ``make formal`` with
+``JOBS=2`` after the return bound was counted in open cycles, which took 11
+minutes (23 passed, and ``formal-grant-map`` failed on its time limit as
+listed), with the share proof (326 s) and the whole-engine check running
+side by side first. The twin builds take under a minute each, and the cell
+proof's ``prove`` task took 25 to 50 s alone.
+
+Every 100 cycles the cell twins draw the uplink anew as open, random or
+stalled (a row taken in one cycle of 16), so stalls chain over several draws.
+A twin run fails unless some return waited more than 64 cycles, so that it
+shows the bound holding in open cycles only.
 
 The divider and share targets and the share's twins were run on their own
 (``make formal-grant-map-share`` and so on), not in a whole ``make formal``.
@@ -872,31 +898,33 @@ Known issues
   did not finish step 28, the first such step at that size, within ten
   minutes. PDR at two IDs, two terminals and 4-bit grants ran for a minute
   and a half without a result.
-- The return bound of the cell proof holds for the stand-ins, and it rests
-  on three of their rules: the scheduler takes a row in at least one of any
-  two cycles, it pops at least four cycles apart, and rows are written at
-  least eight cycles apart. The real scheduler does not keep the first.
-  ``ask_sch_tx`` holds ``sch_buf_row_ready`` low while its two-entry row
-  queue is full, and the queue drains only as beats leave, which ``tready``
-  and the pacer can hold back for as long as they like. A cell in the reader
-  therefore has no bound in the block itself, and its wait follows the
-  uplink. The real ingress can also write staged rows back to back after a
-  wait, and in the full build four ports share each bank, which the one-port
-  harness does not cover. No check of these rules on the real neighbours has
-  been written, so the twins show only that the stand-ins keep them.
+- The return bound of the cell proof counts open cycles. It says nothing of
+  how long the uplink holds rows back, which in the block follows ``tready``
+  and the pacer, so a cell in the reader can wait any number of cycles while
+  the uplink stalls. The harness has one port. The reader's bank turn does
+  not depend on the number of ports, so the argument of the bound holds for
+  the four ports of the full build as well, but it was not run at that size.
+- The ingress stand-in builds one frame at a time from cells it requests when
+  it needs them. The real ingress requests a spare cell ahead, holds it
+  between frames and gives it back with a one-cell reclaim pulse after an
+  idle time. Such a spare cell is not among the places of the proof. It is in
+  use and not released while held, so the return bound is not touched, and
+  ``ask_buf_check`` tracks its ownership in the tests.
 - The bounded check stops at depth 19, because each further step about
   doubles the solver time. Depth 20 took 193 s, and 337 s on a loaded
   machine, too close to the time limit. It reaches waits of up to 19 cycles,
-  and the 64-cycle return bound rests on the ``prove`` task.
+  and the return bound of 64 open cycles rests on the ``prove`` task.
 - The unbounded cell proof has been run only at four cells, frames of at
   most two cells and two queues. Its invariants take the frame size from the
   harness, but the bank, queue and FIFO sizes they read are those of this
-  build, and the limits of the return bound (8, 15 and 36 cycles, and three
-  cells outside the reclaim path) are worked out for this size. With yices, on the model with its memories kept as arrays, the
+  build, and the limits of the return bound (8, 15 and 58 cycles, and three
+  cells outside the reclaim path) are worked out for this size. With yices,
+  on the model with its memories kept as arrays, the
   induction step ran for more than ten minutes without a result, and PDR
   (abc pdr) with the invariants had not finished after 12 minutes.
 - The decision path (``ask_qm_adm``) and the scheduler are stand-ins in the
   cell proof. They hold no cell, and the rules they keep are checked in the
-  real units only by ``ask_qm_check`` and by simulation.
+  real units only by ``ask_qm_check``, ``ask_sch_check`` and simulation. The
+  decision stand-in takes one frame at a time, which the real unit does not.
 - ``ask_tl`` is not in the map proof. The map is checked on the records that
   the allocation engine writes, not on the stream handed to the framer.

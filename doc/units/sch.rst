@@ -81,6 +81,11 @@ The first beat can therefore be presented at ``U + 4``, or ``U + 5`` when a row
 write holds the frame's bank, while the pacer lets a 64-byte frame start only
 at ``U + 8`` or ``U + 9`` at 25 Gb/s.
 
+A read command is presented only in the cycle its descriptor returns, with
+that descriptor's first cell and length, and afterwards only while it is
+held. No selection fires while a command waits. The checker asserts both,
+because the scheduler stand-in of the cell proof keeps the same rules.
+
 Once a frame's first beat is presented, ``tvalid`` stays high up to its
 ``tlast`` handshake. The formatter presents the first beat as soon as the
 first row is in its row queue, with no extra wait: a row holds two beats, and
