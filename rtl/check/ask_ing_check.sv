@@ -15,6 +15,7 @@ module ask_ing_check
     input logic          ing_buf_cell_req_valid,
     input cell_req_t     ing_buf_cell_req,
     input logic          buf_ing_cell_rsp_valid,
+    input cell_rsp_t     buf_ing_cell_rsp,
     input logic          ing_buf_row_valid,
     input logic          buf_ing_row_ready,
     input row_write_t    ing_buf_row,
@@ -116,6 +117,21 @@ module ask_ing_check
 
   cell_rsp_in_time :
   assert property (@(posedge clk) disable iff (in_reset) cell_wait_q <= 4'(CELL_RSP_LIMIT));
+
+  // A request that is not a frame's first links from the cell answered last, which the cell
+  // proof's ingress stand-in assumes. The register only samples, so it has no reset.
+  logic [CELL_W-1:0] last_answer_q;
+
+  always_ff @(posedge clk) begin
+    if (buf_ing_cell_rsp_valid && !buf_ing_cell_rsp.none) begin
+      last_answer_q <= buf_ing_cell_rsp.cell_index;
+    end
+  end
+
+  cell_req_links_last :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ing_buf_cell_req_valid && !ing_buf_cell_req.first |->
+      ing_buf_cell_req.prev_cell == last_answer_q);
 
   // SPARE CELL
   spare_taken_when_held :
