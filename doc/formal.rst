@@ -448,11 +448,12 @@ stand-in         what it assumes                           where the real unit i
 ingress          One frame of one or two cells at a time,  ``ask_buf_check`` (rows only into owned
                  each cell linked to the one before, rows  cells, reclaim pulses four cycles apart,
                  into either cell of the frame in any      no pulse into a full queue, the first
-                 cycle, back to back, a frame closed with  cell of a pulse not free), and the
-                 no request or row in flight. A bad frame  top-level tests ``top-truncation`` and
-                 is reclaimed with one pulse, at least     ``top-errors`` (every cell back on the
-                 four cycles after the last one and never  free lists)
-                 into a full source queue.
+                 cycle, back to back, a frame closed with  cell of a pulse not free),
+                 no request or row in flight. A bad frame  ``ask_ing_check`` (a request that is not
+                 is reclaimed with one pulse, at least     a frame's first links from the cell
+                 four cycles after the last one and never  answered last), and the top-level tests
+                 into a full source queue.                 ``top-truncation`` and ``top-errors``
+                                                           (every cell back on the free lists)
 decision path    Every good frame is decided once in       ``ask_qm_check`` (admit or reclaim
                  ``ask_qm_adm``, four cycles or more after exactly once, descriptors four cycles
                  the last decision, and is either pushed   apart, a held list write never meets a
