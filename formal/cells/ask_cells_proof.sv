@@ -1187,6 +1187,7 @@ module ask_cells_proof
   localparam int unsigned READ_LIMIT = 58;
 
   logic pick_in_reader;
+  logic pick_found;  // in the current frame or the command queue
   logic [TIME_W-1:0] reader_rows;
   logic [TIME_W-1:0] link_debt;
   logic [TIME_W-1:0] out_cost;
@@ -1196,14 +1197,18 @@ module ask_cells_proof
   assign rows_in_cell = (frame_rows_beyond != '0) ?
       FRAME_ROW_W'(ROWS_PER_CELL - 32'(frame_row)) : frame_rows_left;
 
+  // A cell that the reader holds past its last read row owes no rows, so a place added to the
+  // reader's places behind the row reads needs no other change here.
+  assign pick_in_reader = held_reader[pick_cell] != '0;
+
   always_comb begin
     command_t entry;
-    pick_in_reader = 1'b0;
+    pick_found = 1'b0;
     reader_rows = '0;
     link_debt = '0;
     if (frame_active) begin
       if (chain_hits(frame_cell, frame_second, frame_cells, pick_cell) != '0) begin
-        pick_in_reader = 1'b1;
+        pick_found  = 1'b1;
         reader_rows = (frame_cell == pick_cell) ? TIME_W'(rows_in_cell) : TIME_W'(frame_rows_left);
       end else begin
         reader_rows = TIME_W'(frame_rows_left);
@@ -1212,10 +1217,10 @@ module ask_cells_proof
     end
     for (int k = 0; k < COMMAND_DEPTH; k++) begin
       entry = command_entry[1'(command_read_ptr+1'(k))];
-      if ((2'(k) < command_count) && !pick_in_reader) begin
+      if ((2'(k) < command_count) && !pick_found) begin
         link_debt = link_debt + TIME_W'(entry.rows > FRAME_ROW_W'(ROWS_PER_CELL));
         if (frame_hits(entry.first_cell, cells_of_rows(entry.rows), pick_cell) != '0) begin
-          pick_in_reader = 1'b1;
+          pick_found  = 1'b1;
           reader_rows = reader_rows + (((entry.first_cell == pick_cell) &&
               (entry.rows > FRAME_ROW_W'(ROWS_PER_CELL))) ? TIME_W'(ROWS_PER_CELL) :
               TIME_W'(entry.rows));
@@ -1223,6 +1228,10 @@ module ask_cells_proof
           reader_rows = reader_rows + TIME_W'(entry.rows);
         end
       end
+    end
+    if (!pick_found) begin
+      reader_rows = '0;
+      link_debt = '0;
     end
   end
 
