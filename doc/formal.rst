@@ -661,6 +661,14 @@ cycle the descriptor returns. ``ask_qm_check`` and ``ask_sch_check`` assert
 both on the real scheduler. It does not rest on the ingress beyond the rules
 in the stand-in table, nor on how often the scheduler takes rows.
 
+A cell counts as in the reader when it is in one of the reader's places, and
+one that the reader holds past its last read row owes no rows. A place added
+behind the row reads, such as a register for the returned cell, therefore
+needs only its line among the reader's places. A copy of the reader that
+returns each cell a cycle after its last row, with that line added, passed
+the ``prove`` task (42 s) and the ``cover`` task (12 s), and failed the
+induction step on ``cell_once`` without it.
+
 The invariants read the internal names below. A change of storage in the
 buffer or the frame lists must keep them or rename them in the harness, where
 every such read is in one section.
