@@ -499,8 +499,10 @@ The bound counts open cycles only, because a cell in the reader waits on the
 uplink, which the real scheduler passes on through its row ready for as long
 as ``tready`` and the pacer hold beats back. The bound of 64 open cycles
 allows four for each of the 16 rows of all four cells. The proof holds a
-tighter bound as well: a copy of the harness with ``RETURN_BOUND = 56`` passes
-the ``prove`` task, and one with 55 fails its induction step. A cell on the
+tighter bound as well: a copy of the harness with ``RETURN_BOUND = 57`` passes
+the ``prove`` task, and one with 56 fails its induction step (``make
+formal-cells-prove`` on copies, with the reader's return register; before
+that register the limits were 56 and 55). A cell on the
 reclaim path does not wait on the uplink, and its wait is bounded in every
 cycle (see Return bound).
 
@@ -654,7 +656,8 @@ cycles for its link. Row writes may come in every cycle, back to back, and
 held-back cycles may come in any number, and neither moves the sum of the open
 age and these costs up. The sum is at most 58 when the cell is released into
 the reader, since the four cells hold at most 16 rows, so the open age of a
-cell in the reader stays at most 55.
+cell in the reader stays at most 55 when its last row is read. The return
+register holds it one cycle more.
 
 The bound rests on two rules of the scheduler stand-in: it pops at least four
 cycles apart, and it sends a read command only for a popped descriptor, in the
