@@ -1,8 +1,8 @@
 PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 include $(PNR_HOME)/units.mk
 
-ifeq ($(filter $(UNIT),$(PNR_UNITS)),)
-$(error UNIT must be one of $(PNR_UNITS))
+ifeq ($(filter $(UNIT),$(PNR_UNITS) $(PNR_PARTS) $(PNR_TOP)),)
+$(error UNIT must be one of $(PNR_UNITS) $(PNR_PARTS) $(PNR_TOP))
 endif
 
 export PLATFORM = asap7
