@@ -5,10 +5,10 @@
 SIM_FOUR_STATE = poppy sim --timescale 1ps/1ps -nospecify --top $(1)
 
 # EQUIVALENCE CHECK
-# Each unit's netlist is proved against its RTL at the layout size. The unit list and the
-# parameters that ask_top gives each unit come from the layout's unit list (PNR_UNITS and
-# PNR_PARAMS_<unit>). EQ_ROOT holds a folder per unit with the netlist named EQ_NETLIST and the
-# synthesis stages.
+# Each unit's netlist is proved against its RTL at the layout size. The units are those that
+# make pnr lays out (PNR_UNITS and PNR_TOP), and the parameters that ask_top gives each come from
+# PNR_PARAMS_<unit>. A part laid out alone (PNR_PARTS) is checked with make eqcheck-<part>.
+# EQ_ROOT holds a folder per unit with the netlist named EQ_NETLIST and the synthesis stages.
 EQ_ROOT ?= $(BUILD)/pnr
 EQ_NETLIST ?= final.v
 EQ_DIR := $(BUILD)/eqcheck
@@ -29,23 +29,25 @@ quoted_list = [$(subst ' ','$(comma) ',$(patsubst %,'%',$(1)))]
 
 .PHONY: eqcheck
 
+EQ_UNITS = $(PNR_UNITS) $(PNR_TOP)
+
 # Every unit runs, one after another, and the table counts a unit without a pass as a miss.
 eqcheck:
 	@test -n "$(PNR_UNITS)" || { echo "FAIL eqcheck: no unit list (PNR_UNITS)"; exit 1; }
-	rm -f $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/result.txt)
-	-$(MAKE) -k $(addprefix eqcheck-,$(PNR_UNITS))
-	@missed=0; for unit in $(PNR_UNITS); do \
+	rm -f $(foreach unit,$(EQ_UNITS),$(EQ_DIR)/$(unit)/result.txt)
+	-$(MAKE) -k $(addprefix eqcheck-,$(EQ_UNITS))
+	@missed=0; for unit in $(EQ_UNITS); do \
 	  line=$$(cat $(EQ_DIR)/$$unit/result.txt 2>/dev/null || echo "FAIL eqcheck-$$unit: did not run"); \
 	  echo "$$line"; case "$$line" in PASS*) ;; *) missed=$$((missed + 1));; esac; \
 	done; \
-	echo "eqcheck: $$missed of $(words $(PNR_UNITS)) units without a pass"; test $$missed -eq 0
+	echo "eqcheck: $$missed of $(words $(EQ_UNITS)) units without a pass"; test $$missed -eq 0
 
 eqcheck-%:
 	@rm -rf $(EQ_DIR)/$*
 	@mkdir -p $(EQ_DIR)/$*/in
 	@echo "FAIL eqcheck-$*: stopped before the check ran" > $(EQ_DIR)/$*/result.txt
-	@test -n "$(filter $*,$(PNR_UNITS))" \
-	  || { echo "FAIL eqcheck-$*: $* is not in the layout's unit list (PNR_UNITS)"; exit 1; }
+	@test -n "$(filter $*,$(PNR_UNITS) $(PNR_PARTS) $(PNR_TOP))" \
+	  || { echo "FAIL eqcheck-$*: $* is not in the layout's lists (PNR_UNITS, PNR_PARTS, PNR_TOP)"; exit 1; }
 	@test -s $(EQ_ROOT)/$*/$(EQ_NETLIST) \
 	  || { echo "FAIL eqcheck-$*: no netlist $(EQ_ROOT)/$*/$(EQ_NETLIST)"; exit 1; }
 	@test -d $(EQ_ROOT)/$*/stages \
