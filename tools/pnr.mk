@@ -8,9 +8,12 @@ PNR_EXE := $(shell command -v laypnr)
 # A layout alone takes every core. make pnr-units runs PNR_JOBS layouts side by
 # side instead, each on nproc / PNR_JOBS threads unless PNR_CORES is given. No
 # more jobs start than one for every PNR_JOB_CORES cores, nor more than the
-# memory free at the start holds at PNR_JOB_MIB a job. The largest unit (tl)
-# peaked at 1,867 MiB, and the rest of PNR_JOB_MIB is left for what other users
-# of the machine take while the layouts run.
+# memory free at the start holds at PNR_JOB_MIB a job. No unit's layout took
+# more than 1,880 MiB on 3 cores (stat, and tl 1,867 MiB). The rest of
+# PNR_JOB_MIB is left for what other users of the machine take meanwhile.
+# Small units lose little on fewer threads, so jobs get two cores each rather
+# than all of them. The largest units still gain from threads in placement and
+# routing, and they set the end of the run.
 PNR_NPROC := $(shell nproc)
 PNR_CORES ?= $(PNR_NPROC)
 PNR_JOB_MIB ?= 3072
@@ -24,7 +27,10 @@ endif
 PNR_JOB_THREADS := $(if $(filter command line environment,$(origin PNR_CORES)),$(PNR_CORES),$(shell \
   expr $(PNR_NPROC) / $(PNR_JOBS)))
 
-PNR_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+# The flow's own make runs its steps one at a time. Under the job slots of make
+# pnr-units it started steps side by side and stopped on an SDC that another
+# step writes (no rule to make target 2_1_floorplan.sdc).
+PNR_FLOW := $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
   NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) "PNR_MACROS=$(RAM_MACROS)"
 PNR_LAYOUTS := $(PNR_UNITS) $(PNR_PARTS) $(PNR_TOP)
 
