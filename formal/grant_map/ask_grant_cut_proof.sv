@@ -55,7 +55,8 @@ module ask_grant_cut_proof
 
   // REQUEST SWEEP STAND-IN
   // Rows are added in index order after a clear, with any gaps, and the scan
-  // starts at least a cycle after the last add.
+  // starts in any cycle after the last add, the next one included, which is
+  // when the engine starts it.
   logic adding;
   logic scanning;
   logic [ALLOC_COUNT_W-1:0] added;
@@ -67,7 +68,7 @@ module ask_grant_cut_proof
 
   assign clear = env_clear && !cut_busy && !scanning;
   assign add = env_add && !clear && adding && (added != ALLOC_COUNT_W'(ALLOCS_PER_PORT));
-  assign start = env_start && !clear && !add && adding && !added_last && !cut_busy &&
+  assign start = env_start && !clear && !add && adding && !cut_busy &&
       (added == ALLOC_COUNT_W'(ALLOCS_PER_PORT));
 
   // CUT UNDER PROOF
