@@ -6,10 +6,10 @@ FORMAL_RESULTS := $(FORMAL_BUILD)/results
 FORMAL_PROOFS := formal-grant-map formal-grant-map-share formal-grant-map-cut formal-grant-map-cut-cover \
 	formal-grant-map-sweep formal-grant-map-sweep-cover formal-grant-map-fill formal-grant-map-fill-cover \
 	formal-grant-map-place formal-grant-map-place-cover formal-grant-map-divide formal-grant-map-divide-cover \
-	formal-grant-map-share-cover formal-cells
+	formal-grant-map-share-cover formal-grant-map-engine formal-grant-map-engine-cover formal-cells
 FORMAL_TWINS := formal-grant-map-twin formal-grant-map-twin-verilator formal-grant-map-place-twin \
 	formal-grant-map-place-twin-verilator formal-grant-map-share-twin formal-grant-map-share-twin-verilator \
-	formal-cells-twin
+	formal-grant-map-engine-twin formal-grant-map-engine-twin-verilator formal-cells-twin
 TWIN_VERILATE := verilator
 
 FORMAL_MAP_RTL := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv rtl/dba/ask_dba_cut.sv \
@@ -28,6 +28,13 @@ FORMAL_SHARE_TWIN_SRC := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ra
 	formal/grant_map/ask_grant_fill_books.sv formal/grant_map/ask_grant_share_tally.sv \
 	formal/grant_map/ask_grant_share_proof.sv formal/twins/ask_grant_share_proof_check.sv \
 	formal/twins/tb_grant_share.cpp
+# The engine proof reads stand-ins of the cut, the guaranteed sweep, the share and placement in
+# place of their RTL files.
+FORMAL_ENGINE_STAND_INS := formal/grant_map/engine/ask_dba_cut.sv formal/grant_map/engine/ask_dba_grant.sv \
+	formal/grant_map/engine/ask_dba_share.sv formal/grant_map/engine/ask_dba_place.sv
+FORMAL_ENGINE_TWIN_SRC := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv $(FORMAL_ENGINE_STAND_INS) rtl/dba/ask_dba_tally.sv \
+	rtl/dba/ask_dba.sv formal/grant_map/ask_grant_share_tally.sv formal/grant_map/ask_grant_engine_proof.sv \
+	formal/twins/ask_grant_engine_proof_check.sv formal/twins/tb_grant_engine.cpp
 FORMAL_CELLS_PKG := build/formal/cells_pkg/ask_pkg.sv
 FORMAL_CELLS_RTL := rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
 	rtl/buf/ask_buf_arb.sv rtl/buf/ask_buf_fifo.sv rtl/buf/ask_buf_free.sv rtl/buf/ask_buf_alloc.sv \
@@ -96,6 +103,13 @@ formal-grant-map-share:
 formal-grant-map-share-cover:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_share.sby cover $(FORMAL_BUILD)/grant_share_cover
 
+# The engine's own logic, with the units above as stand-ins that keep only what their proofs show
+formal-grant-map-engine:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_engine.sby prove $(FORMAL_BUILD)/grant_engine
+
+formal-grant-map-engine-cover:
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_engine.sby cover $(FORMAL_BUILD)/grant_engine_cover
+
 formal-grant-map-place:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby bmc $(FORMAL_BUILD)/grant_place
 
@@ -134,6 +148,12 @@ $(FORMAL_BUILD)/grant_share_twin/Vtb: $(FORMAL_SHARE_TWIN_SRC) $(FORMAL_TWIN_HEA
 $(FORMAL_BUILD)/grant_share_twin_verilator/Vtb: $(FORMAL_SHARE_TWIN_SRC) $(FORMAL_TWIN_HEADER)
 	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_share_proof $(FORMAL_SHARE_TWIN_SRC)
 
+$(FORMAL_BUILD)/grant_engine_twin/Vtb: $(FORMAL_ENGINE_TWIN_SRC) $(FORMAL_TWIN_HEADER)
+	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_engine_proof $(FORMAL_ENGINE_TWIN_SRC)
+
+$(FORMAL_BUILD)/grant_engine_twin_verilator/Vtb: $(FORMAL_ENGINE_TWIN_SRC) $(FORMAL_TWIN_HEADER)
+	$(TWIN_VERILATE) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb --top-module ask_grant_engine_proof $(FORMAL_ENGINE_TWIN_SRC)
+
 FORMAL_CELLS_TWIN_SRC := formal/twins/tb_cells.cpp formal/twins/ask_cells_proof_check.sv \
 	formal/cells/ask_cells_proof.sv $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv
 FORMAL_CELLS_TWIN_FILES := $(FORMAL_CELLS_PKG) $(FORMAL_CELLS_RTL) rtl/check/ask_buf_check.sv \
@@ -163,6 +183,12 @@ formal-grant-map-share-twin: $(FORMAL_BUILD)/grant_share_twin/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=2000000
 
 formal-grant-map-share-twin-verilator: $(FORMAL_BUILD)/grant_share_twin_verilator/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=2 +cycles=2000000
+
+formal-grant-map-engine-twin: $(FORMAL_BUILD)/grant_engine_twin/Vtb
+	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=1 +cycles=2000000
+
+formal-grant-map-engine-twin-verilator: $(FORMAL_BUILD)/grant_engine_twin_verilator/Vtb
 	dv/run_test.sh $(FORMAL_RESULTS) $@ $< +seed=2 +cycles=2000000
 
 formal-cells-twin: $(FORMAL_BUILD)/cells_twin/Vtb
