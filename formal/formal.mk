@@ -111,9 +111,8 @@ formal-grant-map-engine-cover:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_engine.sby cover $(FORMAL_BUILD)/grant_engine_cover
 
 formal-grant-map-place:
-	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby bmc $(FORMAL_BUILD)/grant_place
+	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby prove $(FORMAL_BUILD)/grant_place
 
-# The bounded placement proof checks something only if a map can end within its depth.
 formal-grant-map-place-cover:
 	formal/run_proof.sh $(FORMAL_RESULTS) $@ formal/grant_map/grant_place.sby cover $(FORMAL_BUILD)/grant_place_cover
 

@@ -1,20 +1,17 @@
 [tasks]
-bmc
-cover
 prove
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 23
 cover: mode cover
 cover: depth 23
 prove: mode prove
+prove: depth 8
 multiclock off
 
 [engines]
-bmc: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
-prove: abc pdr
 
 [script]
 read_slang -D FORMAL ask_pkg.sv ask_ram_1p.sv ask_ram_2p.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeregfile_128x64.sv ask_dba_place.sv ask_grant_place_proof.sv --top ask_grant_place_proof -G ALLOCS_PER_PORT=2 -G NUM_TERMS=2 -G SIZE_BITS=2 -G OVERHEAD_BITS=1 -G FRAME_BITS=4

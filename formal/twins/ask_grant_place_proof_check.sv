@@ -10,7 +10,14 @@ module ask_grant_place_proof_check (
     input logic before_quiet_end,
     input logic past_frame_end,
     input logic record_wrong,
-    input logic count_wrong
+    input logic count_wrong,
+    input logic books_step_wrong,
+    input logic books_store_wrong,
+    input logic books_totals_wrong,
+    input logic books_scan_wrong,
+    input logic books_cursor_wrong,
+    input logic books_record_wrong,
+    input logic books_tally_wrong
 );
 
   // NO OVERLAP
@@ -28,6 +35,15 @@ module ask_grant_place_proof_check (
   assert property (@(posedge clk) disable iff (!rst_n) !record_wrong);
   assert property (@(posedge clk) disable iff (!rst_n) !count_wrong);
 
+  // BOOKS OF THE INDUCTION
+  assert property (@(posedge clk) disable iff (!rst_n) !books_step_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !books_store_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !books_totals_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !books_scan_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !books_cursor_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !books_record_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !books_tally_wrong);
+
 endmodule
 
 bind ask_grant_place_proof ask_grant_place_proof_check u_ask_grant_place_proof_check (
@@ -41,5 +57,12 @@ bind ask_grant_place_proof ask_grant_place_proof_check u_ask_grant_place_proof_c
     .before_quiet_end(before_quiet_end),
     .past_frame_end(past_frame_end),
     .record_wrong(record_wrong),
-    .count_wrong(count_wrong)
+    .count_wrong(count_wrong),
+    .books_step_wrong(books_step_wrong),
+    .books_store_wrong(books_store_wrong),
+    .books_totals_wrong(books_totals_wrong),
+    .books_scan_wrong(books_scan_wrong),
+    .books_cursor_wrong(books_cursor_wrong),
+    .books_record_wrong(books_record_wrong),
+    .books_tally_wrong(books_tally_wrong)
 );
