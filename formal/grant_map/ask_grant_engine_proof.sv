@@ -329,6 +329,7 @@ module ask_grant_engine_proof
   // held meanwhile.
   logic sweep_active_q;
   logic sweep_items;
+  logic [ALLOCS_PER_PORT-1:0] grant_in_flight;
   logic sweep_env_wrong;
 
   assign sweep_items = u_dba.u_grant.valid_g1 || u_dba.u_grant.valid_g2 || u_dba.u_grant.grant_dba_valid_g3;
@@ -521,11 +522,82 @@ module ask_grant_engine_proof
       (u_dba.u_place.dba_place_clear_start != share_start) || (u_dba.enter_scan && share_busy))) ||
       (fallback_half && u_dba.share_grant_valid);
 
+  // MAP STEPS AS PLACEMENT SEES THEM
+  // The placement proof's stand-in: a clear walk, grants once it has ended,
+  // the scan with placement idle and no grant, and the record sweep. In the
+  // fallback map every ID gets one grant and no extension before the scan.
+  typedef enum logic [2:0] {
+    MS_IDLE,
+    MS_CLEAR,
+    MS_GRANTS,
+    MS_SCAN,
+    MS_RECORD
+  } map_step_e;
+
+  map_step_e map_step_q;
+  logic [ALLOCS_PER_PORT-1:0] placed_q;
+  logic place_clear;
+  logic place_grant;
+  logic place_scan;
+  logic place_record;
+  logic place_order_wrong;
+
+  assign place_clear = u_dba.u_place.dba_place_clear_start;
+  assign place_grant = u_dba.u_place.dba_place_grant_valid_g3;
+  assign place_scan = u_dba.u_place.dba_place_scan_start;
+  assign place_record = u_dba.u_place.dba_place_record_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_step_q <= MS_IDLE;
+      placed_q <= '0;
+    end else if (place_clear) begin
+      map_step_q <= MS_CLEAR;
+      placed_q <= '0;
+    end else begin
+      if (place_grant) begin
+        placed_q[u_dba.u_place.dba_place_grant_alloc_g3] <= 1'b1;
+      end
+      unique case (map_step_q)
+        MS_CLEAR: begin
+          if (!place_busy) begin
+            map_step_q <= MS_GRANTS;
+          end
+        end
+        MS_GRANTS: begin
+          if (place_scan) begin
+            map_step_q <= MS_SCAN;
+          end
+        end
+        MS_SCAN: begin
+          if (place_record) begin
+            map_step_q <= MS_RECORD;
+          end
+        end
+        MS_RECORD: begin
+          if (!place_busy) begin
+            map_step_q <= MS_IDLE;
+          end
+        end
+        default: begin
+          map_step_q <= map_step_q;
+        end
+      endcase
+    end
+  end
+
+  assign place_order_wrong = (place_clear && (map_step_q != MS_IDLE)) ||
+      (place_grant && (map_step_q != MS_GRANTS)) ||
+      (place_scan && ((map_step_q != MS_GRANTS) || place_busy || place_grant)) ||
+      (place_record && ((map_step_q != MS_SCAN) || place_busy)) ||
+      (fallback_half && place_grant && (placed_q[u_dba.u_place.dba_place_grant_alloc_g3] ||
+      u_dba.u_place.dba_place_grant_extend_g3)) ||
+      (fallback_half && place_scan && (placed_q != '1));
+
   // INVARIANTS
   // The state of the request sweep, the stores, the tally unit and the
   // stand-ins against the books above, which k-induction needs as well.
   logic [2:0] sweep_in_flight;
-  logic [ALLOCS_PER_PORT-1:0] grant_in_flight;
   logic [ALLOCS_PER_PORT-1:0] reads_expected;
   logic [ALLOCS_PER_PORT-1:0] added_mask;
   logic [ALLOCS_PER_PORT-1:0][GRANT_WORDS_W-1:0] added_non_assured;
@@ -744,34 +816,39 @@ module ask_grant_engine_proof
     steps_wrong = 1'b0;
     unique case (phase)
       PHASE_IDLE: begin
-        steps_wrong = (share_step_q != SS_IDLE) || ((cut_step_q != CS_IDLE) && (cut_step_q != CS_DONE)) ||
+        steps_wrong = (map_step_q != MS_IDLE) || (share_step_q != SS_IDLE) || ((cut_step_q != CS_IDLE) && (cut_step_q != CS_DONE)) ||
             sweep_active_q;
       end
       PHASE_SETUP: begin
-        steps_wrong = fallback_half ?
+        steps_wrong = (map_step_q != MS_IDLE) || (fallback_half ?
             ((share_step_q != SS_IDLE) || ((cut_step_q != CS_IDLE) && (cut_step_q != CS_DONE))) :
-            ((share_step_q != SS_READY) || (cut_step_q != CS_DONE) || !stored_read_q);
+            ((share_step_q != SS_READY) || (cut_step_q != CS_DONE) || !stored_read_q));
       end
       PHASE_REQUEST: begin
-        steps_wrong = (share_step_q != SS_GRANTS) || (granted_q != '0) || (cut_step_q != CS_ADD) ||
+        steps_wrong = ((map_step_q != MS_CLEAR) && (map_step_q != MS_GRANTS)) || (placed_q != '0) ||
+            (share_step_q != SS_GRANTS) || (granted_q != '0) || (cut_step_q != CS_ADD) ||
             stored_q;
       end
       PHASE_CUT: begin
-        steps_wrong = (share_step_q != SS_GRANTS) || (granted_q != '0) || (cut_step_q != CS_SCAN) ||
+        steps_wrong = (map_step_q != MS_GRANTS) || (placed_q != '0) || (share_step_q != SS_GRANTS) || (granted_q != '0) || (cut_step_q != CS_SCAN) ||
             stored_q || sweep_active_q;
       end
       PHASE_GRANT: begin
-        steps_wrong = ((share_step_q != SS_GRANTS) && (share_step_q != SS_GRANTED)) ||
+        steps_wrong = (map_step_q != MS_GRANTS) || (placed_q != granted_q) || ((share_step_q != SS_GRANTS) && (share_step_q != SS_GRANTED)) ||
             ((share_step_q == SS_GRANTED) != (granted_q == '1)) ||
             ((cut_step_q != CS_DONE) && !((cut_step_q == CS_SCAN) && scan_over_q)) || stored_q;
       end
       PHASE_SHARE: begin
-        steps_wrong = ((share_step_q != SS_SHARE) && (share_step_q != SS_IDLE)) ||
+        steps_wrong = ((map_step_q != MS_CLEAR) && (map_step_q != MS_GRANTS)) ||
+            (u_dba.u_share.place_ready_q && (map_step_q != MS_GRANTS)) ||
+            (!share_busy && !u_dba.u_share.place_ready_q) || ((share_step_q != SS_SHARE) && (share_step_q != SS_IDLE)) ||
             (share_busy && (share_step_q != SS_SHARE)) || (cut_step_q != CS_DONE) || (granted_q != '1) ||
             !stored_read_q;
       end
       default: begin
-        steps_wrong = (cut_step_q != CS_DONE) || (granted_q != '1) || !stored_q ||
+        steps_wrong = ((phase == PHASE_SCAN) && (map_step_q != MS_SCAN)) ||
+            ((phase == PHASE_RECORD) && (map_step_q != MS_RECORD)) ||
+            ((phase == PHASE_DONE) && (map_step_q != MS_IDLE)) || (cut_step_q != CS_DONE) || (granted_q != '1) || !stored_q ||
             (fallback_half ? (share_step_q != SS_READY) : (share_step_q != SS_IDLE)) ||
             (!fallback_half && !stored_read_q);
       end
@@ -810,6 +887,7 @@ module ask_grant_engine_proof
     assert (!(rst_n && share_tally_wrong));
     assert (!(rst_n && share_room_wrong));
     assert (!(rst_n && full_map_wrong));
+    assert (!(rst_n && place_order_wrong));
   end
 
   // INVARIANTS

@@ -13,6 +13,7 @@ module ask_grant_engine_proof_check (
     input logic share_tally_wrong,
     input logic share_room_wrong,
     input logic full_map_wrong,
+    input logic place_order_wrong,
     input logic sequencer_wrong,
     input logic request_wrong,
     input logic store_wrong,
@@ -38,8 +39,9 @@ module ask_grant_engine_proof_check (
   assert property (@(posedge clk) disable iff (!rst_n) !share_tally_wrong);
   assert property (@(posedge clk) disable iff (!rst_n) !share_room_wrong);
 
-  // FULL MAP
+  // FULL MAP AND MAP STEPS
   assert property (@(posedge clk) disable iff (!rst_n) !full_map_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !place_order_wrong);
 
   // INVARIANTS
   assert property (@(posedge clk) disable iff (!rst_n) !sequencer_wrong);
@@ -66,6 +68,7 @@ bind ask_grant_engine_proof ask_grant_engine_proof_check u_ask_grant_engine_proo
     .share_tally_wrong(share_tally_wrong),
     .share_room_wrong(share_room_wrong),
     .full_map_wrong(full_map_wrong),
+    .place_order_wrong(place_order_wrong),
     .sequencer_wrong(sequencer_wrong),
     .request_wrong(request_wrong),
     .store_wrong(store_wrong),

@@ -53,15 +53,26 @@ module ask_dba_share
 );
 
   // BUSY FROM THE START UNTIL THE HARNESS ENDS IT
+  // Grants go to placement, and the share ends, only once placement has been
+  // idle after the start, because the fill waits for the end of its clear
+  // walk.
   logic busy_q;
+  logic place_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
+      place_ready_q <= 1'b0;
     end else if (dba_share_start) begin
       busy_q <= 1'b1;
-    end else if (ask_grant_engine_proof.env_share_done) begin
-      busy_q <= 1'b0;
+      place_ready_q <= 1'b0;
+    end else begin
+      if (place_ready_q && ask_grant_engine_proof.env_share_done) begin
+        busy_q <= 1'b0;
+      end
+      if (busy_q && dba_share_place_idle) begin
+        place_ready_q <= 1'b1;
+      end
     end
   end
 
@@ -70,7 +81,7 @@ module ask_dba_share
   // READS AND GRANTS
   assign share_dba_read_valid = busy_q && ask_grant_engine_proof.env_share_read;
   assign share_dba_read_alloc = ALLOC_IDX_W'(ask_grant_engine_proof.env_share_read_alloc);
-  assign share_dba_grant_valid = busy_q && ask_grant_engine_proof.env_share_grant;
+  assign share_dba_grant_valid = busy_q && place_ready_q && ask_grant_engine_proof.env_share_grant;
   assign share_dba_grant_alloc = ALLOC_IDX_W'(ask_grant_engine_proof.env_share_grant_alloc);
   assign share_dba_grant_terminal = TERM_W'(ask_grant_engine_proof.env_share_grant_terminal);
   assign share_dba_grant_report_req = ask_grant_engine_proof.env_share_grant_report_req;
@@ -85,7 +96,7 @@ module ask_dba_share
                            dba_share_guaranteed_terminal_g3, dba_share_guaranteed_words_g3,
                            dba_share_guaranteed_done, dba_share_reserve_na, dba_share_reserve_be,
                            dba_share_sum_na, dba_share_sum_be, dba_share_weight_na, dba_share_weight_be,
-                           dba_share_place_idle, dba_share_terminal_p1, dba_share_report_req_p1,
+                           dba_share_terminal_p1, dba_share_report_req_p1,
                            dba_share_guaranteed_p1, dba_share_non_assured_p1, dba_share_best_effort_p1,
                            dba_share_weight_p1, dba_share_maximum_p1};
 
