@@ -20,13 +20,13 @@ timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``), except the share's, which
 takes 260 to 300 s alone and gets 1,200 s so that a busy machine does not
 end it. Results, logs and run times go
-to ``build/formal/results``. The proof scripts of the whole-engine map check
-and the placement also hold a ``prove`` task (PDR) for an unbounded attempt,
-which ``make formal`` does not run. The room lemmas, the round divider, the
-class steps of the share and the cells, the cells' return bound included, are
-proved by k-induction (``formal-grant-map-cut``, ``-sweep``, ``-fill``,
-``-divide``, ``-share`` and
-``formal-cells-prove``).
+to ``build/formal/results``. The proof script of the whole-engine map check
+also holds a ``prove`` task (PDR) for an unbounded attempt, which
+``make formal`` does not run. The room lemmas, the round divider, the class
+steps of the share, the engine's own logic, the placement and the cells, the
+cells' return bound included, are proved by k-induction
+(``formal-grant-map-cut``, ``-sweep``, ``-fill``, ``-divide``, ``-share``,
+``-engine``, ``-place`` and ``formal-cells-prove``).
 
 Map invariants
 --------------
@@ -38,6 +38,12 @@ words, fit the frame less its quiet window. The placement part runs
 ``ask_dba_place`` alone, offers it any grants in the engine's order whose
 tally fits, and asserts the map invariants on the records it writes. The
 placement part assumes only what the room part asserts.
+
+Each unit of the engine is proved on its own, against a stand-in of the rest
+of the engine. A further proof runs the engine's own logic (the pass
+sequencer, the request sweep, the request store and the tally unit) against
+stand-ins of the units, and asserts what the unit proofs assume of the engine.
+Together they give the composed result below.
 
 All harnesses are built at small sizes through parameters (the engine's
 ``NUM_TERMS``, ``MAX_FRAMES_LEFT``, ``FRAME_WORDS_FULL`` and
@@ -129,8 +135,9 @@ module                                contents
 ===================================== ==========================================================
 
 The harness ``ask_grant_cut_proof`` adds two held rows in index order, with
-any gaps, after a clear, and starts the scan at least a cycle after the last
-add. Rows, overhead, frame and quiet window are free and held. It asserts:
+any gaps, after a clear, and starts the scan in any cycle after the last add,
+the next one included, which is when the engine starts it. Rows, overhead,
+frame and quiet window are free and held. It asserts:
 
 =============================== ================================================
 property                        violated when
@@ -187,33 +194,49 @@ What each lemma assumes, and where it is shown:
 ======================== ===================================================== =========================================
 lemma                    assumes                                               shown by
 ======================== ===================================================== =========================================
-cut                      each row added once, in index order, between a clear  twin runs (``row_read_wrong``); the
-                         and the scan; port registers held                     request sweep writes and adds the same row
-sweep                    the rows read are the rows added; the cut holds and   cut proof (what the cut leaves); twin runs
-                         counts every terminal with words ahead of it          (``cut_wrong``, ``row_read_wrong``)
-fill                     an item holding words before the fill sits on an      share proof at 2 IDs and 2 terminals;
-                         open terminal; granted words below 65,536; registers  twin runs (``share_held_closed``,
-                         change only after a clear                             ``share_granted_wide``)
-full map (composition)   grants of the class steps with their overheads fit    share proof at 2 IDs and 2 terminals;
-                         the room at the fill start; the full map handed to    twin runs at 4 IDs and 4 terminals
-                         placement is exactly the granted and filled words     (``share_over_room``,
-                         with one overhead per open terminal and the           ``full_tally_wrong``)
-                         extension
-share                    rows read are the rows of the request sweep; the      twin runs (``share_row_read_wrong``,
+cut                      each row added once, in index order, between a clear  engine proof (``cut_add_wrong``,
+                         and the scan; port registers held                     ``cut_start_wrong``, ``cut_clear_wrong``,
+                                                                               ``plan_held_wrong``)
+sweep                    the rows read are the rows added; the cut holds and   engine proof (``sweep_read_wrong``,
+                         counts every terminal with words ahead of it; a start ``sweep_env_wrong``); cut proof (what the
+                         only while the sweep is idle                          cut leaves)
+fill                     an item holding words before the fill sits on an open share proof (``share_held_closed``,
+                         terminal; granted words below 65,536; registers       ``share_granted_wide``); engine proof
+                         change only after a clear                             (``plan_held_wrong``)
+full map (composition)   grants of the class steps with their overheads fit    share proof (``share_over_room``, and
+                         the room at the fill start; the full map handed to    ``full_tally_wrong`` on the share's
+                         placement is exactly the granted and filled words     grants); engine proof
+                         with one overhead per open terminal and the extension (``full_map_wrong``, the share's grants
+                                                                               are exactly what placement gets)
+share                    rows read are the rows of the request sweep; the      engine proof (``share_read_wrong``,
                          tallies are those of the rows and guaranteed grants;  ``share_tally_wrong``,
-                         guaranteed grants at most ``G``, on the row's         ``share_order_wrong``); sweep proof
-                         terminal, once per ID, fitting the room or all zero;  (grant within ``G``, on its row,
-                         the share starts after the guaranteed step and runs   once, tally within what the cut left)
-                         alone                                                 and cut proof (what the cut leaves)
+                         guaranteed grants at most ``G``, on the row's         ``share_room_wrong``,
+                         terminal, once per ID, fitting the room or all zero;  ``share_order_wrong``); sweep proof
+                         the share starts after the guaranteed step and runs   (grant within ``G``, on its row, once,
+                         alone                                                 tally within what the cut left); cut
+                                                                               proof (what the cut leaves)
 share, divider           every quotient is ``floor(words * 65,536 / weight)``  divider proof at words below 64 and
-                         for words and weights in range                        weights below 8, asserted range;
-                                                                               twin runs (``share_divide_wrong``)
+                         for words and weights in range                        weights below 8, range asserted in the
+                                                                               share proof
+placement                a clear walk, grants once it has ended, one grant per engine proof (``place_order_wrong``);
+                         ID and extensions of IDs with words, the scan after   sweep proof and share proof (one grant
+                         every ID with placement idle, then the record sweep;  per ID, extensions, every ID placed by
+                         the tally fits                                        the extension); the room lemmas above
+                                                                               (tally)
+engine (stand-ins)       the rules each stand-in keeps (see The engine's own   the unit proofs, except the timing rules
+                         logic)                                                marked there
 ======================== ===================================================== =========================================
 
-The fallback map is therefore proved fit at the lemmas' sizes, given the
-request store, whose link is checked in the twin runs only. The full map
-rests as well on the class steps of ``ask_dba_share``, whose lemma below
-proves the facts of the last row at two IDs and two terminals.
+The composed result follows from the rows above. At one port, two IDs and two
+terminals, with ``frames_left`` 1, requests up to 7 words, weights up to 3, an
+overhead up to 3 words, frames of 10 and 40 words and a quiet window up to 63
+words, every map of every pass hands placement grants that fit the frame less
+its quiet window with one overhead for every terminal that gets words, and
+placement writes records that never overlap, keep an overhead ahead of every
+burst and stay inside the frame. These are the ranges that every proof of the
+chain covers. The fallback map rests on the cut, the sweep and the engine
+proof. The full map rests as well on the class steps of ``ask_dba_share``,
+whose lemma below proves the facts of the full map row.
 
 Class steps of the share
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -379,6 +402,107 @@ overheads fails the cut's books (scan), the sweep without the overhead fails
 the sweep's books at cycle 4,759, and the fill without the overhead fails the
 engine's own checker (fill words within the words left) at cycle 62,613.
 
+The engine's own logic
+~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``ask_grant_engine_proof`` runs ``ask_dba`` with one port, two
+IDs, two terminals, ``frames_left`` 1 or 2 and frames of 40 and 10 words. The
+pass sequencer, the request sweep, the three request RAMs and the tally unit
+are the RTL. The cut, the guaranteed sweep, the share and placement are
+stand-ins in ``formal/grant_map/engine``, modules of the same names and ports
+that the proof and its twins read in place of the RTL files, so
+``ask_dba.sv`` is read unchanged and the stand-ins depend only on the ports of
+the units. Every choice of a stand-in is a free input of the harness. The
+mapper answers four cycles after each sweep with requests of up to 7 words,
+weights up to 3 and guard, preamble and delimiter up to 3 words each.
+
+Each stand-in keeps only these rules:
+
+============== ========================================================= ==================================
+stand-in       rules kept                                                source
+============== ========================================================= ==================================
+cut            busy from the cycle after its start until a free cycle;   cut proof (results held, room);
+               results free and changed only when the scan ends; the     busy timing from the unit's RTL
+               room is the frame less the quiet window at the start
+sweep          reads only while active, every ID once in any order;      sweep proof (one grant per ID, on
+               complete once every ID is read and no grant is in         its row's terminal, at most
+               flight; each grant three cycles after its read, on the    ``G``); the three-cycle pipeline
+               terminal read, of any size up to the ``G`` read           and reads only while active from
+                                                                         the unit's RTL
+share          busy from the cycle after its start; any reads while      unit note (the fill waits for the
+               busy; grants to placement, and the end of the share,      clear walk); not asserted by the
+               only once placement has been idle after the start; any    share proof
+               grant, extension and extra words
+placement      busy free in every cycle; no records                      none
+============== ========================================================= ==================================
+
+The harness keeps the books of every unit proof's stand-in next to the
+engine (the cut's steps and adds, the sweep's active flag, the share's steps
+from the clear to the end of the share, and placement's map steps), the rows
+as the cut and the tally unit take them, and the guaranteed grants. It
+asserts:
+
+======================== =======================================================
+property                 violated when
+======================== =======================================================
+``cut_clear_wrong``      a clear comes while the cut is busy or scanning
+``cut_add_wrong``        a row is added outside the adding step, after the last
+                         ID, or with an ID other than the count of rows added
+``cut_start_wrong``      the scan starts with an add, before every row is
+                         added, or while the cut is busy
+``plan_held_wrong``      the overhead, frame or quiet window changes after the
+                         cycle that follows a clear, or the serving order after
+                         the clear, before the next clear
+``sweep_env_wrong``      the sweep starts while active or with a grant in
+                         flight, the active phase differs from the sweep
+                         proof's model, or a row is added or the cut runs while
+                         it is active
+``sweep_read_wrong``     a row read by the sweep differs from the row added
+                         under its ID (terminal, report flag, bin, ``G``, first
+                         part, ``N`` and ``B`` flags)
+``share_read_wrong``     a row read by the share differs from the row added
+                         under its ID (terminal, report flag, ``G``, ``N``,
+                         ``B``, weight, maximum)
+``share_order_wrong``    a clear, a guaranteed grant, the end of the guaranteed
+                         step or the share start breaks the share proof's
+                         order, or an ID gets a second guaranteed grant
+``share_tally_wrong``    while the share is busy, a reservation, request sum or
+                         weight sum of the tally unit differs from those of the
+                         rows and guaranteed grants (``ask_grant_share_tally``)
+``share_room_wrong``     the room the share takes at the end of the guaranteed
+                         step is not the frame less the quiet window
+``full_map_wrong``       in the full half, placement gets anything other than
+                         the share's grants and extensions, its clear is not
+                         the share start, or its scan starts while the share is
+                         busy, or the share sends a grant in the fallback half
+``place_order_wrong``    a clear, grant, scan or record start breaks
+                         placement's map steps, or a fallback map gives an ID a
+                         second grant or an extension, or scans before every ID
+                         has its grant
+======================== =======================================================
+
+The invariants that make these inductive are asserted as well: the sweep
+counters against the answers in flight and the rows added, the contents of
+the request and class-request RAMs against the rows, the tally unit's sums,
+terminal sets and reservations against the rows added and the IDs granted so
+far, the stored tally, the stand-ins' state, and the step of every book in
+each phase. The guaranteed grants may come in any order here, which is wider
+than the share proof's stand-in (see Known issues).
+
+``formal-grant-map-engine`` proves all of them by k-induction at depth 6
+(smtbmc with bitwuzla). The ``cover`` task (``formal-grant-map-engine-cover``)
+reaches a share read of the second ID with a weight at step 26, both class
+reservations above zero during the share at step 25 and a full map done after
+both IDs were granted at step 31. Five copies of ``ask_dba`` with one fault
+each, made in the build folder, fail it within 15 s each: the share reading
+the other ID's row (``share_read_wrong``), the tally not cleared at a pass
+start and the class flags of the tally taken a stage early (the tally
+invariants), the extension passed to placement beside a guaranteed grant, and
+the full map's scan not waiting for placement (both ``place_order_wrong``).
+The twin runs bind the same flags as concurrent assertions
+(``ask_grant_engine_proof_check``), and the copy with the class flags a stage
+early fails the Verilator twin at cycle 1,030.
+
 Placement
 ~~~~~~~~~
 
@@ -408,15 +532,40 @@ record of the grant            the record's size or terminal is not the ID's gra
 every grant its record         an ID with words has no record
 ============================== =======================================================
 
-``formal-grant-map-place`` runs BMC (smtbmc with yices) at two IDs, two
-terminals, grants and extra words up to 3, overhead up to 1 and frames up to
-15 words. The first record sweep can end at step 22, and the ``cover`` task
-(``formal-grant-map-place-cover``) reaches the checks there with both records
-in hand, so depth 23 covers one full map. Each further step costs several
-times the one before it, and a run to depth 26 was still in step 23 after
-about three minutes. The twin runs use four IDs, four terminals and the full
-widths. With the overhead between bursts left out of a copy of
-``ask_dba_place``, the proof fails at step 22 in 29 s.
+Every record is also checked as it is written, against the layout that the
+grants give: bursts in terminal order from the end of the quiet window, each
+an overhead and then its terminal's words, and the grants of a terminal in
+index order. The books kept for this carry the proof from one map to the next:
+
+============================== =======================================================
+book                           violated when
+============================== =======================================================
+steps                          a clear walk, sum, scan or record item is in flight
+                               outside its map step, or the scan or record counts
+                               leave their range
+grant store                    the stored grant of a written ID is not its grant
+terminal totals                a total with the sum in flight is not its terminal's
+                               words and records, or a total is not zero behind the
+                               clear walk
+scan                           the running burst start and slot differ from those of
+                               the terminals scanned so far
+cursors                        a cursor differs from its terminal's burst start and
+                               slot plus the grants placed so far
+records                        a record written differs from its ID's place, size,
+                               terminal, report flag, slot or first mark, or a
+                               picked record is captured before or after its ID
+tally                          the tally differs from the words and overheads of the
+                               written IDs, or passes the frame less the window
+============================== =======================================================
+
+``formal-grant-map-place`` proves all of them by k-induction at depth 8
+(smtbmc with bitwuzla), over any number of maps, at two IDs, two terminals,
+grants and extra words up to 15, overhead up to 3 and frames and quiet windows
+up to 63 words. The ``cover`` task (``formal-grant-map-place-cover``) reaches
+the checks at step 22 with both records in hand. The twin runs use four IDs,
+four terminals and the full widths, with the books bound as well. With the
+overhead between bursts left out of a copy of ``ask_dba_place``, the
+induction step fails on the books of the scan in 21 s.
 
 Cell conservation
 -----------------
@@ -743,91 +892,119 @@ Results
 ============================================ ========================================== ============================== ========
 check                                        method and size                            result                         run time
 ============================================ ========================================== ============================== ========
-``formal-grant-map``                         BMC (abc bmc3) to depth 190, whole         undecided, time-out after step 480 s
-                                             engine, 4 IDs, 4 terminals, every class    25
-``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth      pass                           38 s
-                                             6, cut, 2 rows, 2 terminals
-``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 12 11 s
-``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth      pass                           85 s
-                                             7, guaranteed sweep, 2 rows, 2
-                                             terminals, 2 ``frames_left`` values
-``formal-grant-map-sweep-cover``             cover to depth 16, same size               pass, 2 of 2 points            3 s
-``formal-grant-map-fill``                    k-induction (smtbmc, bitwuzla), depth      pass                           56 s
-                                             8, fill, 4 IDs, 4 terminals
-``formal-grant-map-fill-cover``              cover to depth 12, same size               pass, 2 of 2 points            3 s
-``formal-grant-map-place``                   BMC (smtbmc, yices) to depth 23,           pass                           44 s
-                                             placement, 2 IDs, 2 terminals
-``formal-grant-map-place-cover``             cover to depth 23, same size               pass, every check reached at   18 s
-                                                                                        step 22
-``formal-grant-map-divide``                  k-induction (smtbmc, bitwuzla), depth      pass                           1 s
-                                             1, divider, words below 64, weights
-                                             below 8
+``formal-grant-map``                         BMC (abc bmc3) to depth 190, whole engine, undecided, time-out after step 480 s
+                                             4 IDs, 4 terminals, every class            25
+``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth 6,   pass                           16 s
+                                             cut, 2 rows, 2 terminals
+``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 11 5 s
+``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth 7,   pass                           41 s
+                                             guaranteed sweep, 2 rows, 2 terminals, 2
+                                             ``frames_left`` values
+``formal-grant-map-sweep-cover``             cover to depth 16, same size               pass, 2 of 2 points            1 s
+``formal-grant-map-fill``                    k-induction (smtbmc, bitwuzla), depth 8,   pass                           28 s
+                                             fill, 4 IDs, 4 terminals
+``formal-grant-map-fill-cover``              cover to depth 12, same size               pass, 2 of 2 points            2 s
+``formal-grant-map-place``                   k-induction (smtbmc, bitwuzla), depth 8,   pass, over any number of maps  79 s
+                                             placement, 2 IDs, 2 terminals, grants up
+                                             to 15 words
+``formal-grant-map-place-cover``             cover (smtbmc, yices) to depth 23, same    pass, every check reached at   13 s
+                                             size                                       step 22
+``formal-grant-map-divide``                  k-induction (smtbmc, bitwuzla), depth 1,   pass                           2 s
+                                             divider, words below 64, weights below 8
 ``formal-grant-map-divide-cover``            cover to depth 40, same size               pass, 1 of 1 point at step 34  2 s
-``formal-grant-map-share``                   k-induction (smtbmc, bitwuzla), depth      pass                           259 s
-                                             6, share with divider and fill, 2 IDs,
-                                             2 terminals
-``formal-grant-map-share-cover``             cover to depth 34, same size               pass, 2 of 2 points at steps   54 s
+``formal-grant-map-share``                   k-induction (smtbmc, bitwuzla), depth 6,   pass                           301 s
+                                             share with divider and fill, 2 IDs, 2
+                                             terminals
+``formal-grant-map-share-cover``             cover to depth 34, same size               pass, 2 of 2 points at steps   56 s
                                                                                         30 and 32
-``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1,   pass, every property, the      46 s
-                                             4 cells, 2 queues                          return bound included
-``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells,       pass                           51 s
-                                             2 queues
-``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            15 s
-``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     17 s
+``formal-grant-map-engine``                  k-induction (smtbmc, bitwuzla), depth 6,   pass                           8 s
+                                             engine with stand-ins, 1 port, 2 IDs, 2
+                                             terminals
+``formal-grant-map-engine-cover``            cover to depth 40, same size               pass, 3 of 3 points at steps   9 s
+                                                                                        25, 26 and 31
+``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1, 4 pass, every property, the      57 s
+                                             cells, 2 queues                            return bound included
+``formal-cells``                             BMC (abc bmc3) to depth 19, 4 cells, 2     pass                           42 s
+                                             queues
+``formal-cells-cover``                       cover (smtbmc yices), 4 cells, 2 queues    pass, 5 of 5 points            16 s
+``formal-grant-map-twin``                    simulator, whole engine with the lemma     pass, 60,179 maps, 130,380     11 s
                                              books, 4 IDs, 4 terminals, 4,000,000       grants, 466 extensions
                                              cycles
-``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 60,071 maps, 130,558     18 s
+``formal-grant-map-twin-verilator``          Verilator, same, another seed              pass, 60,071 maps, 130,558     15 s
                                                                                         grants, 491 extensions
-``formal-grant-map-place-twin``              simulator, placement, 4 IDs, 4             pass, 67,701 maps, 25,092      4 s
-                                             terminals, 4,000,000 cycles                pairs checked
-``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      7 s
+``formal-grant-map-place-twin``              simulator, placement with its books, 4     pass, 67,701 maps, 25,092      1 s
+                                             IDs, 4 terminals, 4,000,000 cycles         pairs checked
+``formal-grant-map-place-twin-verilator``    Verilator, same, another seed              pass, 67,814 maps, 25,220      5 s
                                                                                         pairs checked
-``formal-grant-map-share-twin``              simulator, share, 2 IDs, 2 terminals,      pass, 44,720 maps, 6,975 round 2 s
+``formal-grant-map-share-twin``              simulator, share, 2 IDs, 2 terminals,      pass, 44,720 maps, 6,975 round 3 s
                                              2,000,000 cycles                           grants, 50 extensions
-``formal-grant-map-share-twin-verilator``    Verilator, same, another seed              pass, 44,802 maps, 6,905 round 3 s
+``formal-grant-map-share-twin-verilator``    Verilator, same, another seed              pass, 44,802 maps, 6,905 round 4 s
                                                                                         grants, 58 extensions
-``formal-cells-twin``                        simulator, 4 cells, 2 queues,              pass, 37,067 handouts of the   20 s
-                                             1,000,000 cycles                           picked cell, 18,589 frame pops
-``formal-cells-twin-verilator``              Verilator, same, seed 2                    pass, 36,858 handouts,         3 s
-                                                                                        18,589 frame pops
+``formal-grant-map-engine-twin``             simulator, engine with stand-ins, 1 port,  pass, 79,875 maps, 189,755     1 s
+                                             2 IDs, 2 terminals, 2,000,000 cycles       share reads, 106,236 full-map
+                                                                                        grants
+``formal-grant-map-engine-twin-verilator``   Verilator, same, another seed              pass, 80,058 maps, 188,488     4 s
+                                                                                        share reads, 106,145 full-map
+                                                                                        grants
+``formal-cells-twin``                        simulator, 4 cells, 2 queues, 1,000,000    pass, 37,067 handouts of the   3 s
+                                             cycles                                     picked cell, 18,589 frame pops
+``formal-cells-twin-verilator``              Verilator, same, seed 2                    pass, 36,858 handouts, 18,589  3 s
+                                                                                        frame pops
 ============================================ ========================================== ============================== ========
 
-``make formal`` took 13.5 minutes with ``JOBS=2`` in a run on the map
-proofs' branch, set by the time limit of the whole-engine map check, and
-about eight minutes in a run on the cell proof's branch. The map rows are
-from the first run, with the whole-engine check beside them. The cell rows
-are from runs of the cell targets alone after the return bound was proved
-(``make formal-cells formal-cells-cover formal-cells-prove`` with ``JOBS=2``,
-two at a time, and the two twins), and ``make formal`` was not run whole
-after that change. The ``prove`` task took 32 s when it ran alone. The twin
-builds take under a minute each.
-
-The divider and share targets and the share's twins were run on their own
-(``make formal-grant-map-share`` and so on), not in a whole ``make formal``.
-They add about six core-minutes to it. The share proof took 259 s and 297 s
-in two runs on this tree, the second with the machine's load average near 14,
-and 479 s in an earlier run of the same proof with a load near 11, just
-inside the time limit. Its cover run writes no waveform
+The figures above are from one run of ``make formal`` with ``JOBS=2`` on this
+tree, which took 10 minutes 45 s (12 minutes of processor time), set by the
+share proof and the time limit of the whole-engine map check, which ran side
+by side first. The twin builds take under a minute each, and the run times
+above are those of the runs alone. Against the tree before the engine proof,
+the engine proof, its cover run and its two twins add about 1.5 core-minutes
+with their builds, and the placement induction takes 79 s where its bounded
+check took 44 s. The engine proof took 4 to 8 s and the placement induction
+70 to 79 s in the runs on this tree, with another proof beside them. The share
+proof took 301 s here, and 259 s and 297 s in two earlier runs, the second
+with the machine's load average near 14, and 479 s in an earlier run with a
+load near 11, just inside its time limit. Its cover run writes no waveform
 (``vcd off``), which took more than four of its first run's five and a half
 minutes.
 
-The engine's twin runs were run again on this tree with the checks of the
-share proof's assumptions added, with the counts above, in 11 s and 24 s.
-The engine's twin runs also bind its own checker (``ask_dba_check``), and the
-cell twin binds ``ask_buf_check``. All pass. The engine's twins reset every
-20,000 cycles, and the placement and cell twins draw a new pick at every
-reset, which comes every 5,000 cycles.
+The whole-engine twin runs keep the checks of the share proof's assumptions
+beside the engine proof, and bind the engine's own checker
+(``ask_dba_check``). The cell twin binds ``ask_buf_check``. All pass. The
+whole-engine twins and the engine proof's twins reset every 20,000 cycles, and
+the placement and cell twins draw a new pick at every reset, which comes every
+5,000 cycles.
 
 Known issues
 ------------
 
-- The room part of the map proof is proved in lemmas at small sizes, and not
-  whole, so ``formal-grant-map`` stays listed in ``dv/known_failures.txt``.
-  The share lemma reads the class tallies from ``ask_grant_share_tally``, not
-  from the tally unit, and its rows from the harness, not from the request
-  store. Both links, the order of the share start and the divider's quotient
-  at full size are checked in the twin runs only (``share_tally_wrong``,
-  ``share_row_read_wrong``, ``share_order_wrong``, ``share_divide_wrong``).
+- The map invariant is proved by composition at one port, two IDs and two
+  terminals, and not whole, so ``formal-grant-map`` stays listed in
+  ``dv/known_failures.txt`` while its bounded check is undecided. The
+  divider's quotient at full size is checked in the twin runs only
+  (``share_divide_wrong``).
+- The engine proof has one port, as have the share lemma and the
+  whole-engine check. The tally store of each port, the choice of the port in
+  hand and the interleaving of four ports are not proved. With four ports the
+  share's clear comes at every port's fallback step, and the registers it
+  reads change between the fallback and full halves of its port, which the
+  share lemma's stand-in does not offer.
+- Some rules of the stand-ins in the engine proof come from the units' RTL
+  and the unit note, not from their proofs: the sweep's three-cycle grant
+  pipeline and its reads only while active, the busy timing of the cut and
+  the share, and the share's wait for placement before it grants or ends. A
+  change of a unit that broke one of them would pass both its own proof and
+  the engine proof. The full map's every ID before the scan rests on the share
+  lemma's check at the extension and on the share reaching its extension
+  before it ends.
+- The engine serves the guaranteed grants in its rotated order, and the
+  engine proof allows any order, but the share lemma's stand-in gives them in
+  index order. At two IDs the order 1, 0 is therefore not covered by the
+  share lemma. The share lemma also offers the class tallies from the clear
+  on, while the engine gives them from the second cycle after the guaranteed
+  step ends until the next clear, which the engine proof asserts. The share
+  reads them only after its start, as its RTL does.
+- The engine proof offers ``frames_left`` 1 and 2 and the cut lemma only 1,
+  so the composed result holds for ``frames_left`` 1.
 - The share lemma runs at two IDs and two terminals, with requests up to 7
   words, and the divider lemma only for words below 64 and weight sums below
   8, which is all that the share lemma offers it. The share lemma's cover run
@@ -854,24 +1031,24 @@ Known issues
   25, where the first guaranteed grant can reach placement, far short of the
   190 steps of a full pass, within its 480 s limit. Runs with two IDs and two
   terminals, with 4-bit words and frames of 40 and 10 words, and with smtbmc
-  and yices stopped at steps 22 to 25 as well.
-- The lemma stand-ins keep the engine's order and timing: rows added once in
-  index order, the cut and the port registers held through the sweep, items
-  one cycle apart from the read of their terminal to the full grant, and the
-  extension read a cycle after the last sweep has drained. The twin runs
-  check the rows and the cut on the engine. The item timing and the cycle of
-  the extension are those of the share's pipeline and are not checked on
-  their own, although the fill's books in the twin runs would fail if they
-  differed.
-- The placement part is bounded at one map of the smallest useful size. The
-  same reordered sums make it slow: grants are added to terminal totals in
-  arrival order, and records are laid out in index order. With grants wider
-  than 2 bits neither abc bmc3 nor yices (nor bitwuzla at full width)
-  finished step 22, the first at which a map can end at two IDs, within one
-  to three minutes. At four IDs and four terminals with 2-bit grants, yices
-  did not finish step 28, the first such step at that size, within ten
-  minutes. PDR at two IDs, two terminals and 4-bit grants ran for a minute
-  and a half without a result.
+  and yices stopped at steps 22 to 25 as well. A shorter pass would not help.
+  At two IDs and two terminals the longest pass in a Verilator run of the same
+  harness (seed 3, 400,000 cycles) was still 166 cycles, because the round
+  divider takes 33 cycles for each of up to four divisions a pass whatever the
+  ID count, and its step count follows ``GRANT_WORDS_W`` of the package, not
+  a parameter of the share. Even a divider sized to 3-bit words (19 steps)
+  would leave a pass of more than 110 cycles, far beyond step 25.
+- The fill lemma's stand-in keeps the share's timing: items one cycle apart
+  from the read of their terminal to the full grant, and the extension read a
+  cycle after the last sweep has drained. These are those of the share's
+  pipeline and are not checked on their own, although the fill's books in
+  the twin runs would fail if they differed. The rows, the cut and the port
+  registers held through the sweep are shown by the engine proof.
+- The placement induction runs at two IDs and two terminals. At four IDs and
+  four terminals with grants up to 3 words, its induction step at depth 8 ran
+  for eight minutes without a result before it was ended. PDR (abc pdr) at
+  two IDs and 2-bit grants, without the books, had not finished after 20
+  minutes.
 - The return bound of the cell proof holds for the stand-ins, and it rests
   on three of their rules: the scheduler takes a row in at least one of any
   two cycles, it pops at least four cycles apart, and rows are written at

@@ -399,6 +399,6 @@ Not built yet
 
 - Report timing is taken at ``ing_tl_delim``, one cycle after the framer
   port, which the interface note states as the ``T - 1`` cut-off.
-- The formal proof of the map invariants covers the allocation engine's
-  records and is undecided within its time limit. ``ask_tl`` itself is not in
-  it.
+- The map invariants are proved at small sizes on the records that the
+  allocation engine writes, by composition of the unit, engine and placement
+  proofs (see the formal note). ``ask_tl`` itself is not in the proof.
