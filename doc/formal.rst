@@ -501,7 +501,8 @@ invariants), the extension passed to placement beside a guaranteed grant, and
 the full map's scan not waiting for placement (both ``place_order_wrong``).
 The twin runs bind the same flags as concurrent assertions
 (``ask_grant_engine_proof_check``), and the copy with the class flags a stage
-early fails the Verilator twin at cycle 1,030.
+early fails the Verilator twin with seed 3 at cycle 165, on the tally
+invariants.
 
 Placement
 ~~~~~~~~~
