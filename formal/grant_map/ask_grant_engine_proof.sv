@@ -16,56 +16,56 @@ module ask_grant_engine_proof
     localparam int unsigned BIN_W = (MAX_FRAMES_LEFT > 1) ? $clog2(MAX_FRAMES_LEFT) : 1,
     localparam int unsigned OH_W = OVERHEAD_W + 2
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     env_frame_start,
-    input  logic [   FRAME_NO_W-1:0] env_frame_number,
-    input  logic                     env_rate_low,
-    input  logic [   OVERHEAD_W-1:0] env_guard_words,
-    input  logic [   OVERHEAD_W-1:0] env_preamble_words,
-    input  logic [   OVERHEAD_W-1:0] env_delimiter_words,
-    input  logic [              2:0] env_quiet_period_log,
-    input  logic [              6:0] env_quiet_phase,
-    input  logic [   WORD_POS_W-1:0] env_quiet_length,
-    input  logic                     env_request_active,
-    input  logic [   TERM_IDX_W-1:0] env_request_terminal,
-    input  logic                     env_request_report_req,
-    input  logic [        BIN_W-1:0] env_request_bin,
-    input  logic [     BUDGET_W-1:0] env_request_poll,
-    input  logic [     BUDGET_W-1:0] env_request_budget,
-    input  logic [     BUDGET_W-1:0] env_request_assured_budget,
-    input  logic [       BUDGET_W:0] env_request_guaranteed,
-    input  logic [     BUDGET_W-1:0] env_request_non_assured,
-    input  logic [     BUDGET_W-1:0] env_request_best_effort,
-    input  logic [     WEIGHT_W-1:0] env_request_weight,
-    input  logic [     BUDGET_W-1:0] env_request_maximum,
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   env_frame_start,
+    input  logic [ FRAME_NO_W-1:0] env_frame_number,
+    input  logic                   env_rate_low,
+    input  logic [ OVERHEAD_W-1:0] env_guard_words,
+    input  logic [ OVERHEAD_W-1:0] env_preamble_words,
+    input  logic [ OVERHEAD_W-1:0] env_delimiter_words,
+    input  logic [            2:0] env_quiet_period_log,
+    input  logic [            6:0] env_quiet_phase,
+    input  logic [ WORD_POS_W-1:0] env_quiet_length,
+    input  logic                   env_request_active,
+    input  logic [ TERM_IDX_W-1:0] env_request_terminal,
+    input  logic                   env_request_report_req,
+    input  logic [      BIN_W-1:0] env_request_bin,
+    input  logic [   BUDGET_W-1:0] env_request_poll,
+    input  logic [   BUDGET_W-1:0] env_request_budget,
+    input  logic [   BUDGET_W-1:0] env_request_assured_budget,
+    input  logic [     BUDGET_W:0] env_request_guaranteed,
+    input  logic [   BUDGET_W-1:0] env_request_non_assured,
+    input  logic [   BUDGET_W-1:0] env_request_best_effort,
+    input  logic [   WEIGHT_W-1:0] env_request_weight,
+    input  logic [   BUDGET_W-1:0] env_request_maximum,
     // stand-in of the cut
-    input  logic                     env_cut_done,
-    input  logic                     env_cut_fits,
-    input  logic [        BIN_W-1:0] env_cut_level,
-    input  logic                     env_cut_assured,
-    input  logic [ WORDS_BITS+1:0]   env_cut_left,
-    input  logic [    NUM_TERMS-1:0] env_cut_open,
+    input  logic                   env_cut_done,
+    input  logic                   env_cut_fits,
+    input  logic [      BIN_W-1:0] env_cut_level,
+    input  logic                   env_cut_assured,
+    input  logic [ WORDS_BITS+1:0] env_cut_left,
+    input  logic [  NUM_TERMS-1:0] env_cut_open,
     // stand-in of the guaranteed sweep
-    input  logic                     env_grant_read,
-    input  logic [  ALLOC_IDX_W-1:0] env_grant_read_alloc,
-    input  logic [   WORDS_BITS-1:0] env_grant_size,
+    input  logic                   env_grant_read,
+    input  logic [ALLOC_IDX_W-1:0] env_grant_read_alloc,
+    input  logic [ WORDS_BITS-1:0] env_grant_size,
     // stand-in of the class and fill steps
-    input  logic                     env_share_done,
-    input  logic                     env_share_read,
-    input  logic [  ALLOC_IDX_W-1:0] env_share_read_alloc,
-    input  logic                     env_share_grant,
-    input  logic [  ALLOC_IDX_W-1:0] env_share_grant_alloc,
-    input  logic [   TERM_IDX_W-1:0] env_share_grant_terminal,
-    input  logic                     env_share_grant_report_req,
-    input  logic [ WORDS_BITS+1:0]   env_share_grant_size,
-    input  logic                     env_share_grant_extend,
-    input  logic [ WORDS_BITS+1:0]   env_share_grant_extra,
+    input  logic                   env_share_done,
+    input  logic                   env_share_read,
+    input  logic [ALLOC_IDX_W-1:0] env_share_read_alloc,
+    input  logic                   env_share_grant,
+    input  logic [ALLOC_IDX_W-1:0] env_share_grant_alloc,
+    input  logic [ TERM_IDX_W-1:0] env_share_grant_terminal,
+    input  logic                   env_share_grant_report_req,
+    input  logic [ WORDS_BITS+1:0] env_share_grant_size,
+    input  logic                   env_share_grant_extend,
+    input  logic [ WORDS_BITS+1:0] env_share_grant_extra,
     // stand-in of placement
-    input  logic                     env_place_busy,
-    output logic                     proof_map_done,
-    output logic                     proof_share_read,
-    output logic                     proof_full_grant
+    input  logic                   env_place_busy,
+    output logic                   proof_map_done,
+    output logic                   proof_share_read,
+    output logic                   proof_full_grant
 );
 
   localparam int unsigned FL_IDX_W = 6;
@@ -264,7 +264,7 @@ module ask_grant_engine_proof
       added_q <= '0;
       scan_over_q <= 1'b0;
     end else begin
-      scan_over_q  <= (cut_step_q == CS_SCAN) && !cut_busy;
+      scan_over_q <= (cut_step_q == CS_SCAN) && !cut_busy;
       if (clear) begin
         cut_step_q <= CS_ADD;
         added_q <= '0;
@@ -308,9 +308,9 @@ module ask_grant_engine_proof
     end else begin
       plan_armed_q <= clear;
       if (clear) begin
-        plan_valid_q <= 1'b0;
+        plan_valid_q   <= 1'b0;
         rotate_valid_q <= 1'b1;
-        rotate_held_q <= u_dba.rotate_start;
+        rotate_held_q  <= u_dba.rotate_start;
       end else if (plan_armed_q) begin
         plan_valid_q <= 1'b1;
         overhead_held_q <= overhead;
@@ -502,8 +502,11 @@ module ask_grant_engine_proof
       (u_dba.tally_sum_be != expect_sum_be) || (u_dba.tally_weight_na != expect_weight_na) ||
       (u_dba.tally_weight_be != expect_weight_be));
 
-  assign share_room_wrong = guaranteed_done &&
-      (u_dba.u_share.dba_share_room != ($signed(ROOM_W'(frame_words)) - $signed(ROOM_W'(quiet_words))));
+  assign share_room_wrong = guaranteed_done && (u_dba.u_share.dba_share_room != ($signed(
+      ROOM_W'(frame_words)
+  ) - $signed(
+      ROOM_W'(quiet_words)
+  )));
 
   // FULL MAP
   // Placement gets exactly the share's grants in the full half, from a clear
@@ -542,18 +545,18 @@ module ask_grant_engine_proof
   logic place_record;
   logic place_order_wrong;
 
-  assign place_clear = u_dba.u_place.dba_place_clear_start;
-  assign place_grant = u_dba.u_place.dba_place_grant_valid_g3;
-  assign place_scan = u_dba.u_place.dba_place_scan_start;
+  assign place_clear  = u_dba.u_place.dba_place_clear_start;
+  assign place_grant  = u_dba.u_place.dba_place_grant_valid_g3;
+  assign place_scan   = u_dba.u_place.dba_place_scan_start;
   assign place_record = u_dba.u_place.dba_place_record_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_step_q <= MS_IDLE;
-      placed_q <= '0;
+      placed_q   <= '0;
     end else if (place_clear) begin
       map_step_q <= MS_CLEAR;
-      placed_q <= '0;
+      placed_q   <= '0;
     end else begin
       if (place_grant) begin
         placed_q[u_dba.u_place.dba_place_grant_alloc_g3] <= 1'b1;
@@ -696,7 +699,7 @@ module ask_grant_engine_proof
   );
 
   function automatic logic [TALLY_W-1:0] reserve_of(input logic [NUM_TERMS-1:0] terms,
-                                                     input logic [OH_W-1:0] words);
+                                                    input logic [OH_W-1:0] words);
     logic [TALLY_W-1:0] total;
     total = '0;
     for (int t = 0; t < NUM_TERMS; t++) begin
@@ -721,6 +724,9 @@ module ask_grant_engine_proof
   logic request_wrong;
   logic store_wrong;
   logic tally_live_wrong;
+  logic tally_sums_wrong;
+  logic tally_sets_wrong;
+  logic tally_flags_wrong;
   logic tally_stored_wrong;
   logic stand_in_wrong;
   logic steps_wrong;
@@ -772,23 +778,29 @@ module ask_grant_engine_proof
       end
     end
 
-    tally_live_wrong = (u_dba.u_tally.sum_na_q != live_sum_na) || (u_dba.u_tally.sum_be_q != live_sum_be) ||
-        (u_dba.u_tally.weight_na_q != live_weight_na) || (u_dba.u_tally.weight_be_q != live_weight_be) ||
-        (u_dba.u_tally.seen_g_q != live_granted_terms) ||
+    tally_sums_wrong = (u_dba.u_tally.sum_na_q != live_sum_na) ||
+        (u_dba.u_tally.sum_be_q != live_sum_be) || (u_dba.u_tally.weight_na_q != live_weight_na) ||
+        (u_dba.u_tally.weight_be_q != live_weight_be);
+    tally_sets_wrong = (u_dba.u_tally.seen_g_q != live_granted_terms) ||
         (u_dba.u_tally.seen_gn_q != (live_granted_terms | live_non_assured_terms)) ||
         (u_dba.u_tally.seen_gnb_q != (live_granted_terms | live_non_assured_terms | live_best_effort_terms)) ||
         (u_dba.u_tally.reserve_g_q != reserve_of(u_dba.u_tally.seen_g_q, overhead)) ||
         (u_dba.u_tally.reserve_gn_q != reserve_of(u_dba.u_tally.seen_gn_q, overhead)) ||
-        (u_dba.u_tally.reserve_gnb_q != reserve_of(u_dba.u_tally.seen_gnb_q, overhead)) ||
-        (u_dba.grant_read_g1 != u_dba.u_grant.valid_g1) || (u_dba.grant_read_g2 != u_dba.u_grant.valid_g2) ||
-        (u_dba.u_grant.valid_g2 && (
+        (u_dba.u_tally.reserve_gnb_q != reserve_of(u_dba.u_tally.seen_gnb_q, overhead));
+    tally_flags_wrong = (u_dba.grant_read_g1 != u_dba.u_grant.valid_g1) ||
+        (u_dba.grant_read_g2 != u_dba.u_grant.valid_g2);
+    if (u_dba.u_grant.valid_g2 && (
         (u_dba.grant_non_assured_g2 != (row_non_assured_q[u_dba.u_grant.alloc_g2] != '0)) ||
         (u_dba.grant_best_effort_g2 != (row_best_effort_q[u_dba.u_grant.alloc_g2] != '0)) ||
-        (u_dba.u_grant.terminal_g2 != TERM_W'(row_terminal_q[u_dba.u_grant.alloc_g2])))) ||
-        (grant_valid && (
-        (u_dba.grant_non_assured_g3 != (row_non_assured_q[grant_alloc] != '0)) ||
-        (u_dba.grant_best_effort_g3 != (row_best_effort_q[grant_alloc] != '0)) ||
-        (u_dba.grant_terminal_g3 != TERM_W'(row_terminal_q[grant_alloc]))));
+        (u_dba.u_grant.terminal_g2 != TERM_W'(row_terminal_q[u_dba.u_grant.alloc_g2])))) begin
+      tally_flags_wrong = 1'b1;
+    end
+    if (grant_valid && ((u_dba.grant_non_assured_g3 != (row_non_assured_q[grant_alloc] != '0)) ||
+                        (u_dba.grant_best_effort_g3 != (row_best_effort_q[grant_alloc] != '0)) ||
+                        (u_dba.grant_terminal_g3 != TERM_W'(row_terminal_q[grant_alloc])))) begin
+      tally_flags_wrong = 1'b1;
+    end
+    tally_live_wrong = tally_sums_wrong || tally_sets_wrong || tally_flags_wrong;
 
     tally_stored_wrong = (stored_q && (
         (u_dba.u_tally.port_tally_q[0].reserve_na != expect_reserve_na) ||
@@ -855,7 +867,7 @@ module ask_grant_engine_proof
     endcase
   end
 
-  assign proof_map_done = dba_tl_done_valid;
+  assign proof_map_done   = dba_tl_done_valid;
   assign proof_share_read = share_read_q;
   assign proof_full_grant = !fallback_half && u_dba.share_grant_valid;
 

@@ -151,12 +151,12 @@ module ask_grant_place_proof
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
-      opened_q <= '0;
-      tally_q <= '0;
+      opened_q  <= '0;
+      tally_q   <= '0;
     end else if (clear_start) begin
       written_q <= '0;
-      opened_q <= '0;
-      tally_q <= '0;
+      opened_q  <= '0;
+      tally_q   <= '0;
     end else if (grant_valid) begin
       written_q[env_grant_alloc] <= 1'b1;
       tally_q <= tally_next;
@@ -313,7 +313,7 @@ module ask_grant_place_proof
   logic [ALLOCS_PER_PORT-1:0] expect_first;
 
   always_comb begin
-    term_words = '0;
+    term_words   = '0;
     term_records = '0;
     for (int a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (written_q[a]) begin
@@ -333,12 +333,12 @@ module ask_grant_place_proof
     end
     for (int a = 0; a < ALLOCS_PER_PORT; a++) begin
       expect_start[a] = term_base_word[row_terminal_q[a]] + END_W'(overhead_q);
-      expect_slot[a] = term_base_slot[row_terminal_q[a]];
+      expect_slot[a]  = term_base_slot[row_terminal_q[a]];
       expect_first[a] = 1'b1;
       for (int b = 0; b < a; b++) begin
         if (written_q[b] && (row_size_q[b] != '0) && (row_terminal_q[b] == row_terminal_q[a])) begin
           expect_start[a] = expect_start[a] + END_W'(row_size_q[b]);
-          expect_slot[a] = expect_slot[a] + 1'b1;
+          expect_slot[a]  = expect_slot[a] + 1'b1;
           expect_first[a] = 1'b0;
         end
       end
@@ -416,17 +416,23 @@ module ask_grant_place_proof
       books_totals_wrong = 1'b1;
     end
 
-    books_scan_wrong = 1'b0;
+    books_scan_wrong   = 1'b0;
     books_cursor_wrong = 1'b0;
     if (step_q == MS_SCAN) begin
-      if ((u_place.burst_start_q != (END_W - 1)'(term_base_word_at(scanned))) ||
-          (u_place.slot_base_q != slot_base_at(scanned))) begin
+      if ((u_place.burst_start_q != (END_W - 1)'(term_base_word_at(
+              scanned
+          ))) || (u_place.slot_base_q != slot_base_at(
+              scanned
+          ))) begin
         books_scan_wrong = 1'b1;
       end
     end
     if ((step_q == MS_RECORD) || (step_q == MS_DONE)) begin
-      if ((u_place.burst_start_q != (END_W - 1)'(term_base_word_at((TERM_IDX_W + 2)'(NUM_TERMS)))) ||
-          (u_place.slot_base_q != slot_base_at((TERM_IDX_W + 2)'(NUM_TERMS)))) begin
+      if ((u_place.burst_start_q != (END_W - 1)'(term_base_word_at(
+              (TERM_IDX_W + 2)'(NUM_TERMS)
+          ))) || (u_place.slot_base_q != slot_base_at(
+              (TERM_IDX_W + 2)'(NUM_TERMS)
+          ))) begin
         books_scan_wrong = 1'b1;
       end
     end
@@ -437,7 +443,9 @@ module ask_grant_place_proof
         books_cursor_wrong = 1'b1;
       end
       if ((step_q == MS_RECORD) && term_used[t] &&
-          (u_place.u_cursor_ram.g_flops.mem[t] != cursor_at(TERM_IDX_W'(t), placed))) begin
+          (u_place.u_cursor_ram.g_flops.mem[t] != cursor_at(
+              TERM_IDX_W'(t), placed
+          ))) begin
         books_cursor_wrong = 1'b1;
       end
     end
@@ -503,25 +511,25 @@ module ask_grant_place_proof
   endfunction
 
   // The cursor of a terminal once the IDs of a mask have been placed
-  function automatic logic [WORD_POS_W+MAP_SLOT_W:0] cursor_at(input logic [TERM_IDX_W-1:0] terminal,
-                                                              input logic [ALLOCS_PER_PORT-1:0] done);
+  function automatic logic [WORD_POS_W+MAP_SLOT_W:0] cursor_at(
+      input logic [TERM_IDX_W-1:0] terminal, input logic [ALLOCS_PER_PORT-1:0] done);
     logic first;
     logic [END_W-1:0] word;
     logic [RECORDS_W-1:0] slot;
     first = 1'b1;
-    word = term_base_word[terminal] + END_W'(overhead_q);
-    slot = term_base_slot[terminal];
+    word  = term_base_word[terminal] + END_W'(overhead_q);
+    slot  = term_base_slot[terminal];
     for (int a = 0; a < ALLOCS_PER_PORT; a++) begin
       if (done[a] && (row_size_q[a] != '0) && (row_terminal_q[a] == terminal)) begin
         first = 1'b0;
-        word = word + END_W'(row_size_q[a]);
-        slot = slot + 1'b1;
+        word  = word + END_W'(row_size_q[a]);
+        slot  = slot + 1'b1;
       end
     end
     return {first, WORD_POS_W'(word), MAP_SLOT_W'(slot)};
   endfunction
 
-  assign proof_map_done = step_q == MS_DONE;
+  assign proof_map_done  = step_q == MS_DONE;
   assign proof_pair_seen = check_pair;
 
 `ifdef FORMAL
