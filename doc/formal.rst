@@ -961,7 +961,7 @@ above are those of the runs alone. Against the tree before the engine proof,
 the engine proof, its cover run and its two twins add about 1.5 core-minutes
 with their builds, and the placement induction takes 79 s where its bounded
 check took 44 s. The engine proof took 4 to 8 s and the placement induction
-70 to 79 s in the runs on this tree, with another proof beside them. The share
+57 to 79 s in the runs on this tree, with another proof beside them. The share
 proof took 301 s here, and 259 s and 297 s in two earlier runs, the second
 with the machine's load average near 14, and 479 s in an earlier run with a
 load near 11, just inside its time limit. Its cover run writes no waveform
