@@ -189,6 +189,30 @@ module ask_grant_sweep_proof
       .grant_row_wrong   (grant_row_wrong)
   );
 
+  // READS AND THEIR GRANTS
+  // The engine proof's stand-in of the sweep reads only while active and
+  // hands out each grant three cycles after its read.
+  logic [2:0] read_delay_q;
+  logic [2:0][ALLOC_IDX_W-1:0] read_alloc_delay_q;
+  logic read_outside;
+  logic grant_untimed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_delay_q <= '0;
+    end else begin
+      read_delay_q <= {read_delay_q[1:0], read_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_alloc_delay_q <= {read_alloc_delay_q[1:0], read_alloc};
+  end
+
+  assign read_outside = read_valid && !active_q;
+  assign grant_untimed = (grant_valid != read_delay_q[2]) ||
+      (grant_valid && (grant_alloc != read_alloc_delay_q[2]));
+
 `ifdef FORMAL
   // PROOF SETUP
   logic formal_started = 1'b0;
@@ -231,6 +255,8 @@ module ask_grant_sweep_proof
     assert (!(rst_n && grant_twice));
     assert (!(rst_n && grant_over_request));
     assert (!(rst_n && grant_row_wrong));
+    assert (!(rst_n && read_outside));
+    assert (!(rst_n && grant_untimed));
   end
 
   // REACHABILITY
