@@ -50,6 +50,7 @@ module ask_grant_engine_proof
     input  logic                   env_grant_read,
     input  logic [ALLOC_IDX_W-1:0] env_grant_read_alloc,
     input  logic [ WORDS_BITS-1:0] env_grant_size,
+    input  logic                   env_grant_complete,
     // stand-in of the class and fill steps
     input  logic                   env_share_done,
     input  logic                   env_share_read,

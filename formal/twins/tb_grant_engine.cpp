@@ -51,6 +51,7 @@ struct Bench : TwinBench<Vask_grant_engine_proof> {
     dut->env_grant_read = draw(2);
     dut->env_grant_read_alloc = draw(ALLOCS);
     dut->env_grant_size = draw(1u << WORDS_BITS);
+    dut->env_grant_complete = draw(2);
     dut->env_share_done = draw(8) == 0;
     dut->env_share_read = draw(2);
     dut->env_share_read_alloc = draw(ALLOCS);

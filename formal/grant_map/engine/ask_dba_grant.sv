@@ -98,7 +98,23 @@ module ask_dba_grant
     grant_dba_size_g3 <= size_g2;
   end
 
-  assign grant_dba_complete = (&read_q) && !valid_g1 && !valid_g2 && !grant_dba_valid_g3;
+  // Complete in any cycle once every ID is read and no grant is in flight,
+  // and from then on until the next start.
+  logic drained;
+  logic complete_q;
+
+  assign drained = (&read_q) && !valid_g1 && !valid_g2 && !grant_dba_valid_g3;
+  assign grant_dba_complete = drained && (complete_q || ask_grant_engine_proof.env_grant_complete);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete_q <= 1'b0;
+    end else if (dba_grant_start) begin
+      complete_q <= 1'b0;
+    end else if (grant_dba_complete) begin
+      complete_q <= 1'b1;
+    end
+  end
 
   // No budgets are written back.
   assign dba_map_budget_valid = 1'b0;
