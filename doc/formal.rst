@@ -425,10 +425,9 @@ cut            busy from the cycle after its start until a free cycle;   cut pro
                results free and changed only when the scan ends; the     busy timing from the unit's RTL
                room is the frame less the quiet window at the start
 sweep          reads only while active, every ID once in any order;      sweep proof (one grant per ID, on
-               complete once every ID is read and no grant is in         its row's terminal, at most
-               flight; each grant three cycles after its read, on the    ``G``); the three-cycle pipeline
-               terminal read, of any size up to the ``G`` read           and reads only while active from
-                                                                         the unit's RTL
+               complete in any cycle once every ID is read and no grant  its row's terminal, at most ``G``,
+               is in flight; each grant three cycles after its read, on  reads only while active, each
+               the terminal read, of any size up to the ``G`` read       grant three cycles after its read)
 share          busy from the cycle after its start; any reads while      unit note (the fill waits for the
                busy; grants to placement, and the end of the share,      clear walk); not asserted by the
                only once placement has been idle after the start; any    share proof
@@ -898,17 +897,17 @@ check                                        method and size                    
 ``formal-grant-map-cut``                     k-induction (smtbmc, bitwuzla), depth 6,   pass                           16 s
                                              cut, 2 rows, 2 terminals
 ``formal-grant-map-cut-cover``               cover to depth 16, same size               pass, 2 of 2 points at step 11 5 s
-``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth 7,   pass                           41 s
+``formal-grant-map-sweep``                   k-induction (smtbmc, bitwuzla), depth 7,   pass                           27 s
                                              guaranteed sweep, 2 rows, 2 terminals, 2
                                              ``frames_left`` values
 ``formal-grant-map-sweep-cover``             cover to depth 16, same size               pass, 2 of 2 points            1 s
 ``formal-grant-map-fill``                    k-induction (smtbmc, bitwuzla), depth 8,   pass                           28 s
                                              fill, 4 IDs, 4 terminals
 ``formal-grant-map-fill-cover``              cover to depth 12, same size               pass, 2 of 2 points            2 s
-``formal-grant-map-place``                   k-induction (smtbmc, bitwuzla), depth 8,   pass, over any number of maps  79 s
+``formal-grant-map-place``                   k-induction (smtbmc, bitwuzla), depth 8,   pass, over any number of maps  57 s
                                              placement, 2 IDs, 2 terminals, grants up
                                              to 15 words
-``formal-grant-map-place-cover``             cover (smtbmc, yices) to depth 23, same    pass, every check reached at   13 s
+``formal-grant-map-place-cover``             cover (smtbmc, yices) to depth 23, same    pass, every check reached at   12 s
                                              size                                       step 22
 ``formal-grant-map-divide``                  k-induction (smtbmc, bitwuzla), depth 1,   pass                           2 s
                                              divider, words below 64, weights below 8
@@ -918,10 +917,10 @@ check                                        method and size                    
                                              terminals
 ``formal-grant-map-share-cover``             cover to depth 34, same size               pass, 2 of 2 points at steps   56 s
                                                                                         30 and 32
-``formal-grant-map-engine``                  k-induction (smtbmc, bitwuzla), depth 6,   pass                           8 s
+``formal-grant-map-engine``                  k-induction (smtbmc, bitwuzla), depth 6,   pass                           4 s
                                              engine with stand-ins, 1 port, 2 IDs, 2
                                              terminals
-``formal-grant-map-engine-cover``            cover to depth 40, same size               pass, 3 of 3 points at steps   9 s
+``formal-grant-map-engine-cover``            cover to depth 40, same size               pass, 3 of 3 points at steps   8 s
                                                                                         25, 26 and 31
 ``formal-cells-prove``                       k-induction (smtbmc, bitwuzla), depth 1, 4 pass, every property, the      57 s
                                              cells, 2 queues                            return bound included
@@ -941,11 +940,11 @@ check                                        method and size                    
                                              2,000,000 cycles                           grants, 50 extensions
 ``formal-grant-map-share-twin-verilator``    Verilator, same, another seed              pass, 44,802 maps, 6,905 round 4 s
                                                                                         grants, 58 extensions
-``formal-grant-map-engine-twin``             simulator, engine with stand-ins, 1 port,  pass, 79,875 maps, 189,755     1 s
-                                             2 IDs, 2 terminals, 2,000,000 cycles       share reads, 106,236 full-map
+``formal-grant-map-engine-twin``             simulator, engine with stand-ins, 1 port,  pass, 78,298 maps, 187,017     1 s
+                                             2 IDs, 2 terminals, 2,000,000 cycles       share reads, 104,989 full-map
                                                                                         grants
-``formal-grant-map-engine-twin-verilator``   Verilator, same, another seed              pass, 80,058 maps, 188,488     4 s
-                                                                                        share reads, 106,145 full-map
+``formal-grant-map-engine-twin-verilator``   Verilator, same, another seed              pass, 78,394 maps, 187,124     3 s
+                                                                                        share reads, 104,802 full-map
                                                                                         grants
 ``formal-cells-twin``                        simulator, 4 cells, 2 queues, 1,000,000    pass, 37,067 handouts of the   3 s
                                              cycles                                     picked cell, 18,589 frame pops
@@ -956,7 +955,9 @@ check                                        method and size                    
 The figures above are from one run of ``make formal`` with ``JOBS=2`` on this
 tree, which took 10 minutes 45 s (12 minutes of processor time), set by the
 share proof and the time limit of the whole-engine map check, which ran side
-by side first. The twin builds take under a minute each, and the run times
+by side first. The rows of the sweep, placement and engine proofs and the
+engine's twins are from runs of those targets after their last change, two
+at a time. The twin builds take under a minute each, and the run times
 above are those of the runs alone. Against the tree before the engine proof,
 the engine proof, its cover run and its two twins add about 1.5 core-minutes
 with their builds, and the placement induction takes 79 s where its bounded
@@ -990,11 +991,12 @@ Known issues
   reads change between the fallback and full halves of its port, which the
   share lemma's stand-in does not offer.
 - Some rules of the stand-ins in the engine proof come from the units' RTL
-  and the unit note, not from their proofs: the sweep's three-cycle grant
-  pipeline and its reads only while active, the busy timing of the cut and
+  and the unit note, not from their proofs: the busy timing of the cut and
   the share, and the share's wait for placement before it grants or ends. A
   change of a unit that broke one of them would pass both its own proof and
-  the engine proof. The full map's every ID before the scan rests on the share
+  the engine proof. The cut stand-in changes its results only when the scan
+  ends, where the real cut moves them during the scan, which nothing in the
+  engine's own logic reads. The full map's every ID before the scan rests on the share
   lemma's check at the extension and on the share reaching its extension
   before it ends.
 - The engine serves the guaranteed grants in its rotated order, and the
