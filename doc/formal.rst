@@ -953,21 +953,23 @@ check                                        method and size                    
 ============================================ ========================================== ============================== ========
 
 The figures above are from one run of ``make formal`` with ``JOBS=2`` on this
-tree, which took 10 minutes 45 s (12 minutes of processor time), set by the
-share proof and the time limit of the whole-engine map check, which ran side
-by side first. The rows of the sweep, placement and engine proofs and the
-engine's twins are from runs of those targets after their last change, two
-at a time. The twin builds take under a minute each, and the run times
-above are those of the runs alone. Against the tree before the engine proof,
-the engine proof, its cover run and its two twins add about 1.5 core-minutes
-with their builds, and the placement induction takes 79 s where its bounded
-check took 44 s. The engine proof took 4 to 8 s and the placement induction
-57 to 79 s in the runs on this tree, with another proof beside them. The share
-proof took 301 s here, and 259 s and 297 s in two earlier runs, the second
-with the machine's load average near 14, and 479 s in an earlier run with a
-load near 11, just inside its time limit. Its cover run writes no waveform
-(``vcd off``), which took more than four of its first run's five and a half
-minutes.
+tree, which took 10 minutes 45 s, set by the share proof and the time limit of
+the whole-engine map check, which ran side by side first. The rows of the
+sweep, placement and engine proofs and the engine's twins are from runs of
+those targets after their last change, two at a time. A second run of ``make
+formal`` on the final tree took 9 minutes 50 s, with the same results (27
+passed and ``formal-grant-map`` timed out after step 25), the share proof in
+252 s, the placement induction in 84 s and the engine proof in 9 s. The twin
+builds take under a minute each, and the run times above are those of the runs
+alone. Against the tree before the engine proof, the engine proof, its cover
+run and its two twins add about 1.5 core-minutes with their builds, and the
+placement induction takes 79 s where its bounded check took 44 s. The engine
+proof took 4 to 9 s and the placement induction 57 to 84 s in the runs on this
+tree, with another proof beside them. The share proof took 301 s and 252 s
+here, and 259 s and 297 s in two earlier runs, the second with the machine's
+load average near 14, and 479 s in an earlier run with a load near 11, just
+inside its time limit. Its cover run writes no waveform (``vcd off``), which
+took more than four of its first run's five and a half minutes.
 
 The whole-engine twin runs keep the checks of the share proof's assumptions
 beside the engine proof, and bind the engine's own checker
