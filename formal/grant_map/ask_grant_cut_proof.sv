@@ -195,6 +195,22 @@ module ask_grant_cut_proof
       .cut_over_room  (cut_over_room)
   );
 
+  // BUSY
+  // The engine proof's stand-in of the cut is busy from the cycle after its
+  // start and only while it scans.
+  logic started_q;
+  logic busy_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= start;
+    end
+  end
+
+  assign busy_wrong = (started_q && !cut_busy) || (cut_busy && !scanning);
+
 `ifdef FORMAL
   // PROOF SETUP
   logic formal_started = 1'b0;
@@ -239,6 +255,7 @@ module ask_grant_cut_proof
     assert (!(rst_n && fetch_wrong));
     assert (!(rst_n && scan_wrong));
     assert (!(rst_n && loads_wrong));
+    assert (!(rst_n && busy_wrong));
   end
 
   // REACHABILITY
