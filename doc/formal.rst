@@ -223,8 +223,8 @@ placement                a clear walk, grants once it has ended, one grant per e
                          every ID with placement idle, then the record sweep;  per ID, extensions, every ID placed by
                          the tally fits                                        the extension); the room lemmas above
                                                                                (tally)
-engine (stand-ins)       the rules each stand-in keeps (see The engine's own   the unit proofs, except the timing rules
-                         logic)                                                marked there
+engine (stand-ins)       the rules each stand-in keeps (see The engine's own   the unit proofs, except the share's rules
+                         logic)                                                taken from its RTL
 ======================== ===================================================== =========================================
 
 The composed result follows from the rows above. At one port, two IDs and two
@@ -421,9 +421,9 @@ Each stand-in keeps only these rules:
 ============== ========================================================= ==================================
 stand-in       rules kept                                                source
 ============== ========================================================= ==================================
-cut            busy from the cycle after its start until a free cycle;   cut proof (results held, room);
-               results free and changed only when the scan ends; the     busy timing from the unit's RTL
-               room is the frame less the quiet window at the start
+cut            busy from the cycle after its start until a free cycle;   cut proof (busy only from the
+               results free and changed only when the scan ends; the     cycle after the start while it
+               room is the frame less the quiet window at the start      scans, results held, room)
 sweep          reads only while active, every ID once in any order;      sweep proof (one grant per ID, on
                complete in any cycle once every ID is read and no grant  its row's terminal, at most ``G``,
                is in flight; each grant three cycles after its read, on  reads only while active, each
@@ -954,7 +954,7 @@ check                                        method and size                    
 
 The figures above are from one run of ``make formal`` with ``JOBS=2`` on this
 tree, which took 10 minutes 45 s, set by the share proof and the time limit of
-the whole-engine map check, which ran side by side first. The rows of the
+the whole-engine map check, which ran side by side first. The rows of the cut,
 sweep, placement and engine proofs and the engine's twins are from runs of
 those targets after their last change, two at a time. A second run of ``make
 formal`` on the final tree took 9 minutes 50 s, with the same results (27
@@ -992,11 +992,10 @@ Known issues
   share's clear comes at every port's fallback step, and the registers it
   reads change between the fallback and full halves of its port, which the
   share lemma's stand-in does not offer.
-- Some rules of the stand-ins in the engine proof come from the units' RTL
-  and the unit note, not from their proofs: the busy timing of the cut and
-  the share, and the share's wait for placement before it grants or ends. A
-  change of a unit that broke one of them would pass both its own proof and
-  the engine proof. The cut stand-in changes its results only when the scan
+- Some rules of the share's stand-in in the engine proof come from its RTL
+  and the unit note, not from the share proof: its busy timing, and its wait
+  for placement before it grants or ends. A change of the share that broke
+  one of them would pass both the share proof and the engine proof. The cut stand-in changes its results only when the scan
   ends, where the real cut moves them during the scan, which nothing in the
   engine's own logic reads. The full map's every ID before the scan rests on the share
   lemma's check at the extension and on the share reaching its extension
