@@ -992,14 +992,14 @@ Known issues
   share's clear comes at every port's fallback step, and the registers it
   reads change between the fallback and full halves of its port, which the
   share lemma's stand-in does not offer.
-- Some rules of the share's stand-in in the engine proof come from its RTL
-  and the unit note, not from the share proof: its busy timing, and its wait
-  for placement before it grants or ends. A change of the share that broke
-  one of them would pass both the share proof and the engine proof. The cut stand-in changes its results only when the scan
-  ends, where the real cut moves them during the scan, which nothing in the
-  engine's own logic reads. The full map's every ID before the scan rests on the share
-  lemma's check at the extension and on the share reaching its extension
-  before it ends.
+- Some rules of the share's stand-in in the engine proof come from its RTL and
+  the unit note, not from the share proof: its busy timing, and its wait for
+  placement before it grants or ends. A change of the share that broke one of
+  them would pass both the share proof and the engine proof. The cut stand-in
+  changes its results only when the scan ends, where the real cut moves them
+  during the scan, which nothing in the engine's own logic reads. The full
+  map's every ID before the scan rests on the share lemma's check at the
+  extension and on the share reaching its extension before it ends.
 - The engine serves the guaranteed grants in its rotated order, and the
   engine proof allows any order, but the share lemma's stand-in gives them in
   index order. At two IDs the order 1, 0 is therefore not covered by the
