@@ -55,7 +55,8 @@ module ask_grant_cut_proof
 
   // REQUEST SWEEP STAND-IN
   // Rows are added in index order after a clear, with any gaps, and the scan
-  // starts at least a cycle after the last add.
+  // starts in any cycle after the last add, the next one included, which is
+  // when the engine starts it.
   logic adding;
   logic scanning;
   logic [ALLOC_COUNT_W-1:0] added;
@@ -67,7 +68,7 @@ module ask_grant_cut_proof
 
   assign clear = env_clear && !cut_busy && !scanning;
   assign add = env_add && !clear && adding && (added != ALLOC_COUNT_W'(ALLOCS_PER_PORT));
-  assign start = env_start && !clear && !add && adding && !added_last && !cut_busy &&
+  assign start = env_start && !clear && !add && adding && !cut_busy &&
       (added == ALLOC_COUNT_W'(ALLOCS_PER_PORT));
 
   // CUT UNDER PROOF
@@ -194,6 +195,22 @@ module ask_grant_cut_proof
       .cut_over_room  (cut_over_room)
   );
 
+  // BUSY
+  // The engine proof's stand-in of the cut is busy from the cycle after its
+  // start and only while it scans.
+  logic started_q;
+  logic busy_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= start;
+    end
+  end
+
+  assign busy_wrong = (started_q && !cut_busy) || (cut_busy && !scanning);
+
 `ifdef FORMAL
   // PROOF SETUP
   logic formal_started = 1'b0;
@@ -238,6 +255,7 @@ module ask_grant_cut_proof
     assert (!(rst_n && fetch_wrong));
     assert (!(rst_n && scan_wrong));
     assert (!(rst_n && loads_wrong));
+    assert (!(rst_n && busy_wrong));
   end
 
   // REACHABILITY
