@@ -2,6 +2,7 @@ include pnr/units.mk
 
 PNR_DIR := $(BUILD)/pnr
 PNR_SDC := pnr/ask_unit.sdc
+PNR_TIME = /usr/bin/time -v -o $(PNR_DIR)/$(1)/$(2)_time.txt
 PNR_EXE := $(shell command -v laypnr)
 
 # JOBS AND CORES
@@ -55,22 +56,23 @@ pnr-table:
 
 # SYNTHESIS
 # The netlist, the stages for the equivalence check and the reports stay in
-# the unit's folder.
+# the unit's folder, with the wall time and peak memory of synthesis and of
+# the flow (synth_time.txt, flow_time.txt).
 $(addprefix pnr-synth-,$(PNR_LAYOUTS)): pnr-synth-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*
-	TMPDIR=/tmp gatesyn tools/pnr_synth.tcl ask_$* "$(PNR_PARAMS_$*)" $(LAYOUT_F) $(PNR_SDC) $(PNR_DIR)/$* $(PNR_CORES) "$(RAM_MACROS)" \
+	TMPDIR=/tmp $(call PNR_TIME,$*,synth) gatesyn tools/pnr_synth.tcl ask_$* "$(PNR_PARAMS_$*)" $(LAYOUT_F) \
+	  $(or $(PNR_SDC_$*),$(PNR_SDC)) $(PNR_DIR)/$* $(PNR_CORES) "$(RAM_MACROS)" \
 	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/synth.log; exit 1; }
 	test -s $(PNR_DIR)/$*/synth.v
 	@grep -E '^(cells|registers|area|worst slack) ' $(PNR_DIR)/$*/synth_results.txt | sed 's/^/pnr-synth-$*: /'
 
 # LAYOUT
-# Each layout's wall time and peak memory go to its folder (time.txt).
 $(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%: pnr-synth-%
 	@test -n "$(PNR_EXE)" || { echo "pnr-$*: laypnr is not on PATH"; exit 1; }
-	/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt $(PNR_FLOW) UNIT=$* WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
+	$(call PNR_TIME,$*,flow) $(PNR_FLOW) UNIT=$* WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/synth.v) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; exit 1; }
-	@grep -E 'Elapsed|Maximum resident' $(PNR_DIR)/$*/time.txt | sed 's/^\s*/pnr-$*: /'
+	@grep -E 'Elapsed|Maximum resident' $(PNR_DIR)/$*/flow_time.txt | sed 's/^\s*/pnr-$*: /'
 	cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/final.v
 	pnr/unit_table.py $(PNR_DIR) $*
