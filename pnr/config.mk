@@ -67,3 +67,15 @@ export ASK_MACRO_HOLD_MARGIN = 50
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/macro_hold_margin.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold_repair.tcl
 endif
+
+# TOP
+# The whole layout build (UNIT=top) takes the constraints of synthesis, which
+# cut the reset recovery paths in the same way as the unit SDC.
+ifeq ($(UNIT),top)
+export SDC_FILE = $(PNR_HOME)/../syn/ask_top.sdc
+
+# The 124 macros take three quarters of the area, and with their halos they
+# need about 390,000 um2 of the core. At 35% the square core is about 600,000
+# um2, which leaves the cells their room at the usual density.
+PNR_UTILIZATION_top := 35
+endif

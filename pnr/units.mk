@@ -38,3 +38,10 @@ PNR_PARAMS_dba_cut := NUM_TERMS=128 MAX_FRAMES_LEFT=64
 PNR_PARAMS_dba_place := NUM_PORTS=1 ALLOCS_PER_PORT=256 NUM_TERMS=128
 PNR_PARAMS_qm_adm := NUM_CELLS=1024
 PNR_PARAMS_qm_list := NUM_CELLS=1024
+
+# TOP
+# make pnr lays out the whole layout build after the units, with the parameters
+# of its file list and the constraints of synthesis.
+PNR_TOP := top
+PNR_PARAMS_top = $(patsubst -G%,%,$(filter -G%,$(shell cat $(LAYOUT_F))))
+PNR_SDC_top := syn/ask_top.sdc
