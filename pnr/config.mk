@@ -78,4 +78,7 @@ export SDC_FILE = $(PNR_HOME)/../syn/ask_top.sdc
 # need about 390,000 um2 of the core. At 35% the square core is about 600,000
 # um2, which leaves the cells their room at the usual density.
 PNR_UTILIZATION_top := 35
+
+# The router gets up to two more passes where it leaves violations.
+export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)/route_retry.tcl
 endif
