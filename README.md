@@ -174,8 +174,8 @@ landed, but these are still missing:
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +235 ps full build (scheduler's read command into the buffer's free-list count), +173 ps layout build (AXI4-Lite write address into the register block's commit divider). The timeline's delimiter outcome into its terminal rows has +502 ps in the layout build, against +28 ps before the rows were read a cycle ahead | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.8% of lines (4,408 of 4,419), 99.4% of branches (1,753 of 1,764); all 64 cover points hit, counted over every instance; from the 26 runs that `make coverage-select` keeps, which reach every point that all 180 tests reach | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
-| cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the 64-cycle return bound included (the invariants hold 42 cycles), against stand-ins that take a row in at least one of any two cycles | `make formal` (`formal-cells-prove`, `formal-cells`) |
-| map invariant proof | proved at small size | placement bounded to depth 23 (one full map) at 2 IDs and 2 terminals; the cut, the guaranteed sweep and the fill proved by k-induction on their own units (2 rows and 2 terminals, 4 IDs and 4 terminals), so the fallback map fits there; the class steps of the share (rounds, last sweeps, release of reservations, with the divider and fill) proved by k-induction at 2 IDs and 2 terminals, with the divider proved for words below 64 and weight sums below 8, so the full map's room rests there on the tally and request-store links checked in the twin runs; the whole-engine bounded check undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-place`, `formal-grant-map`) |
+| cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
+| map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
 | layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 19 of 20 units meet every criterion on the current RTL; `buf` misses setup at WC by 41.8 ps (the scheduler's read command into the free list's count) and hold at WC by 8.3 ps, in both of two runs; every unit routes with no violation, the register files since each macro's pin column is moved between two M5 tracks; worst setup slack of the others +291 ps at WC (`dem`), worst hold slack +9.6 ps at BC (`csr`) | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | on this tree, frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 332,835-cell netlist, and no control output is unknown in 40,000 cycles after reset. The 20 units of the layout's list and the whole timeline, allocation engine and queue manager, each synthesized alone, are proved equal to their RTL (23 of 23). The 20 routed netlists are proved equal to their RTL as well (`make eqcheck`), 17 on the tree the layout started from, whose RTL of those units is unchanged, and `buf`, `tl_terminal` and `tl_delim` on the current tree | `make synth-layout`, `make netlist-test`, `make netlist-reset-x`, `make netlist-reset-x-mutant`; `make pnr-synth-<unit>` then `make eqcheck EQ_NETLIST=synth.v` |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 2 minutes 44 s for `make lint test elab` on 8 cores; 8 minutes 53 s for `.ci/run` on 8 cores, 47 core-minutes in all, of which `make test` took 9 core-minutes of runs (180 tests) and `make coverage` 2; 28 minutes on 2 cores (the same script pinned to two cores) | `make lint test elab` and `.ci/run` in clean clones, 8 cores and 2 cores |
@@ -186,9 +186,9 @@ landed, but these are still missing:
 |---|---|
 | Setup timing | `make synth` meets the clock with 235 ps to spare in the full build and 173 ps in the layout build. The worst path still moves by 100 ps or more when the design changes, though a run repeated on one tree gives the same figures. With only the timeline's terminal rows read ahead, the layout build missed by 59 ps on the path from the queue manager through the scheduler into the buffer's free-list count, which now only selects among values formed from its register, and the policer's refill sum fell to 23 ps with no change to the policer. The demand read, that path, the refill sum, the register block's commit divider and the allocation engine's share divider are where the worst path has been seen. Hold timing and the fast corner are not run in synthesis |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
-| Formal proof of the map invariants (`formal-grant-map`) | the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share are proved by k-induction on their own units at small sizes (the share at 2 IDs and 2 terminals, the divider for words below 64 and weight sums below 8). The share proof takes its class tallies and rows from the harness; their links to the tally unit and the request store are checked in the twin runs only, and its cover run does not reach a weighted round, which its twin runs do. It takes 260 to 300 s alone and has a limit of 1,200 s of its own. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit; listed in `dv/known_failures.txt`. The placement part is a bounded check of one map at 2 IDs, 2 terminals and 2-bit grants |
+| Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof takes 250 to 330 s alone and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
-| Cell conservation return bound (`formal-cells-prove`) | the 64-cycle bound on the return of a released cell is proved unbounded, but it rests on rules of the stand-ins: the scheduler takes a row in at least one of any two cycles and pops four cycles apart, and rows are written eight cycles apart. The real scheduler holds its row ready low while its row queue is full, for as long as the uplink's `tready` and the pacer hold beats back, so in the block a cell in the reader waits on the uplink. No check of these rules on the real neighbours has been written, and the proof has one port. The decision path and the scheduler stay stand-ins in the proof |
+| Cell conservation return bound (`formal-cells-prove`) | the bound counts open cycles, so it says nothing of how long `tready` and the pacer hold rows back, and a cell in the reader waits that long. The proof has one port. The ingress stand-in builds one frame at a time and does not hold the real ingress's spare cell between frames, and the decision stand-in takes one frame at a time. The decision path and the scheduler stay stand-ins in the proof |
 | Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 90 s of processor time in `make unit-tl-drift-wrap`), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
