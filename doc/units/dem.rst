@@ -132,11 +132,11 @@ Pipelines
 cycle        report on port ``p``, pulse in cycle ``c``
 ============ ==================================================================
 c            enable checked, slot picked, flags updated, history read
-c + 1        history out, the sums of entries 0 and 1 and of entries 2 and 3,
-             ``dem_csr_report_ignored`` for a dropped report
-c + 2        history and pair sums registered, ``C`` less each of the five
-             prefix sums of the history formed, the count of entries after
-             ``t`` selects ``B``
+c + 1        history out, the four prefix sums of the history and the count
+             of entries after ``t``, ``dem_csr_report_ignored`` for a dropped
+             report
+c + 2        ``C``, the prefix sums and the one-hot count registered, ``C``
+             less each prefix sum formed, the count selects ``B``
 c + 3        slot written, entry kept one more cycle for forwarding
 ============ ==================================================================
 
@@ -259,11 +259,26 @@ RAMs are not read when the entry comes from a report stage register, and every
 RAM and report entry of a bank reads zero after a cycle without a read, so the
 slots and banks merge in an OR behind one-hot row and lane flops. ``S`` and
 ``R - S`` are two exact 35-bit sums, and the compare of ``S`` with ``R`` reads
-their top bits, so no carry chain follows another. In the last run of ``make
-synth`` the unit's latest path, the demand sum into ``dem_map_demand``, had
-302 ps to spare in the full build and 200 ps in the layout build, and the
-report base 332 ps and 283 ps. These margins move between runs, because
-synthesis trades spare time for smaller adders.
+their top bits, so no carry chain follows another. Each sum is reduced to two
+rows by carry-save adders, and the rows are added in two halves, the low
+carry picking one of two high sums.
+
+The report base is built the same way. The prefix sums of the history fit 18
+bits, so each choice of ``B`` subtracts one from the low bits of ``C``, and
+its borrow picks the high bits of ``C`` or of ``C`` less one. The count of
+newer entries, a 32-bit frame difference taken in halves, is found in
+``c + 1`` with the prefix sums, and ``c + 2`` only subtracts and selects.
+Every such select is an AND-OR of one-hot terms, because a multiplexer lets
+synthesis share one adder behind the select.
+
+Synthesis trades spare time for smaller adders and built a ripple carry
+across a whole sum wherever its own estimate allowed, so these paths moved
+between runs. Before the split, ``make synth`` gave the demand sum into
+``dem_map_demand`` 336 ps in the full build and 221 ps in the layout build,
+and the report base 316 ps and 226 ps. On the current tree the demand sum
+has 577 ps in the full build, and in the layout build it and the report base
+in both builds are no longer among the 5,000 latest endpoints that ``make
+synth`` lists, which end at 719 ps and 767 ps.
 
 Reset
 -----

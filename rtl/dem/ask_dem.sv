@@ -248,12 +248,67 @@ module ask_dem
   // far below 2^32, so that difference wraps at most once. The compare of S with R then reads
   // the top bits of both sums, with no carry chain behind another.
   localparam int unsigned WIDE_W = DEMAND_W + 3;
+  localparam int unsigned LOW_W = WIDE_W / 2;
+  localparam int unsigned HIGH_W = WIDE_W - LOW_W;
 
+  // Both sums are reduced to two rows by carry-save stages, and the rows are added in two
+  // halves, the low carry picking one of two high sums through an AND-OR. Synthesis otherwise
+  // built one carry chain over all 35 bits behind the RAM read.
+  function automatic logic [WIDE_W-1:0] halves_sum(input logic [WIDE_W-1:0] first,
+                                                   input logic [WIDE_W-1:0] second,
+                                                   input logic carry_in);
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_carried;
+    low = {1'b0, first[LOW_W-1:0]} + {1'b0, second[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
+    high = first[WIDE_W-1:LOW_W] + second[WIDE_W-1:LOW_W];
+    high_carried = first[WIDE_W-1:LOW_W] + second[WIDE_W-1:LOW_W] + 1'b1;
+    return {(high & {HIGH_W{!low[LOW_W]}}) | (high_carried & {HIGH_W{low[LOW_W]}}),
+            low[LOW_W-1:0]};
+  endfunction
+
+  logic [WIDE_W-1:0] report_words_wide_s1;
+  logic [WIDE_W-1:0] report_base_wide_s1;
+  logic [WIDE_W-1:0] ahead_words_wide_s1;
+  logic [WIDE_W-1:0] charged_wide_s1;
+  logic [WIDE_W-1:0] left_sum_s1;  // R + B + A
+  logic [WIDE_W-1:0] left_carry_s1;
+  logic [WIDE_W-1:0] left_row_s1;  // R + B + A - C - 1 in two rows
+  logic [WIDE_W-1:0] left_row_carry_s1;
+  logic [WIDE_W-1:0] since_row_s1;  // C - A - B - 1 in two rows
+  logic [WIDE_W-1:0] since_row_carry_s1;
   logic [WIDE_W-1:0] since_wide_s1;
 
-  assign left_wide_s1 = WIDE_W'(report_words_s1) + WIDE_W'(report_base_s1) +
-      WIDE_W'(ahead_words_s1) - WIDE_W'(charged_s1);
-  assign since_wide_s1 = WIDE_W'(charged_s1) - WIDE_W'(ahead_words_s1) - WIDE_W'(report_base_s1);
+  assign report_words_wide_s1 = WIDE_W'(report_words_s1);
+  assign report_base_wide_s1 = WIDE_W'(report_base_s1);
+  assign ahead_words_wide_s1 = WIDE_W'(ahead_words_s1);
+  assign charged_wide_s1 = WIDE_W'(charged_s1);
+
+  assign left_sum_s1 = report_words_wide_s1 ^ report_base_wide_s1 ^ ahead_words_wide_s1;
+  assign left_carry_s1 = {
+    (report_words_wide_s1[WIDE_W-2:0] & report_base_wide_s1[WIDE_W-2:0]) |
+        (report_words_wide_s1[WIDE_W-2:0] & ahead_words_wide_s1[WIDE_W-2:0]) |
+        (report_base_wide_s1[WIDE_W-2:0] & ahead_words_wide_s1[WIDE_W-2:0]),
+    1'b0
+  };
+  assign left_row_s1 = left_sum_s1 ^ left_carry_s1 ^ ~charged_wide_s1;
+  assign left_row_carry_s1 = {
+    (left_sum_s1[WIDE_W-2:0] & left_carry_s1[WIDE_W-2:0]) |
+        (left_sum_s1[WIDE_W-2:0] & ~charged_wide_s1[WIDE_W-2:0]) |
+        (left_carry_s1[WIDE_W-2:0] & ~charged_wide_s1[WIDE_W-2:0]),
+    1'b0
+  };
+
+  assign since_row_s1 = charged_wide_s1 ^ ~ahead_words_wide_s1 ^ ~report_base_wide_s1;
+  assign since_row_carry_s1 = {
+    (charged_wide_s1[WIDE_W-2:0] & ~ahead_words_wide_s1[WIDE_W-2:0]) |
+        (charged_wide_s1[WIDE_W-2:0] & ~report_base_wide_s1[WIDE_W-2:0]) |
+        (~ahead_words_wide_s1[WIDE_W-2:0] & ~report_base_wide_s1[WIDE_W-2:0]),
+    1'b1
+  };
+
+  assign left_wide_s1 = halves_sum(left_row_s1, left_row_carry_s1, 1'b1);
+  assign since_wide_s1 = halves_sum(since_row_s1, since_row_carry_s1, 1'b1);
 
   assign since_report_s1 = since_wide_s1[DEMAND_W-1:0];
   assign left_s1 = left_wide_s1[DEMAND_W-1:0];

@@ -331,15 +331,68 @@ module ask_dem_bank
     end
   end
 
-  // REPORT STAGE 2, HISTORY REGISTERED
+  // REPORT STAGE 1, CHARGES AFTER THE SEND FRAME
+  // The count of history entries newer than the send frame and the prefix sums of the history
+  // are both found here, so stage 2 keeps a single subtraction behind an AND-OR.
+  localparam int unsigned AFTER_CHOICES = 5;
+  localparam int unsigned HALF_FRAME_W = FRAME_NO_W / 2;
+
+  logic [HALF_FRAME_W:0] newer_low_s1;
+  logic [HALF_FRAME_W-1:0] newer_high_s1;
+  logic [FRAME_NO_W-1:0] report_newer_s1;  // history entries newer than the send frame
+  logic [AFTER_CHOICES-1:0] report_pick_s1;
+  logic [AFTER_CHOICES-1:1][SUM_W-1:0] report_after_s1;  // charges in the newest k entries
+
+  // The frame difference is split in halves and the borrow picks one of two high halves
+  // through an AND-OR, so synthesis builds no carry chain across all 32 bits.
+  logic [HALF_FRAME_W-1:0] newer_high_borrow_s1;
+
+  assign newer_low_s1 = {1'b0, report_history_s1.last_frame[HALF_FRAME_W-1:0]} -
+      {1'b0, report_send_frame_s1[HALF_FRAME_W-1:0]};
+  assign newer_high_s1 = report_history_s1.last_frame[FRAME_NO_W-1:HALF_FRAME_W] -
+      report_send_frame_s1[FRAME_NO_W-1:HALF_FRAME_W];
+  assign newer_high_borrow_s1 = report_history_s1.last_frame[FRAME_NO_W-1:HALF_FRAME_W] -
+      report_send_frame_s1[FRAME_NO_W-1:HALF_FRAME_W] - 1'b1;
+  assign report_newer_s1 = {
+    (newer_high_s1 & {HALF_FRAME_W{!newer_low_s1[HALF_FRAME_W]}}) |
+        (newer_high_borrow_s1 & {HALF_FRAME_W{newer_low_s1[HALF_FRAME_W]}}),
+    newer_low_s1[HALF_FRAME_W-1:0]
+  };
+
+  // A newest charge at or before the send frame, including a stale one, excludes nothing.
+  always_comb begin
+    report_pick_s1 = '0;
+    if (report_newer_s1 == '0 || report_newer_s1[FRAME_NO_W-1]) begin
+      report_pick_s1[0] = 1'b1;
+    end else if (report_newer_s1 == FRAME_NO_W'(1)) begin
+      report_pick_s1[1] = 1'b1;
+    end else if (report_newer_s1 == FRAME_NO_W'(2)) begin
+      report_pick_s1[2] = 1'b1;
+    end else if (report_newer_s1 == FRAME_NO_W'(3)) begin
+      report_pick_s1[3] = 1'b1;
+    end else begin
+      report_pick_s1[4] = 1'b1;
+    end
+  end
+
+  assign report_after_s1[1] = SUM_W'(report_history_s1.words[0]);
+  assign report_after_s1[2] = SUM_W'(report_history_s1.words[0]) +
+      SUM_W'(report_history_s1.words[1]);
+  assign report_after_s1[3] = SUM_W'(report_history_s1.words[0]) +
+      SUM_W'(report_history_s1.words[1]) + SUM_W'(report_history_s1.words[2]);
+  assign report_after_s1[4] = SUM_W'(report_history_s1.words[0]) +
+      SUM_W'(report_history_s1.words[1]) + SUM_W'(report_history_s1.words[2]) +
+      SUM_W'(report_history_s1.words[3]);
+
+  // REPORT STAGE 2, REGISTERED
   logic report_valid_s2;
   logic [ROW_W-1:0] report_row_s2;
   logic report_slot_s2;
   logic [DEMAND_W-1:0] report_words_s2;
   logic [FRAME_TAG_W-1:0] report_tag_s2;
-  logic [FRAME_NO_W-1:0] report_send_frame_s2;
-  report_history_t report_history_s2;
-  logic [1:0][SUM_W-1:0] report_pair_s2;  // words 0 and 1, words 2 and 3
+  logic [DEMAND_W-1:0] report_total_s2;
+  logic [AFTER_CHOICES-1:0] report_pick_s2;
+  logic [AFTER_CHOICES-1:1][SUM_W-1:0] report_after_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,56 +408,37 @@ module ask_dem_bank
       report_slot_s2 <= report_slot_s1;
       report_words_s2 <= report_words_s1;
       report_tag_s2 <= report_tag_s1;
-      report_send_frame_s2 <= report_send_frame_s1;
-      report_history_s2 <= report_history_s1;
-      report_pair_s2[0] <= SUM_W'(report_history_s1.words[0]) + SUM_W'(report_history_s1.words[1]);
-      report_pair_s2[1] <= SUM_W'(report_history_s1.words[2]) + SUM_W'(report_history_s1.words[3]);
+      report_total_s2 <= report_history_s1.total;
+      report_pick_s2 <= report_pick_s1;
+      report_after_s2 <= report_after_s1;
     end
   end
 
-  // REPORT STAGE 2, CHARGES AFTER THE SEND FRAME
-  // The base is formed for every count of newer entries while the count itself is found, and
-  // the count only selects, so the frame compare is not in series with the subtraction. The
-  // pair sums come from stage 1 to keep one adder ahead of the subtraction.
-  localparam int unsigned AFTER_CHOICES = 5;
+  // REPORT STAGE 2, BASE
+  // B = C less the charges after the send frame. The charges fit SUM_W bits, so only the low
+  // part is subtracted, and its borrow picks C or C - 2^SUM_W for the high part. Every choice
+  // is formed beside the others and the registered pick only selects, through an AND-OR so that
+  // synthesis cannot share one subtractor behind the pick.
+  localparam int unsigned BASE_HIGH_W = DEMAND_W - SUM_W;
 
-  logic [FRAME_NO_W-1:0] report_newer_s2;  // history entries newer than the send frame
-  logic [AFTER_CHOICES-1:0][SUM_W-1:0] report_after_s2;  // charges in the newest k entries
+  logic [BASE_HIGH_W-1:0] report_total_high_s2;
+  logic [BASE_HIGH_W-1:0] report_total_borrow_s2;
+  logic [AFTER_CHOICES-1:1][SUM_W:0] report_base_low_s2;
   logic [AFTER_CHOICES-1:0][DEMAND_W-1:0] report_base_choice_s2;
   logic [DEMAND_W-1:0] report_base_s2;
 
-  assign report_newer_s2 = report_history_s2.last_frame - report_send_frame_s2;
+  assign report_total_high_s2 = report_total_s2[DEMAND_W-1:SUM_W];
+  assign report_total_borrow_s2 = report_total_high_s2 - 1'b1;
+  assign report_base_choice_s2[0] = report_total_s2;
 
-  assign report_after_s2[0] = '0;
-  assign report_after_s2[1] = SUM_W'(report_history_s2.words[0]);
-  assign report_after_s2[2] = report_pair_s2[0];
-  assign report_after_s2[3] = report_pair_s2[0] + SUM_W'(report_history_s2.words[2]);
-  assign report_after_s2[4] = report_pair_s2[0] + report_pair_s2[1];
-
-  always_comb begin
-    for (int k = 0; k < AFTER_CHOICES; k++) begin
-      report_base_choice_s2[k] = report_history_s2.total - DEMAND_W'(report_after_s2[k]);
-    end
-  end
-
-  // A newest charge at or before the send frame, including a stale one, excludes nothing.
-  // The choice is an AND-OR of one-hot terms rather than a multiplexer, so synthesis cannot
-  // share one subtractor behind the frame compare.
-  logic [AFTER_CHOICES-1:0] report_pick_s2;
-
-  always_comb begin
-    report_pick_s2 = '0;
-    if (report_newer_s2 == '0 || report_newer_s2[FRAME_NO_W-1]) begin
-      report_pick_s2[0] = 1'b1;
-    end else if (report_newer_s2 == FRAME_NO_W'(1)) begin
-      report_pick_s2[1] = 1'b1;
-    end else if (report_newer_s2 == FRAME_NO_W'(2)) begin
-      report_pick_s2[2] = 1'b1;
-    end else if (report_newer_s2 == FRAME_NO_W'(3)) begin
-      report_pick_s2[3] = 1'b1;
-    end else begin
-      report_pick_s2[4] = 1'b1;
-    end
+  for (genvar k = 1; k < AFTER_CHOICES; k++) begin : g_base
+    assign report_base_low_s2[k] = {1'b0, report_total_s2[SUM_W-1:0]} -
+        {1'b0, report_after_s2[k]};
+    assign report_base_choice_s2[k] = {
+      (report_total_high_s2 & {BASE_HIGH_W{!report_base_low_s2[k][SUM_W]}}) |
+          (report_total_borrow_s2 & {BASE_HIGH_W{report_base_low_s2[k][SUM_W]}}),
+      report_base_low_s2[k][SUM_W-1:0]
+    };
   end
 
   always_comb begin
