@@ -80,21 +80,26 @@ c + 1        interval position, budgets opened, poll and probe chosen and the
              for the opening and the stored budgets and then selected.
              Beside them, ``room_full = maximum - q - bf - ba`` and
              ``room_offset = maximum - q + non_assured - p`` for both budget
-             cases, all registered
+             cases, and the product ``non_assured * s`` reduced to two rows,
+             all registered
 c + 2        ``d`` arrives; the three differences of ``d`` and the offsets and
              the three candidates for ``G``, side by side; the signs then select
              ``G``, the words to be scaled into ``N`` and the best-effort cap.
              Beside them, the registered position picks ``room_full`` and
-             ``room_offset``, and ``S(non_assured)`` feeds the two tests that
-             choose the best-effort words ``min(room, cap)``, where
-             ``room = room_full - S(non_assured)``
-c + 3        ``N`` and ``B``, two products side by side
+             ``room_offset``, and the two rows of ``S(non_assured)`` enter the
+             two sums that choose the best-effort words ``min(room, cap)``,
+             where ``room = room_full - S(non_assured)``
+c + 3        ``N`` and ``B``, two products side by side, from flops
 c + 4        ``map_dba_request_valid`` and the request, from flops
 ============ ==================================================================
 
-We never chain the demand subtraction and a multiply. The demand reaches no
-multiplier in cycle ``c + 2``, where the only product, ``S(non_assured)``, is
-taken from flops and followed by a compare. Each difference of ``d`` is a
+We never chain the demand subtraction and a multiply, and cycle ``c + 2``
+holds no multiplier. Every product is built the same way, as sixteen partial
+products reduced to two rows by 3:2 compressors. ``S(non_assured)`` is
+formed in ``c + 1`` from the profile's budget and the group's scale, and only
+the high halves of its rows and the carry out of their low halves are
+registered. Their sum is ``S(non_assured)``, and it enters the room sums of
+``c + 2`` as three operands. Each difference of ``d`` is a
 single subtraction of a registered offset, because the probe is folded into
 the offsets in ``c + 1``. The room assumes that ``d`` covers
 ``bf + ba + non_assured``. When it does not, the cap is zero and ``B`` is zero
@@ -102,11 +107,15 @@ for any room, so the room never waits for ``d``. Because ``S`` is monotonic,
 ``S(min(room, cap))`` is the product of whichever of the two is smaller. The
 two tests on the room are ``room_full > S(non_assured)`` for a room above
 zero and ``S(non_assured) + d > room_offset`` for ``room < cap``, because the
-budgets cancel in ``room_full`` plus the demand offset. Each is one sum and
-compare behind the product and the demand, and a cap held at 65,536 always
-picks the room. The chosen words are registered for one product in
-``c + 3``, and cycle ``c + 3`` multiplies flop outputs only. The three
-multipliers are 16 by 17 bits.
+budgets cancel in ``room_full`` plus the demand offset. Each is the sign of
+one multi-operand sum, and a cap held at 65,536 always picks the room. A
+demand of 2^25 or more is above any ``room_offset``, so it enters the second
+sum held at 2^25, which keeps that sum at 28 bits. The chosen words are
+registered for one product in ``c + 3``, and cycle ``c + 3`` multiplies flop
+outputs only. The rows of ``N`` and ``B`` are summed in bytes, each carry
+picking one of two sums of the next byte, because with a plain multiply
+synthesis built a ripple carry across the product. All three products are 16
+by 17 bits.
 
 The budget RAM has one read and one write port. A sweep read and an engine
 write can meet in one cycle on different IDs. The engine writes an ID only
@@ -201,9 +210,11 @@ sample of 23 bits per group, about 4,400 flops at both sizes, and 16
 multipliers of 21 by 33 bits. The divider that fed the reciprocals now sits
 in the register block.
 
-In ``make synth`` of the whole block the mapper's latest path, the
-best-effort choice in ``c + 2`` through ``S(non_assured)``, had 278 ps to
-spare in the full build and 258 ps in the layout build.
+With the product in ``c + 2``, ``make synth`` of the whole block gave the
+best-effort choice 422 ps in the full build and 191 ps in the layout build,
+and ``c + 3`` 475 ps and 530 ps. On the current tree the choice has 625 ps
+and 755 ps, and the mapper's latest path is the scaling unit's multiply, with
+368 ps and 412 ps.
 
 Reset
 -----

@@ -37,7 +37,6 @@ module ask_map
   localparam int unsigned LEFT_W = DEMAND_W + 2;  // demand less budgets, signed
   localparam int unsigned OFFSET_W = BUDGET_W + 3;  // budget sums less the probe, signed
   localparam int unsigned ROOM_W = GUARANTEED_W + 2;  // maximum less G, signed
-  localparam int unsigned SCALED_W = GRANT_WORDS_W + SCALE_W;
 
   // Budgets kept per ID between passes.
   typedef struct packed {
@@ -58,10 +57,52 @@ module ask_map
     return (32'(port) < NUM_PORTS) && (32'(alloc) < ALLOCS_PER_PORT);
   endfunction
 
-  // S(x) = floor(x * s / 65,536) for a request below 65,536 words.
-  function automatic logic [GRANT_WORDS_W-1:0] scaled(input logic [GRANT_WORDS_W-1:0] words,
-                                                      input logic [SCALE_W-1:0] scale);
-    return GRANT_WORDS_W'((SCALED_W'(words) * SCALED_W'(scale)) >> GRANT_WORDS_W);
+  // S(x) = floor(x * s / 65,536) for a request below 65,536 words. Each product is reduced to
+  // two rows by 3:2 compressors (PRODUCTS below), and the rows are summed here in bytes, each
+  // carry picking one of two sums of the next byte through an AND-OR. With a plain multiply,
+  // synthesis built long ripple carries into the products.
+  localparam int unsigned PRODUCT_W = 2 * GRANT_WORDS_W;  // request times scale, below 2^32
+  localparam int unsigned BYTE_W = 8;
+
+  function automatic logic low_carry(input logic [GRANT_WORDS_W-1:0] first,
+                                     input logic [GRANT_WORDS_W-1:0] second);
+    logic [BYTE_W:0] bottom;
+    logic [BYTE_W:0] top;
+    logic [BYTE_W:0] top_carried;
+    bottom = {1'b0, first[BYTE_W-1:0]} + {1'b0, second[BYTE_W-1:0]};
+    top = {1'b0, first[2*BYTE_W-1:BYTE_W]} + {1'b0, second[2*BYTE_W-1:BYTE_W]};
+    top_carried = {1'b0, first[2*BYTE_W-1:BYTE_W]} + {1'b0, second[2*BYTE_W-1:BYTE_W]} + 1'b1;
+    return (top[BYTE_W] && !bottom[BYTE_W]) || (top_carried[BYTE_W] && bottom[BYTE_W]);
+  endfunction
+
+  function automatic logic [GRANT_WORDS_W-1:0] scaled_sum(input logic [PRODUCT_W-1:0] first,
+                                                          input logic [PRODUCT_W-1:0] second);
+    logic [BYTE_W:0] low;
+    logic [BYTE_W-1:0] high;
+    logic [BYTE_W-1:0] high_carried;
+    low = {1'b0, first[3*BYTE_W-1:2*BYTE_W]} + {1'b0, second[3*BYTE_W-1:2*BYTE_W]} +
+        (BYTE_W + 1)'(low_carry(first[GRANT_WORDS_W-1:0], second[GRANT_WORDS_W-1:0]));
+    high = first[4*BYTE_W-1:3*BYTE_W] + second[4*BYTE_W-1:3*BYTE_W];
+    high_carried = first[4*BYTE_W-1:3*BYTE_W] + second[4*BYTE_W-1:3*BYTE_W] + 1'b1;
+    return {(high & {BYTE_W{!low[BYTE_W]}}) | (high_carried & {BYTE_W{low[BYTE_W]}}),
+            low[BYTE_W-1:0]};
+  endfunction
+
+  // Rows left after each level of 3:2 compressors, starting from one row per bit of a request.
+  function automatic int unsigned tree_rows(input int unsigned level);
+    int unsigned rows = GRANT_WORDS_W;
+    for (int unsigned l = 0; l < level; l++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned levels = 0;
+    while (tree_rows(levels) > 2) begin
+      levels++;
+    end
+    return levels;
   endfunction
 
   // RESET WALK
@@ -315,6 +356,65 @@ module ask_map
   assign stored_room_offset_s1 = ROOM_W'(profile_rdata_s1.maximum) - ROOM_W'(stored_poll_s1) +
       ROOM_W'(profile_rdata_s1.non_assured);
 
+  // SWEEP STAGE 1, SCALED NON-ASSURED BUDGET
+  // S(non_assured) is taken here as two rows whose high halves and low carry are registered, so
+  // stage 2 adds them into its room sums and holds no multiplier. With the product formed in
+  // stage 2, the best-effort choice had a multiplier, a subtraction and a compare in series
+  // behind the demand.
+  localparam int unsigned TREE_LEVELS = tree_levels();
+  localparam int unsigned PRODUCTS = 3;  // S(non_assured) in stage 1, N and B in stage 3
+  localparam int unsigned BUDGET_PRODUCT = 0;
+  localparam int unsigned NON_ASSURED_PRODUCT = 1;
+  localparam int unsigned BEST_EFFORT_PRODUCT = 2;
+
+  logic [SCALE_W-1:0] scale_s1;
+  logic [PRODUCTS-1:0][GRANT_WORDS_W-1:0] product_words;
+  logic [PRODUCTS-1:0][SCALE_W-1:0] product_scale;
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_first;
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_second;
+
+  assign scale_s1 = group_scale[profile_rdata_s1.group];
+
+  // PRODUCTS
+  // Every row is at most the product, which is below 2^32, so no carry is lost at the top.
+  for (genvar m = 0; m < PRODUCTS; m++) begin : g_product
+    for (genvar l = 0; l <= TREE_LEVELS; l++) begin : g_tree
+      localparam int unsigned ROWS = tree_rows(l);
+      logic [PRODUCT_W-1:0] rows[ROWS];
+
+      if (l == 0) begin : g_partial
+        for (genvar b = 0; b < ROWS; b++) begin : g_row
+          assign rows[b] = product_words[m][b] ? (PRODUCT_W'(product_scale[m]) << b) : '0;
+        end
+      end else begin : g_compress
+        localparam int unsigned ABOVE = tree_rows(l - 1);
+        for (genvar g = 0; g < ABOVE / 3; g++) begin : g_group
+          logic [PRODUCT_W-1:0] first;
+          logic [PRODUCT_W-1:0] second;
+          logic [PRODUCT_W-1:0] third;
+          logic [PRODUCT_W-2:0] majority;
+          assign first = g_tree[l-1].rows[3*g];
+          assign second = g_tree[l-1].rows[3*g+1];
+          assign third = g_tree[l-1].rows[3*g+2];
+          assign majority = (first[PRODUCT_W-2:0] & second[PRODUCT_W-2:0]) |
+              (first[PRODUCT_W-2:0] & third[PRODUCT_W-2:0]) |
+              (second[PRODUCT_W-2:0] & third[PRODUCT_W-2:0]);
+          assign rows[2*g] = first ^ second ^ third;
+          assign rows[2*g+1] = {majority, 1'b0};
+        end
+        for (genvar r = 0; r < ABOVE % 3; r++) begin : g_pass
+          assign rows[2*(ABOVE/3)+r] = g_tree[l-1].rows[3*(ABOVE/3)+r];
+        end
+      end
+    end
+
+    assign product_first[m]  = g_tree[TREE_LEVELS].rows[0];
+    assign product_second[m] = g_tree[TREE_LEVELS].rows[1];
+  end
+
+  assign product_words[BUDGET_PRODUCT] = profile_rdata_s1.non_assured;
+  assign product_scale[BUDGET_PRODUCT] = scale_s1;
+
   // SWEEP STAGE 2, OPERANDS REGISTERED
   logic sweep_valid_s2;
   logic sweep_live_s2;
@@ -334,6 +434,9 @@ module ask_map
   logic [GRANT_WORDS_W-1:0] non_assured_s2;
   logic [GRANT_WORDS_W-1:0] maximum_s2;
   logic [SCALE_W-1:0] scale_s2;
+  logic [GRANT_WORDS_W-1:0] scaled_first_s2;  // S(non_assured) = first + second + carry
+  logic [GRANT_WORDS_W-1:0] scaled_second_s2;
+  logic scaled_carry_s2;
   logic opens_s2;
   logic [ROOM_W-1:0] open_room_full_s2;
   logic [ROOM_W-1:0] stored_room_full_s2;
@@ -366,7 +469,11 @@ module ask_map
       non_assured_offset_s2 <= opens_s1 ? open_non_assured_offset_s1 : stored_non_assured_offset_s1;
       non_assured_s2 <= profile_rdata_s1.non_assured;
       maximum_s2 <= profile_rdata_s1.maximum;
-      scale_s2 <= group_scale[profile_rdata_s1.group];
+      scale_s2 <= scale_s1;
+      scaled_first_s2 <= product_first[BUDGET_PRODUCT][PRODUCT_W-1:GRANT_WORDS_W];
+      scaled_second_s2 <= product_second[BUDGET_PRODUCT][PRODUCT_W-1:GRANT_WORDS_W];
+      scaled_carry_s2 <= low_carry(product_first[BUDGET_PRODUCT][GRANT_WORDS_W-1:0],
+                                   product_second[BUDGET_PRODUCT][GRANT_WORDS_W-1:0]);
       opens_s2 <= opens_s1;
       open_room_full_s2 <= open_room_full_s1;
       stored_room_full_s2 <= stored_room_full_s1;
@@ -466,22 +573,31 @@ module ask_map
   // cap = d - (bf + ba + non_assured - p), room < cap is S(non_assured) + d > room_offset, one
   // sum and compare behind the demand and the product. A short demand gives a zero cap and a
   // zero request, and a cap held at 65,536 is above any room.
-  logic [GRANT_WORDS_W-1:0] scaled_non_assured_s2;
+  //
+  // S(non_assured) enters each sum as its two registered halves and the carry. A demand of
+  // 2^(ROOM_W - 1) or more is above any room offset, so it is held there to keep that sum short.
+  localparam int unsigned ROOM_SUM_W = ROOM_W + 1;
+  localparam int unsigned OVER_W = ROOM_W + 2;
+
+  logic [ROOM_SUM_W-1:0] room_left_s2;  // room_full - S(non_assured), signed
   logic [GRANT_WORDS_W-1:0] room_low_s2;
   logic room_positive_s2;
   logic cap_held_s2;
-  logic [LEFT_W-1:0] demand_with_scaled_s2;  // S(non_assured) + d
-  logic [LEFT_W-1:0] room_offset_wide_s2;  // signed
+  logic [ROOM_W-1:0] demand_held_s2;
+  logic [OVER_W-1:0] demand_over_s2;  // S(non_assured) + d - room_offset - 1, signed
   logic room_below_demand_s2;
   logic [GRANT_WORDS_W-1:0] best_effort_words_s2;  // words before scaling
 
-  assign scaled_non_assured_s2 = scaled(non_assured_s2, scale_s2);
-  assign room_low_s2 = room_full_s2[GRANT_WORDS_W-1:0] - scaled_non_assured_s2;
-  assign room_positive_s2 = $signed(room_full_s2) > $signed(ROOM_W'(scaled_non_assured_s2));
+  assign room_left_s2 = ROOM_SUM_W'($signed(room_full_s2)) - ROOM_SUM_W'(scaled_first_s2) -
+      ROOM_SUM_W'(scaled_second_s2) - ROOM_SUM_W'(scaled_carry_s2);
+  assign room_low_s2 = room_left_s2[GRANT_WORDS_W-1:0];
+  assign room_positive_s2 = $signed(room_left_s2) > 0;
   assign cap_held_s2 = best_effort_cap_s2[GRANT_WORDS_W];
-  assign demand_with_scaled_s2 = LEFT_W'(scaled_non_assured_s2) + demand_s2;
-  assign room_offset_wide_s2 = LEFT_W'($signed(room_offset_s2));
-  assign room_below_demand_s2 = $signed(demand_with_scaled_s2) > $signed(room_offset_wide_s2);
+  assign demand_held_s2 = (demand_s2[LEFT_W-1:ROOM_W-1] != '0) ? (ROOM_W'(1) << (ROOM_W - 1)) :
+      ROOM_W'(demand_s2[ROOM_W-2:0]);
+  assign demand_over_s2 = OVER_W'(scaled_first_s2) + OVER_W'(scaled_second_s2) +
+      OVER_W'(scaled_carry_s2) + OVER_W'(demand_held_s2) + OVER_W'($signed(~room_offset_s2));
+  assign room_below_demand_s2 = !demand_over_s2[OVER_W-1];
 
   always_comb begin
     if (!room_positive_s2 || short_of_non_assured_s2) begin
@@ -541,8 +657,15 @@ module ask_map
   logic [GRANT_WORDS_W-1:0] non_assured_s3;
   logic [GRANT_WORDS_W-1:0] best_effort_s3;
 
-  assign non_assured_s3 = scaled(non_assured_words_s3, scale_s3);
-  assign best_effort_s3 = scaled(best_effort_words_s3, scale_s3);
+  assign product_words[NON_ASSURED_PRODUCT] = non_assured_words_s3;
+  assign product_scale[NON_ASSURED_PRODUCT] = scale_s3;
+  assign product_words[BEST_EFFORT_PRODUCT] = best_effort_words_s3;
+  assign product_scale[BEST_EFFORT_PRODUCT] = scale_s3;
+
+  assign non_assured_s3 = scaled_sum(product_first[NON_ASSURED_PRODUCT],
+                                     product_second[NON_ASSURED_PRODUCT]);
+  assign best_effort_s3 = scaled_sum(product_first[BEST_EFFORT_PRODUCT],
+                                     product_second[BEST_EFFORT_PRODUCT]);
 
   // SWEEP STAGE 3, REQUEST
   request_t request_s3;
