@@ -287,9 +287,12 @@ start. They are asserted against the share's RAMs, tallies and registers and
 against the fill's books (``ask_grant_fill_books``), whose properties are
 asserted here as well.
 
-The divider is proved on its own by ``ask_grant_divide_proof``, with starts at
-any time, also during a division, words below 64 and weight sums below 8,
-which covers what the share harness offers. It asserts that every quotient is
+The divider is proved on its own by ``ask_grant_divide_proof``, with a start
+in any idle cycle, words below 64 and weight sums below 8, which covers what
+the share harness offers. A start during a division is assumed away, because
+the divider ignores it. The share harness asserts that the divider runs only
+in the divide state, and the share starts it only from the class and round
+steps, so the share never gives one. It asserts that every quotient is
 ``floor(words * 65,536 / weight)``, or zero for a zero weight
 (``ask_grant_divide_books``), and that after ``s`` steps the quotient holds the
 top ``s`` bits of the result and the remainder what is left of the top ``s``

@@ -16,7 +16,7 @@ module ask_grant_divide_proof #(
 );
 
   // DIVIDER UNDER PROOF
-  // A start may come at any time, also while a division runs.
+  // A start comes only while the divider is idle, as in the share.
   logic busy;
   logic done;
   logic [QUOTIENT_W-1:0] quotient;
@@ -97,6 +97,7 @@ module ask_grant_divide_proof #(
     end
     assume ((env_words >> WORDS_BITS) == '0);
     assume ((env_weight >> WEIGHT_BITS) == '0);
+    assume (!(env_start && busy));
   end
 
   // QUOTIENT OF EVERY DIVISION
