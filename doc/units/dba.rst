@@ -269,10 +269,22 @@ weight sum of zero gives ``k = 0`` at once. The weighted share is
 ``weight * k_high + floor(weight * k_low / 65,536)``, which equals
 ``floor(weight * k / 65,536)``.
 
+The share starts a division or a sweep straight from its class compare, so
+that compare must not drive the enables of wide registers. The divider's
+operands follow its inputs in every idle cycle, and a start only sets the
+running flag and clears the quotient. A start is therefore taken only while
+the divider is idle, which the share keeps and the checker asserts. The
+words left for the last sweep are loaded in every cycle outside a sweep, so
+they hold the value of the cycle that starts it.
+
 The class words of the port in hand read as zero until the first sweep of
-their class has written every row. The extension is registered before the
-rewrite of its grant, which adds its words to the terminal total without a
-new record. A full grant carries ``report_req`` only when its guaranteed
+their class has written every row. In a fill sweep the class words and the
+total are summed with each word count the fill can give (none, the room
+with the terminal open, the room less ``OH`` or the unmet words), and the
+fill's flags select one, because adding the fill's result put a second carry
+chain behind the fill's room subtraction. The extension is registered before
+the rewrite of its grant, which adds its words to the terminal total without
+a new record. A full grant carries ``report_req`` only when its guaranteed
 grant is at least one word.
 
 RAMs
@@ -447,8 +459,14 @@ with 502 ps of slack, or 122 ps by the estimate of the layout. Those figures
 predate the fixes of review cases C1, C8 and C15 and were not taken again.
 
 In the layout build after the fixes (``make synth-layout``), the engine's
-latest endpoint has 300 ps of slack, in the class words of the share stage,
-from the port plan through the fill. The guaranteed sweep first came out
+latest endpoint had 300 ps of slack, in the class words of the share stage,
+from the port plan through the fill. The share's divider, started from the
+class compare, came out 65 ps late in one run of the layout build, and had
+351 ps before the change below, when the class words had 323 ps. On the
+current tree the share's latest endpoint is the fill's extension size, with
+643 ps in the full build and 648 ps in the layout build, and no endpoint of
+the divider is among the 5,000 latest that ``make synth`` lists, which end
+at 719 ps and 767 ps. The guaranteed sweep first came out
 80 ps late, from the terminal through the open-flag select and the room
 arithmetic into the grant, so the cut part and the open flag are taken a
 cycle ahead. The write-back split and the weighted-share multiply take two

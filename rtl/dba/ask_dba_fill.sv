@@ -26,6 +26,10 @@ module ask_dba_fill
     input  logic [       TERM_W-1:0] share_fill_item_terminal_p3,
     input  logic [      TALLY_W-1:0] share_fill_item_unmet_p3,
     output logic [GRANT_WORDS_W-1:0] fill_share_words_p3,
+    output logic [GRANT_WORDS_W-1:0] fill_share_room,                // F left for the item
+    output logic                     fill_share_take_p3,
+    output logic                     fill_share_open_p3,             // terminal already open
+    output logic                     fill_share_cut_p3,              // F cuts the unmet words
     input  logic                     share_fill_item_valid_p4,
     input  logic [  ALLOC_IDX_W-1:0] share_fill_item_alloc_p4,
     input  logic [       TERM_W-1:0] share_fill_item_terminal_p4,
@@ -174,6 +178,10 @@ module ask_dba_fill
   assign room_next_p3 = item_diff_p3[DIFF_W-1] ? '0 : TALLY_W'(item_diff_p3);
   assign fill_opens_p3 = item_take_p3 && !item_open_p3;
   assign fill_share_words_p3 = item_take_p3 ? GRANT_WORDS_W'(item_words_p3) : '0;
+  assign fill_share_room = GRANT_WORDS_W'(room_q);
+  assign fill_share_take_p3 = item_take_p3;
+  assign fill_share_open_p3 = item_open_p3;
+  assign fill_share_cut_p3 = item_diff_p3[DIFF_W-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

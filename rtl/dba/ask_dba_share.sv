@@ -559,10 +559,12 @@ module ask_dba_share
     endcase
   end
 
+  // Loaded in every cycle outside a sweep, which holds the value of the start cycle, so the
+  // class compare that starts a sweep does not reach this register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_left_q <= '0;
-    end else if (sweep_start) begin
+    end else if (!in_sweep) begin
       last_left_q <= round_left;
     end else if (valid_p3 && mode_last) begin
       last_left_q <= last_left_q - add_p3;
@@ -577,9 +579,51 @@ module ask_dba_share
   logic met_p4;
   logic short_p4;
   logic [WEIGHT_W-1:0] weight_p4;
-  logic [GRANT_WORDS_W-1:0] non_assured_add_p3;  // the first fill sweep adds to the class words
 
-  assign non_assured_add_p3 = mode_fill ? fill_words_p3 : add_p3;
+  // WORDS WITH THE FILL
+  // The class words and the total are summed with each word count the fill can give, and the
+  // fill's flags only select. Summed with the fill's result, they had a second carry chain
+  // behind the fill's room subtraction.
+  typedef enum logic [1:0] {
+    FILL_NONE,
+    FILL_OPEN_ROOM,
+    FILL_OPENED_ROOM,
+    FILL_UNMET
+  } fill_choice_e;
+
+  logic [GRANT_WORDS_W-1:0] fill_room_p3;
+  logic [GRANT_WORDS_W-1:0] fill_opened_room_p3;
+  logic fill_take_p3;
+  logic fill_open_p3;
+  logic fill_cut_p3;
+  logic [3:0] fill_pick_p3;  // one-hot by fill_choice_e
+  logic [3:0][GRANT_WORDS_W-1:0] fill_words_choice_p3;
+  logic [3:0][GRANT_WORDS_W-1:0] na_with_fill_p3;
+  logic [3:0][GRANT_WORDS_W-1:0] total_with_fill_p3;
+  logic [GRANT_WORDS_W-1:0] na_filled_p3;
+  logic [GRANT_WORDS_W-1:0] total_filled_p3;
+
+  assign fill_opened_room_p3 = fill_room_p3 - GRANT_WORDS_W'(dba_share_overhead);
+  assign fill_words_choice_p3[FILL_NONE] = '0;
+  assign fill_words_choice_p3[FILL_OPEN_ROOM] = fill_room_p3;
+  assign fill_words_choice_p3[FILL_OPENED_ROOM] = fill_opened_room_p3;
+  assign fill_words_choice_p3[FILL_UNMET] = GRANT_WORDS_W'(unmet_p3);
+
+  assign fill_pick_p3[FILL_NONE] = !fill_take_p3;
+  assign fill_pick_p3[FILL_OPEN_ROOM] = fill_take_p3 && fill_cut_p3 && fill_open_p3;
+  assign fill_pick_p3[FILL_OPENED_ROOM] = fill_take_p3 && fill_cut_p3 && !fill_open_p3;
+  assign fill_pick_p3[FILL_UNMET] = fill_take_p3 && !fill_cut_p3;
+
+  always_comb begin
+    na_filled_p3 = '0;
+    total_filled_p3 = '0;
+    for (int c = 0; c < 4; c++) begin
+      na_with_fill_p3[c] = row_p3.non_assured + fill_words_choice_p3[c];
+      total_with_fill_p3[c] = got_p3 + fill_words_choice_p3[c];
+      na_filled_p3 |= na_with_fill_p3[c] & {GRANT_WORDS_W{fill_pick_p3[c]}};
+      total_filled_p3 |= total_with_fill_p3[c] & {GRANT_WORDS_W{fill_pick_p3[c]}};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_p3) begin
@@ -589,11 +633,13 @@ module ask_dba_share
       maximum_p4 <= maximum_p3;
       weight_p4 <= weight_p3;
       add_p4 <= add_p3;
-      total_p4 <= got_p3 + fill_words_p3;
+      total_p4 <= total_filled_p3;
       met_p4 <= add_p3 == need_p3;
       short_p4 <= TALLY_W'(fill_words_p3) != unmet_p3;
+      // The first fill sweep adds its words to the non-assured class words.
       class_words_p4 <= '{
-          non_assured: row_p3.non_assured + ((class_q == CLASS_NA) ? non_assured_add_p3 : '0),
+          non_assured: (class_q != CLASS_NA) ? row_p3.non_assured :
+              (mode_fill ? na_filled_p3 : row_p3.non_assured + add_p3),
           best_effort: row_p3.best_effort + ((class_q == CLASS_BE) ? add_p3 : '0)
       };
     end
@@ -648,6 +694,10 @@ module ask_dba_share
       .share_fill_item_terminal_p3(terminal_p3),
       .share_fill_item_unmet_p3(unmet_p3),
       .fill_share_words_p3(fill_words_p3),
+      .fill_share_room(fill_room_p3),
+      .fill_share_take_p3(fill_take_p3),
+      .fill_share_open_p3(fill_open_p3),
+      .fill_share_cut_p3(fill_cut_p3),
       .share_fill_item_valid_p4(valid_p4 && fill_final),
       .share_fill_item_alloc_p4(alloc_p4),
       .share_fill_item_terminal_p4(terminal_p4),
