@@ -264,8 +264,8 @@ rows by carry-save adders, and the rows are added in two halves, the low
 carry picking one of two high sums.
 
 The report base is built the same way. The prefix sums of the history fit 18
-bits, so each choice of ``B`` subtracts one from the low bits of ``C``, and
-its borrow picks the high bits of ``C`` or of ``C`` less one. The count of
+bits, so each choice of ``B`` subtracts one from the low 18 bits of ``C``,
+and its borrow picks the high bits of ``C`` or those bits less one. The count of
 newer entries, a 32-bit frame difference taken in halves, is found in
 ``c + 1`` with the prefix sums, and ``c + 2`` only subtracts and selects.
 Every such select is an AND-OR of one-hot terms, because a multiplexer lets
