@@ -37,10 +37,19 @@ module ask_csr_check
     input logic                         replay_front_end,
     input logic                         replay_back_run,
     input logic     [              8:0] replay_front_rows,
-    input logic                         commit_write_hold
+    input logic                         commit_write_hold,
+    input logic     [             15:0] write_addr,
+    input logic                         write_data_low,
+    input logic                         table_data_write,
+    input logic                         table_command_valid,
+    input logic                         commit_arm
 );
 
   localparam logic [FRAME_CYCLE_W-1:0] LAST_FRAME_CYCLE = FRAME_CYCLE_W'(FRAME_CYCLES - 1);
+  localparam logic [15:0] ADDR_COMMIT = 16'h0028;
+  localparam logic [15:0] ADDR_TBL_DATA0 = 16'h0040;
+  localparam logic [15:0] ADDR_TBL_DATA3 = 16'h004C;
+  localparam logic [15:0] ADDR_TBL_CMD = 16'h0054;
 
   // PAST VALUES
   // The previous cycle's values are kept in local registers in place of $past and $stable, which
@@ -144,6 +153,15 @@ module ask_csr_check
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_replay.valid && (commit_replay.table_id != TBL_POL_CFG) |-> !replay_back_run);
 
+  // The strobes decoded on their own agree with the write decode
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_data_write == (write_fire && !write_error && (write_addr >= ADDR_TBL_DATA0) &&
+      (write_addr <= ADDR_TBL_DATA3)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_command_valid == (write_fire && !write_error && (write_addr == ADDR_TBL_CMD)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_arm == (write_fire && !write_error && (write_addr == ADDR_COMMIT) && write_data_low));
+
   // Only the interrupt and counter window registers are written while a commit is pending
   assert property (@(posedge clk) disable iff (!rst_n)
       write_fire && commit_pending && !write_exempt |-> write_error);
@@ -208,6 +226,7 @@ endmodule
 
 bind ask_csr ask_csr_check u_ask_csr_check (
     .*,
+    .write_data_low   (write_data[0]),
     .replay_slot_end  (u_commit.slot_end),
     .replay_copy      (u_commit.copy_q),
     .replay_front_end (u_commit.front_end),

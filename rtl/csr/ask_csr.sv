@@ -313,12 +313,20 @@ module ask_csr
     end
   end
 
+  // The range checks merge each register with the written bytes on their own, so that the
+  // compares run beside the address decode instead of behind it.
+  logic [15:0] handover_merged;
+  logic [CELL_W-1:0] reserve_merged;
+
+  assign handover_merged = 16'(merge_bytes(32'(handover_cycle), write_data, write_strb));
+  assign reserve_merged = CELL_W'(merge_bytes(32'(reserve_cells), write_data, write_strb));
+
   always_comb begin
     write_range_error = 1'b0;
     if (write_global) begin
       case (write_addr)
-        ADDR_HANDOVER_CYCLE: write_range_error = (write_merged[15:0] > LAST_HANDOVER_CYCLE);
-        ADDR_RESERVE_CELLS: write_range_error = (32'(write_merged[CELL_W-1:0]) >= NUM_CELLS);
+        ADDR_HANDOVER_CYCLE: write_range_error = (handover_merged > LAST_HANDOVER_CYCLE);
+        ADDR_RESERVE_CELLS: write_range_error = (32'(reserve_merged) >= NUM_CELLS);
         default: write_range_error = 1'b0;
       endcase
     end else if (write_port) begin
@@ -416,12 +424,21 @@ module ask_csr
     end
   end
 
+  // The write decode refuses a data register write only while a command is busy or a commit is
+  // pending. This strobe, the commit strobe and the table command are formed from their own few
+  // terms rather than from write_accept, whose decode of every address and range check takes
+  // most of the cycle after the AXI input delay.
+  logic table_data_write;
+
+  assign table_data_write = write_fire && (write_addr >= ADDR_TBL_DATA0) &&
+      (write_addr <= ADDR_TBL_DATA3) && (write_addr[1:0] == 2'b00) && !table_busy &&
+      !commit_pending;
+
   // Data registers take software writes only while idle and read results only while busy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_data <= '0;
-    end else if (write_accept && write_global && (write_addr >= ADDR_TBL_DATA0) &&
-                 (write_addr <= ADDR_TBL_DATA3)) begin
+    end else if (table_data_write) begin
       table_data[write_addr[3:2]] <= write_merged;
     end else if (table_read_valid) begin
       table_data <= table_read_data;
@@ -451,7 +468,9 @@ module ask_csr
     shadow_regs.reserve_cells = reserve_cells;
   end
 
-  assign commit_arm = write_accept && write_global && (write_addr == ADDR_COMMIT) && write_data[0];
+  // COMMIT is refused only while a command is busy or a commit is pending
+  assign commit_arm = write_fire && (write_addr == ADDR_COMMIT) && !table_busy && !commit_pending &&
+      write_data[0];
 
   ask_csr_commit #(
       .RESET_REGS(REGS_RESET)
@@ -479,7 +498,9 @@ module ask_csr
   logic command_pending;
   logic table_command_valid;
 
-  assign table_command_valid = write_accept && write_global && (write_addr == ADDR_TBL_CMD);
+  // A table command is refused for its own checks, a busy table, a pending commit or a full queue
+  assign table_command_valid = write_fire && (write_addr == ADDR_TBL_CMD) && table_request_ok &&
+      !table_busy && !commit_pending && !(command_staged && commit_full);
 
   ask_csr_table #(
       .NUM_PORTS      (NUM_PORTS),
@@ -600,6 +621,8 @@ module ask_csr
       .csr_ports_write_port       (write_port_index),
       .csr_ports_write_offset     (write_offset),
       .csr_ports_write_data       (write_merged),
+      .csr_ports_write_low        (write_data[15:0]),
+      .csr_ports_write_low_strobes(write_strb[1:0]),
       .ports_csr_write_old        (port_write_old),
       .ports_csr_write_mapped     (port_write_mapped),
       .ports_csr_write_read_only  (port_write_read_only),

@@ -67,7 +67,7 @@ module ask_csr_commit
 
   // RECIPROCAL DIVIDER
   // Restoring division of 2^32 by the span, one quotient bit per cycle. The quotient is
-  // cleared by every staged row, so a scaling row that needs no divide is pushed with zero.
+  // cleared in every idle cycle, so a scaling row that needs no divide is pushed with zero.
   logic [STEP_W-1:0] steps_left_q;
   logic [BYTES_W-1:0] divisor_q;
   logic [BYTES_W-1:0] remainder_q;
@@ -90,12 +90,15 @@ module ask_csr_commit
     end
   end
 
+  // The divider loads in every idle cycle rather than on the staged row, which arrives late from
+  // the write decode. No row can be staged while dividing, so the load in the staging cycle is
+  // the one that counts.
   always_ff @(posedge clk) begin
-    if (csr_commit_stage.valid) begin
+    if (!dividing) begin
       divisor_q   <= stage_scale_row.upper - stage_scale_row.lower;
       remainder_q <= '0;
       quotient_q  <= '0;
-    end else if (dividing) begin
+    end else begin
       remainder_q <= remainder_fits ? BYTES_W'(remainder_shifted - (BYTES_W + 1)'(divisor_q)) :
           BYTES_W'(remainder_shifted);
       quotient_q <= {quotient_q[RECIPROCAL_W-2:0], remainder_fits};
@@ -120,8 +123,10 @@ module ask_csr_commit
     end
   end
 
+  // Loaded in every idle cycle as the divider is. The cycle after a staged row is either its push
+  // or the first step of its divide, so the row and address are never replaced before use.
   always_ff @(posedge clk) begin
-    if (csr_commit_stage.valid) begin
+    if (!dividing) begin
       push_addr_q <= stage_policer ? BACK_FIRST - rows_back_q[QUEUE_ADDR_W-1:0] :
           rows_front_q[QUEUE_ADDR_W-1:0];
       push_row_q <= '{
