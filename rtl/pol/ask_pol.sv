@@ -21,6 +21,8 @@ module ask_pol
   localparam int unsigned LAST_STAGE = 8;
   localparam int unsigned LAST_REPORT_W = 16;
   localparam int unsigned WHOLE_W = BUCKET_W + 1 - RATE_FRAC_W;  // whole bytes of a refill sum
+  localparam int unsigned FRAC_LOW_W = RATE_FRAC_W / 2;
+  localparam int unsigned FRAC_HIGH_W = RATE_FRAC_W - FRAC_LOW_W;
   localparam logic [CTX_W-1:0] LAST_POLICER = CTX_W'(NUM_POLICERS - 1);
   localparam logic [NOW_W-1:0] ELAPSED_MAX = NOW_W'(1) << (NOW_W - 1);
 
@@ -476,38 +478,50 @@ module ask_pol
   end
 
   // STAGE 6 REFILL SUM
-  // The add is split at the binary point into a carry-select pair. Written
-  // as one 57-bit sum, synthesis built a single ripple chain that missed the
-  // clock in the full build.
-  logic [RATE_FRAC_W:0] frac_c_s6;
-  logic [RATE_FRAC_W:0] frac_p_s6;
-  logic [  WHOLE_W-1:0] whole_c_s6;
-  logic [  WHOLE_W-1:0] whole_p_s6;
-  logic [  WHOLE_W-1:0] whole_carry_c_s6;
-  logic [  WHOLE_W-1:0] whole_carry_p_s6;
-  logic [   BUCKET_W:0] sum_c_s6;
-  logic [   BUCKET_W:0] sum_p_s6;
+  // The add is a carry select over three blocks: the low and high halves of
+  // the fraction and the whole bytes. Written as one 57-bit sum, synthesis
+  // built a single ripple chain that missed the clock in the full build, and
+  // with two blocks the carry of the fraction still ran on through a chain of
+  // gates across the whole bytes. The keep attribute holds each pair of block
+  // sums apart so that the carries only select.
+  logic [1:0][BUCKET_W-1:0] start_bucket_s6;  // tc, tp
+  logic [1:0][  BUCKET_W:0] tokens_s6;
+  logic [1:0][  BUCKET_W:0] sum_s6;
 
-  // Fraction
-  assign frac_c_s6 = {1'b0, start_s6.tc[RATE_FRAC_W-1:0]} + {1'b0, tokens_c_s6[RATE_FRAC_W-1:0]};
-  assign frac_p_s6 = {1'b0, start_s6.tp[RATE_FRAC_W-1:0]} + {1'b0, tokens_p_s6[RATE_FRAC_W-1:0]};
+  assign start_bucket_s6 = {start_s6.tp, start_s6.tc};
+  assign tokens_s6 = {tokens_p_s6, tokens_c_s6};
 
-  // Whole bytes, with and without the carry
-  assign whole_c_s6 = WHOLE_W'(start_s6.tc[BUCKET_W-1:RATE_FRAC_W]) +
-      tokens_c_s6[BUCKET_W:RATE_FRAC_W];
-  assign whole_p_s6 = WHOLE_W'(start_s6.tp[BUCKET_W-1:RATE_FRAC_W]) +
-      tokens_p_s6[BUCKET_W:RATE_FRAC_W];
-  assign whole_carry_c_s6 = WHOLE_W'(start_s6.tc[BUCKET_W-1:RATE_FRAC_W]) +
-      tokens_c_s6[BUCKET_W:RATE_FRAC_W] + 1'b1;
-  assign whole_carry_p_s6 = WHOLE_W'(start_s6.tp[BUCKET_W-1:RATE_FRAC_W]) +
-      tokens_p_s6[BUCKET_W:RATE_FRAC_W] + 1'b1;
+  for (genvar b = 0; b < 2; b++) begin : g_refill
+    logic [FRAC_LOW_W:0] low;
+    (* keep *) logic [FRAC_HIGH_W:0] middle;
+    (* keep *) logic [FRAC_HIGH_W:0] middle_carry;
+    (* keep *) logic [WHOLE_W-1:0] whole;
+    (* keep *) logic [WHOLE_W-1:0] whole_carry;
+    logic [FRAC_HIGH_W:0] middle_sel;
 
-  assign sum_c_s6 = {
-    frac_c_s6[RATE_FRAC_W] ? whole_carry_c_s6 : whole_c_s6, frac_c_s6[RATE_FRAC_W-1:0]
-  };
-  assign sum_p_s6 = {
-    frac_p_s6[RATE_FRAC_W] ? whole_carry_p_s6 : whole_p_s6, frac_p_s6[RATE_FRAC_W-1:0]
-  };
+    // Low fraction
+    assign low = {1'b0, start_bucket_s6[b][FRAC_LOW_W-1:0]} +
+        {1'b0, tokens_s6[b][FRAC_LOW_W-1:0]};
+
+    // High fraction, with and without the carry
+    assign middle = {1'b0, start_bucket_s6[b][RATE_FRAC_W-1:FRAC_LOW_W]} +
+        {1'b0, tokens_s6[b][RATE_FRAC_W-1:FRAC_LOW_W]};
+    assign middle_carry = {1'b0, start_bucket_s6[b][RATE_FRAC_W-1:FRAC_LOW_W]} +
+        {1'b0, tokens_s6[b][RATE_FRAC_W-1:FRAC_LOW_W]} + 1'b1;
+    assign middle_sel = low[FRAC_LOW_W] ? middle_carry : middle;
+
+    // Whole bytes, with and without the carry
+    assign whole = WHOLE_W'(start_bucket_s6[b][BUCKET_W-1:RATE_FRAC_W]) +
+        tokens_s6[b][BUCKET_W:RATE_FRAC_W];
+    assign whole_carry = WHOLE_W'(start_bucket_s6[b][BUCKET_W-1:RATE_FRAC_W]) +
+        tokens_s6[b][BUCKET_W:RATE_FRAC_W] + 1'b1;
+
+    assign sum_s6[b] = {
+      middle_sel[FRAC_HIGH_W] ? whole_carry : whole,
+      middle_sel[FRAC_HIGH_W-1:0],
+      low[FRAC_LOW_W-1:0]
+    };
+  end
 
   // STAGE 7 CLAMP, COLOR AND DEBIT
   // The clamp at the bucket size, the debit and the clamp at a new size are
@@ -537,8 +551,8 @@ module ask_pol
 
   always_ff @(posedge clk) begin
     if (op_valid_s[6]) begin
-      sum_c_s7 <= sum_c_s6;
-      sum_p_s7 <= sum_p_s6;
+      sum_c_s7 <= sum_s6[0];
+      sum_p_s7 <= sum_s6[1];
     end
   end
 

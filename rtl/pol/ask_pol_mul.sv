@@ -15,10 +15,14 @@ module ask_pol_mul
   localparam int unsigned RATE_LO_W = RATE_W / 2;
   localparam int unsigned RATE_HI_W = RATE_W - RATE_LO_W;
   localparam int unsigned ELAPSED_LO_W = NOW_W / 2;
-  localparam int unsigned ELAPSED_HI_W = NOW_W - ELAPSED_LO_W;
-  localparam int unsigned PART_W = RATE_HI_W + ELAPSED_HI_W;
-  localparam int unsigned SUM_W = PART_W + RATE_LO_W + 1;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned BYTES = NOW_W / BYTE_W;
+  localparam int unsigned PART_W = RATE_HI_W + BYTE_W;
+  localparam int unsigned SUM_W = RATE_W + ELAPSED_LO_W + 1;
   localparam int unsigned PRODUCT_W = RATE_W + NOW_W + 1;
+  localparam int unsigned LOW_SPLIT = 24;  // bits of the final sum below the carry select
+  localparam int unsigned HIGH_W = PRODUCT_W - ELAPSED_LO_W - LOW_SPLIT;
+  localparam int unsigned HIGH_KEPT_W = BUCKET_W - ELAPSED_LO_W - LOW_SPLIT;
 
   // INPUT REGISTERS
   // The elapsed time is held once for each rate half, so that every copy
@@ -49,17 +53,17 @@ module ask_pol_mul
   end
 
   // PARTIAL PRODUCTS
-  logic [PART_W-1:0] part_ll_s2;
-  logic [PART_W-1:0] part_lh_s2;
-  logic [PART_W-1:0] part_hl_s2;
-  logic [PART_W-1:0] part_hh_s2;
+  // One product per rate half and elapsed byte. Products of 16 elapsed bits
+  // left as little as 180 ps of the cycle in the layout build.
+  logic [BYTES-1:0][PART_W-1:0] part_lo_s2;
+  logic [BYTES-1:0][PART_W-1:0] part_hi_s2;
 
-  always_ff @(posedge clk) begin
-    if (mul_in_valid_s1) begin
-      part_ll_s2 <= PART_W'(rate_lo_s1) * PART_W'(elapsed_for_lo_s1[ELAPSED_LO_W-1:0]);
-      part_lh_s2 <= PART_W'(rate_lo_s1) * PART_W'(elapsed_for_lo_s1[NOW_W-1:ELAPSED_LO_W]);
-      part_hl_s2 <= PART_W'(rate_hi_s1) * PART_W'(elapsed_for_hi_s1[ELAPSED_LO_W-1:0]);
-      part_hh_s2 <= PART_W'(rate_hi_s1) * PART_W'(elapsed_for_hi_s1[NOW_W-1:ELAPSED_LO_W]);
+  for (genvar k = 0; k < BYTES; k++) begin : g_part
+    always_ff @(posedge clk) begin
+      if (mul_in_valid_s1) begin
+        part_lo_s2[k] <= PART_W'(rate_lo_s1) * PART_W'(elapsed_for_lo_s1[BYTE_W*k+:BYTE_W]);
+        part_hi_s2[k] <= PART_W'(rate_hi_s1) * PART_W'(elapsed_for_hi_s1[BYTE_W*k+:BYTE_W]);
+      end
     end
   end
 
@@ -70,21 +74,45 @@ module ask_pol_mul
 
   always_ff @(posedge clk) begin
     if (mul_in_valid_s2) begin
-      sum_low_s3  <= SUM_W'(part_ll_s2) + (SUM_W'(part_hl_s2) << RATE_LO_W);
-      sum_high_s3 <= SUM_W'(part_lh_s2) + (SUM_W'(part_hh_s2) << RATE_LO_W);
+      sum_low_s3 <= SUM_W'(part_lo_s2[0]) + (SUM_W'(part_lo_s2[1]) << BYTE_W) +
+          (SUM_W'(part_hi_s2[0]) << RATE_LO_W) + (SUM_W'(part_hi_s2[1]) << (RATE_LO_W + BYTE_W));
+      sum_high_s3 <= SUM_W'(part_lo_s2[2]) + (SUM_W'(part_lo_s2[3]) << BYTE_W) +
+          (SUM_W'(part_hi_s2[2]) << RATE_LO_W) + (SUM_W'(part_hi_s2[3]) << (RATE_LO_W + BYTE_W));
     end
   end
 
   // FINAL SUM AND SATURATION
-  logic [PRODUCT_W-1:0] product_s3;
-  logic                 product_large_s3;
+  // The low ELAPSED_LO_W bits of the product are those of sum_low. Above them
+  // the sum is a carry-select pair split LOW_SPLIT bits up, and both high
+  // halves test for saturation on their own. The keep attribute holds the two
+  // high sums apart, as in the refill sum.
+  logic [LOW_SPLIT:0] final_low_s3;
+  (* keep *) logic [HIGH_W-1:0] final_high_s3;
+  (* keep *) logic [HIGH_W-1:0] final_high_carry_s3;
+  logic [HIGH_KEPT_W-1:0] final_high_sel_s3;
+  logic product_large_s3;
+  logic [BUCKET_W-1:0] product_s3;
 
-  assign product_s3 = PRODUCT_W'(sum_low_s3) + (PRODUCT_W'(sum_high_s3) << ELAPSED_LO_W);
-  assign product_large_s3 = |product_s3[PRODUCT_W-1:BUCKET_W];
+  assign final_low_s3 = (LOW_SPLIT + 1)'(sum_low_s3[ELAPSED_LO_W+:LOW_SPLIT]) +
+      (LOW_SPLIT + 1)'(sum_high_s3[LOW_SPLIT-1:0]);
+  assign final_high_s3 = HIGH_W'(sum_low_s3[SUM_W-1:ELAPSED_LO_W+LOW_SPLIT]) +
+      sum_high_s3[LOW_SPLIT+:HIGH_W];
+  assign final_high_carry_s3 = HIGH_W'(sum_low_s3[SUM_W-1:ELAPSED_LO_W+LOW_SPLIT]) +
+      sum_high_s3[LOW_SPLIT+:HIGH_W] + 1'b1;
+  assign final_high_sel_s3 = final_low_s3[LOW_SPLIT] ? final_high_carry_s3[HIGH_KEPT_W-1:0] :
+      final_high_s3[HIGH_KEPT_W-1:0];
+
+  assign product_large_s3 = final_low_s3[LOW_SPLIT] ? |final_high_carry_s3[HIGH_W-1:HIGH_KEPT_W] :
+      |final_high_s3[HIGH_W-1:HIGH_KEPT_W];
+  assign product_s3 = {
+    final_high_sel_s3,
+    final_low_s3[LOW_SPLIT-1:0],
+    sum_low_s3[ELAPSED_LO_W-1:0]
+  };
 
   always_ff @(posedge clk) begin
     if (mul_in_valid_s3) begin
-      mul_out_tokens_s4 <= product_large_s3 ? {1'b1, {BUCKET_W{1'b0}}} : {1'b0, product_s3[BUCKET_W-1:0]};
+      mul_out_tokens_s4 <= product_large_s3 ? {1'b1, {BUCKET_W{1'b0}}} : {1'b0, product_s3};
     end
   end
 
