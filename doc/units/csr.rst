@@ -49,6 +49,25 @@ joins ``TBL_CMD``, ``TBL_INDEX`` and the data registers in the refusals while
 and updates the ``TBL_CMD`` read-back, but leaves ``table_busy`` low and the
 bus idle.
 
+The full decode of a write, with every address and range check, ends late in
+the cycle because the AXI inputs arrive a fifth of the period after the edge.
+Three strobes are therefore formed from only the refusals that can apply to
+their addresses:
+
+============================ ===============================================================
+strobe                       refused when
+============================ ===============================================================
+data register write          ``table_busy``, a pending commit, or an unaligned address
+``COMMIT``                   ``table_busy`` or a pending commit (and bit 0 must be set)
+``TBL_CMD``                  the command's own checks, ``table_busy``, a pending commit, or
+                             a staged write with 256 rows queued
+============================ ===============================================================
+
+The bound checker asserts that each strobe equals the full decode in every
+cycle. The range checks merge each checked register with the written bytes on
+their own, in every port, and the address only picks the result, so the
+compares run beside the address decode instead of behind it.
+
 Staged-write queue
 ------------------
 
@@ -59,6 +78,9 @@ from row 255 downwards, each in staging order. Both counts rise in the
 staging cycle, and their sum is the row count of ``COMMIT_STATUS``, so the
 two ends never meet. The row itself reaches the RAM one cycle later from a
 push register, so that the RAM write does not hang on the write decode. The
+push register and the divider load in every cycle in which the divider is
+idle, not on the staging strobe. No row can be staged while it divides, so the
+load of the staging cycle is the one that is used. The
 queue always drains completely at an apply, so each count is its write
 address and the replay reads from the ends. No pointer wraps.
 
@@ -157,6 +179,23 @@ measures with 256 group scaling rows. After the longest pass of
 ``unit-dba-worst`` (20,517 cycles) the pass ends by frame cycle 21,541,
 within the target of 30,000.
 
+Timing
+------
+
+Before the strobes above were formed apart, the write address reached the
+commit unit's counts and divider through the whole write decode and its
+fan-out, and that path moved between +173 ps and +551 ps from one layout build
+to the next. The table gives the least setup slack in the netlists of
+``make synth``, with the rest of the design unchanged. The latest path of the
+commit unit now ends in its row counts.
+
+=============================== ============== ============== ============== ==============
+registers                       full before    full after     layout before  layout after
+=============================== ============== ============== ============== ==============
+commit unit (``u_commit``)      +292 ps        +610 ps        +173 ps        +629 ps
+rest of the block               +368 ps        +851 ps        +250 ps        +941 ps
+=============================== ============== ============== ============== ==============
+
 RAMs and flops
 --------------
 
@@ -177,7 +216,8 @@ command waiting at each ``W_k`` and at ``W_n``, that the request after a
 replayed row carries exactly that row, that rows are replayed only while
 pending and the count falls by one with each, a queue depth of at most 256,
 the copy in frame cycle 38,879, that only the four exempt registers are
-written while pending, that no write lands while a reciprocal is computed,
+written while pending, that the three strobes formed apart agree with the full
+write decode, that no write lands while a reciprocal is computed,
 and that policer rows come only after the other rows. It also asserts one
 pass start per frame, in ``F`` unless the apply replays profile, group
 scaling or terminal rows, and otherwise in the cycle after the last of them. Cover points count replayed group scaling rows, a full queue and
