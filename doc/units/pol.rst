@@ -43,8 +43,8 @@ stage    work
 ``T``    state RAM read, configuration RAM read for a frame op, forwarding match
 ``T+1``  RAM data registered
 ``T+2``  elapsed time ``d = t - last``, clamped at 2^31
-``T+3``  four partial products per rate (17 or 18 by 16 bits)
-``T+4``  two partial sums
+``T+3``  eight partial products per rate (17 or 18 by 8 bits)
+``T+4``  two partial sums of four products each
 ``T+5``  product, saturated at 2^56, and the forwarding select of the buckets
 ``T+6``  refill sum: buckets plus tokens, unclamped
 ``T+7``  clamp at ``CBS`` and ``PBS``, then color and debit, or clamp and fill
@@ -190,33 +190,52 @@ Timing
 ------
 
 The refill is spread over stages 6 and 7 so that no compare waits for a sum.
-Stage 6 only
-adds, as a carry-select pair split at the binary point, because synthesis
-built the whole 57-bit sum as one ripple chain that missed the clock. Stage
-7 computes the compare with the bucket size, both debits (from the sum and
-from the size) and both compares with a new size side by side, and the clamp
-then only selects among them.
+Stage 6 only adds, as a carry select over three blocks: the low and high
+halves of the fraction and the whole bytes. The two upper blocks are summed
+with and without a carry in, and the carry of the block below only selects.
+Stage 7 computes the compare with the bucket size, both debits (from the sum
+and from the size) and both compares with a new size side by side, and the
+clamp then only selects among them.
 
 Each multiplier holds the rate and two copies of the elapsed time in its own
 input registers, one copy for each rate half, so every elapsed bit drives one
 partial-product array. The copies carry the ``keep`` attribute, without which
-synthesis joins them again.
+synthesis joins them again. Each rate half is multiplied by each elapsed byte,
+so no product is wider than 26 bits. The final sum in ``T+5`` is a carry
+select as well: its low 16 bits are those of the low partial sum, the next 24
+bits are one block, and the rest is summed with and without the carry, each
+with its own saturation test.
 
-The table gives the worst setup slack of any path inside the engine, with the
-old and the new engine synthesized beside the same revision of the other
-units. An earlier full build had missed by 176 ps in the refill stage.
+Synthesis spends spare time on area, mostly by building adders as ripple
+chains, and it times against its own estimate of the layout. An adder whose
+ripple form only just fits therefore moves with any change elsewhere in the
+design. We saw this on three shapes:
 
-============= ================ ================ ========================================
-build         old engine       new engine       worst path of the new engine
-============= ================ ================ ========================================
-full          +57 ps           +155 ps          final product sum (``mul_out_tokens_s4``)
-layout        +93 ps           +101 ps          refill sum (``sum_c_s7``)
-============= ================ ================ ========================================
+- the plain 57-bit refill sum, which missed by 97 ps in the full build;
+- the refill sum split only at the binary point, where the carry of the
+  fraction ran on through a chain of gates across the whole bytes (+23 ps to
+  +358 ps in the layout build, with no change to the policer);
+- the products of 17 or 18 by 16 bits in ``T+3`` (+181 ps in the layout
+  build).
 
-The margins stay small in every build because synthesis spends spare time on
-area, mostly by building adders as ripple chains. Before the carry-select
-split, the plain 57-bit sum of stage 6 missed by 97 ps in the full build for
-this reason.
+The block sums of both carry selects carry the ``keep`` attribute, so that
+synthesis builds each pair apart and the carries only select. The table gives
+the least setup slack of each stage in the netlists of ``make synth``, before
+and after these changes, with the rest of the design unchanged.
+
+=============================== ============== ============== ============== ==============
+stage                           full before    full after     layout before  layout after
+=============================== ============== ============== ============== ==============
+partial products (``T+3``)      +292 ps        +687 ps        +181 ps        +660 ps
+partial sums (``T+4``)          over +699 ps   +663 ps        +1,239 ps      +611 ps
+final product sum (``T+5``)     +409 ps        +995 ps        +306 ps        +907 ps
+refill sum (``T+6``)            +299 ps        +1,396 ps      +272 ps        +1,389 ps
+=============================== ============== ============== ============== ==============
+
+No path inside the engine has less than +436 ps after the change, in either
+build. The least is the elapsed time into the multiplier's input registers. The
+engine gained 140 flops and about 1,200 cells in both builds, and 133 (full)
+and 139 (layout) square microns of area.
 
 Not built yet
 -------------
