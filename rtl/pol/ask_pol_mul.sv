@@ -83,13 +83,12 @@ module ask_pol_mul
 
   // FINAL SUM AND SATURATION
   // The low ELAPSED_LO_W bits of the product are those of sum_low. Above them
-  // the sum is a carry-select pair split LOW_SPLIT bits up, and both high
-  // halves test for saturation on their own. The keep attribute holds the two
-  // high sums apart, as in the refill sum.
+  // the sum is a carry-select pair split LOW_SPLIT bits up. The keep attribute
+  // holds the two high sums apart, as in the refill sum.
   logic [LOW_SPLIT:0] final_low_s3;
   (* keep *) logic [HIGH_W-1:0] final_high_s3;
   (* keep *) logic [HIGH_W-1:0] final_high_carry_s3;
-  logic [HIGH_KEPT_W-1:0] final_high_sel_s3;
+  logic [HIGH_W-1:0] final_high_sel_s3;
   logic product_large_s3;
   logic [BUCKET_W-1:0] product_s3;
 
@@ -99,13 +98,11 @@ module ask_pol_mul
       sum_high_s3[LOW_SPLIT+:HIGH_W];
   assign final_high_carry_s3 = HIGH_W'(sum_low_s3[SUM_W-1:ELAPSED_LO_W+LOW_SPLIT]) +
       sum_high_s3[LOW_SPLIT+:HIGH_W] + 1'b1;
-  assign final_high_sel_s3 = final_low_s3[LOW_SPLIT] ? final_high_carry_s3[HIGH_KEPT_W-1:0] :
-      final_high_s3[HIGH_KEPT_W-1:0];
+  assign final_high_sel_s3 = final_low_s3[LOW_SPLIT] ? final_high_carry_s3 : final_high_s3;
 
-  assign product_large_s3 = final_low_s3[LOW_SPLIT] ? |final_high_carry_s3[HIGH_W-1:HIGH_KEPT_W] :
-      |final_high_s3[HIGH_W-1:HIGH_KEPT_W];
+  assign product_large_s3 = |final_high_sel_s3[HIGH_W-1:HIGH_KEPT_W];
   assign product_s3 = {
-    final_high_sel_s3,
+    final_high_sel_s3[HIGH_KEPT_W-1:0],
     final_low_s3[LOW_SPLIT-1:0],
     sum_low_s3[ELAPSED_LO_W-1:0]
   };
