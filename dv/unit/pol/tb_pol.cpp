@@ -704,6 +704,29 @@ int test_clamp(Bench& b) {
     b.read_state(c);
     b.drain();
   }
+
+  // Idle times from 2^16 to 2^20 cycles with random rates. The refresh walk never leaves a
+  // context idle that long, and only such times give the high half of the elapsed time a value
+  // and carry across the blocks of the multiplier's final sum. The product stays below the
+  // bucket sizes.
+  CfgRow wide = row;
+  wide.cbs = kBurstMax;
+  wide.pbs = kBurstMax;
+  for (int trial = 0; trial < 200; ++trial) {
+    wide.cir = b.rng() & kRateMax;
+    wide.pir = b.rng() & kRateMax;
+    CfgRow empty = wide;
+    empty.cbs = 0;
+    empty.pbs = 0;
+    b.write_cfg(c, empty);
+    b.write_cfg(c, wide);
+    b.drain();
+    // A multiple of 4 keeps the phase
+    b.jump = ((1u << 16) + (uint32_t)(b.rng() % ((1u << 20) - (1u << 16)))) & ~3u;
+    b.tick();
+    b.read_state(c);
+    b.drain();
+  }
   return b.finish("clamp");
 }
 
