@@ -192,8 +192,8 @@ commit unit now ends in its row counts.
 =============================== ============== ============== ============== ==============
 registers                       full before    full after     layout before  layout after
 =============================== ============== ============== ============== ==============
-commit unit (``u_commit``)      +292 ps        +610 ps        +173 ps        +629 ps
-rest of the block               +368 ps        +851 ps        +250 ps        +941 ps
+commit unit (``u_commit``)      +292 ps        +575 ps        +173 ps        +844 ps
+rest of the block               +368 ps        +777 ps        +250 ps        +856 ps
 =============================== ============== ============== ============== ==============
 
 RAMs and flops
