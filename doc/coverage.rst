@@ -155,7 +155,7 @@ point                                what it is
 ``ask_dba_tally.sv:125``, ``:126``   saturation of the per-port request sums
 ``ask_dem_estimate.sv:281``          the estimate saturating at 2^32 - 1
 ``ask_ing.sv:163``                   the saturating arm of the frame word count
-``ask_pol_mul.sv:117``               the saturating arm of the refill product
+``ask_pol_mul.sv:112``               the saturating arm of the refill product
 ``ask_stat_grant.sv:96``             a counter command held while its own ID is charged
 ``ask_tl.sv:223``                    the clamp of ``REPORT_LAG`` to 1,024 words
 ==================================== ========================================================
