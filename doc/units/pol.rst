@@ -162,7 +162,8 @@ test                 stimulus                                                   
 unit-pol-accuracy    six rates, 64 kb/s to 10 Gb/s, frames in every slot for 2 ms          469,105
 unit-pol-hazard      frames in every slot on one context while its rates rise and fall    129,241
 unit-pol-random      random rows, frames and table commands on four contexts              205,474
-unit-pol-clamp       context idle across time jumps of 2^31 and more                      193
+unit-pol-clamp       context idle across time jumps of 2^31 and more, and 200 idle times  2,193
+                     of 2^16 to 2^20 cycles at random rates
 unit-pol-reset       reset with ops and a command in flight, command in the next cycle    15,349
 unit-pol-random-init unit-pol-random from a random initial state                          205,474
 ==================== ==================================================================== ========
@@ -184,7 +185,11 @@ rate       ``Tc`` (bytes)   ``Tp`` (bytes)
 The hazard test counts the distance between consecutive known ops on one
 context and requires all four forwarding distances (2, 4, 6 and 8 cycles).
 The clamp test jumps the cycle count given to the unit, because a real idle
-time of 2^31 cycles is too long to simulate.
+time of 2^31 cycles is too long to simulate. Its shorter jumps are the only
+stimulus that gives the high half of the elapsed time a value, because the
+refresh walk returns to each context after about 4 x ``NUM_POLICERS`` cycles
+(16,384 at the full size). They are therefore the only stimulus that carries
+across the blocks of the final product sum.
 
 Timing
 ------
@@ -203,8 +208,8 @@ partial-product array. The copies carry the ``keep`` attribute, without which
 synthesis joins them again. Each rate half is multiplied by each elapsed byte,
 so no product is wider than 26 bits. The final sum in ``T+5`` is a carry
 select as well: its low 16 bits are those of the low partial sum, the next 24
-bits are one block, and the rest is summed with and without the carry, each
-with its own saturation test.
+bits are one block, and the rest is summed with and without the carry. The
+saturation test reads the selected high sum.
 
 Synthesis spends spare time on area, mostly by building adders as ripple
 chains, and it times against its own estimate of the layout. An adder whose
@@ -221,21 +226,24 @@ design. We saw this on three shapes:
 The block sums of both carry selects carry the ``keep`` attribute, so that
 synthesis builds each pair apart and the carries only select. The table gives
 the least setup slack of each stage in the netlists of ``make synth``, before
-and after these changes, with the rest of the design unchanged.
+and after these changes, which touched only the policer and the register
+block.
 
 =============================== ============== ============== ============== ==============
 stage                           full before    full after     layout before  layout after
 =============================== ============== ============== ============== ==============
-partial products (``T+3``)      +292 ps        +687 ps        +181 ps        +660 ps
-partial sums (``T+4``)          over +699 ps   +663 ps        +1,239 ps      +611 ps
-final product sum (``T+5``)     +409 ps        +995 ps        +306 ps        +907 ps
-refill sum (``T+6``)            +299 ps        +1,396 ps      +272 ps        +1,389 ps
+elapsed time (``T+2``)          +639 ps        +678 ps        +462 ps        +324 ps
+partial products (``T+3``)      +292 ps        +686 ps        +181 ps        +691 ps
+partial sums (``T+4``)          over +699 ps   +617 ps        +1,239 ps      +651 ps
+final product sum (``T+5``)     +409 ps        +853 ps        +306 ps        +976 ps
+refill sum (``T+6``)            +299 ps        +1,386 ps      +272 ps        +1,386 ps
 =============================== ============== ============== ============== ==============
 
-No path inside the engine has less than +436 ps after the change, in either
-build. The least is the elapsed time into the multiplier's input registers. The
-engine gained 140 flops and about 1,200 cells in both builds, and 133 (full)
-and 139 (layout) square microns of area.
+The elapsed time is the engine's latest path after the change. Its stage is
+a 32-bit difference and the clamp at 2^31, and its logic did not change, but
+it fell by 138 ps in the layout build. It is the first candidate for a split
+if it falls further. The engine gained 140 flops and about 1,200 cells
+in both builds, and 131 (full) and 135 (layout) square microns of area.
 
 Not built yet
 -------------
