@@ -185,10 +185,10 @@ Timing
 Before the strobes above were formed apart, the write address reached the
 commit unit's counts and divider through the whole write decode and its
 fan-out. That path moved between +173 ps and +551 ps from one layout build to
-the next, and fell to -142 ps in a trial that changed only the buffer. The table gives the least setup slack in the netlists of
-``make synth``, before and after these changes, which touched only the
-register block and the policer. The latest path of the
-commit unit now ends in its row counts.
+the next, and fell to -142 ps in a trial that changed only the buffer. The
+table gives the least setup slack in the netlists of ``make synth``, before
+and after these changes, which touched only the register block and the
+policer. The latest path of the commit unit now ends in its row counts.
 
 =============================== ============== ============== ============== ==============
 registers                       full before    full after     layout before  layout after
