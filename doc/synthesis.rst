@@ -53,37 +53,48 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           729,737        332,835
-registers                       149,288        72,021
-area                            814,598        209,527
+cells                           731,576        335,034
+registers                       149,425        72,168
+area                            814,743        209,835
 ``fakeram7_256x256``            197            47
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
 ``fakeregfile_128x64``          302            42
 ``fakeregfile_32x46``           8              2
-worst setup slack               +235 ps        +173 ps
+worst setup slack               +280 ps        +298 ps
 total negative slack            0 ps           0 ps
-slack by the layout estimate    +65 ps         +108 ps
+slack by the layout estimate    +22 ps         +36 ps
 =============================== ============== ==============
 
-Both builds meet the clock. The latest path of the full build runs from the
-scheduler's read command (``read_hold_q``) into the buffer's free-list RAM
-count (``free_ram_count``, +235 ps), ahead of the timeline's terminal row
-update (+249 ps, see below). That of the layout build runs from the AXI4-Lite
-write address into the register block's commit divider (``remainder_q``, +173
-ps), ahead of the policer's first multiply stage (+181 ps). These figures come
-from one run of ``make synth`` on the tree with the timeline's terminal rows
-read a cycle ahead and the buffer's free-list count formed from its register
-(see Paths closed). The run before those two changes gave +145 ps in the full
-build (the demand tracker's report entry) and +28 ps in the layout build (the
-timeline's delimiter outcome into the terminal rows). Earlier runs on the
-branches of the storage and mapper changes follow below.
+Both builds meet the clock. These figures come from one run of ``make synth``
+on the tree laid out below (commit a2052d8). The latest path of the full
+build runs from ``rst_n`` through the register block's read address ready
+into the first timeline's drift store (``drift_store_q``, +280 ps). That of
+the layout build is the timeline's delimiter on-time compare
+(``u_delim/s3_on_time_q``, +298 ps), which is also the latest path of the
+synthesis tool's layout estimate in both builds.
 
-On the mapper's branch alone the full build met with +108 ps (policer
-multiplier) and the layout build with +93 ps (queue manager into the buffer's
-free-list count). The mapper's latest path, its best-effort choice in
-``c + 2``, had 278 ps to spare in the full build and 258 ps in the layout
-build there.
+The five paths where the worst path had been seen before now have at least a
+tenth of the period to spare (see Margin on the long paths):
+
+=============================================== ============== ==============
+path                                            full build     layout build
+=============================================== ============== ==============
+demand read into the mapper (``u_map``)         +321 ps        +373 ps
+queue manager through the scheduler into the    +791 ps        above +786 ps
+buffer's free-list count
+policer multiply and refill (``u_pol``)         +604 ps        +334 ps
+register block's commit divider (``u_commit``)  +672 ps        above +786 ps
+allocation engine's share divider               above +808 ps  above +786 ps
+=============================================== ============== ==============
+
+Each figure is the least slack of any endpoint in that part, read from
+``build/synth/*/endpoints.txt``, which lists the 5,000 latest endpoints. A
+figure given as "above" is the slack of the last endpoint in the list, which
+the part does not reach. The mapper's figures are those of its scaling unit
+(``scaled_carry_s2`` in the full build, ``u_scale`` in the layout build),
+which has less slack than its demand read. The policer's is the elapsed time
+stage of its multiplier, whose logic did not change.
 
 Synthesis keeps every module in the hierarchy but optimises logic across the
 module borders before it groups the cells into modules, so the unit figures
@@ -101,19 +112,19 @@ unit   full build                layout build
 ------ ------------------------- -------------------------
 \      cells     flops    macros cells     flops    macros
 ====== ========= ======== ====== ========= ======== ======
-ing    20,063    6,484    4      5,411     1,585    1
-cls    1,160     392      2      632       227      2
-pol    16,710    3,229    32     14,618    3,187    4
-buf    10,224    1,762    192    4,918     1,336    24
-qm     48,784    10,648   12     46,153    9,853    16
-sch    26,376    6,632    2      27,122    6,629    2
-dem    108,175   21,199   188    17,020    3,335    26
-map    33,556    5,583    24     32,762    5,576    3
-dba    51,489    11,972   18     73,091    18,407   9
-tl     356,535   74,972   64     88,932    18,733   8
-csr    15,321    3,026    1      6,810     1,422    1
-stat   19,058    3,309    56     10,996    1,651    28
-top    22,286    80       0      4,370     80       0
+ing    20,041    6,484    4      5,420     1,585    1
+cls    1,142     392      2      647       227      2
+pol    17,895    3,369    32     15,750    3,327    4
+buf    10,585    1,946    192    5,060     1,361    24
+qm     50,385    10,648   12     46,441    9,853    16
+sch    26,533    6,632    2      26,785    6,629    2
+dem    106,854   20,979   188    16,680    3,280    26
+map    34,466    5,616    24     33,774    5,609    3
+dba    51,256    11,972   18     72,883    18,407   9
+tl     356,115   74,972   64     89,412    18,733   8
+csr    15,540    3,026    1      6,761     1,426    1
+stat   18,943    3,309    56     11,062    1,651    28
+top    21,821    80       0      4,359     80       0
 ====== ========= ======== ====== ========= ======== ======
 
 The cells column counts every cell, macros and flops included. ``build/synth/*/units.txt`` also gives the area of
@@ -153,11 +164,11 @@ the reasons given in the timeline note (RAMs and flops).
 Timing paths
 ~~~~~~~~~~~~
 
-The worst path moves from run to run among a few long paths, because the
+The worst path moved from run to run among a few long paths, because the
 synthesis tool spends spare time on area, builds ripple adders where they
 still fit by its own estimate, and times against that estimate rather than the
-netlist slack reported here. A small change anywhere moves these paths by
-100 ps or more. The runs themselves repeat: a second run of either build on
+netlist slack reported here. A small change anywhere moved these paths by
+100 ps or more, until they were given the margin described below. The runs themselves repeat: a second run of either build on
 one tree gave the same slack on every path. In the runs made for this
 note (eleven of the layout build and nine of the full build), the worst paths
 were:
@@ -256,6 +267,37 @@ the refill sum +272 ps with no change to the policer. We left the policer's
 refill sum (+23 ps to +358 ps in the three layout runs above) and the register
 block's commit divider (+173 ps to +551 ps) as they are.
 
+Margin on the long paths
+------------------------
+
+The worst path moved by 100 ps or more whenever an unrelated unit changed,
+among five paths that the synthesis tool built only just fast enough. Each of
+them was given a register stage or restructured, so that it keeps a tenth of
+the period (320 ps) in both builds, with no change of latency at any unit
+port or in any documented timing:
+
+- the buffer's reader returns a cell to its free list from a register, in the
+  cycle after the cell's last row is read, so the scheduler's read command
+  ends in the reader. Only the free-cell count that software reads sees the
+  cell a cycle later;
+- the register block decodes its data-register, ``COMMIT`` and table command
+  strobes from their own refusals, loads the commit divider and the push
+  register in every idle cycle, and merges each range-checked field on its
+  own. Checker assertions hold each strobe equal to the full write decode;
+- the policer's partial products are split by elapsed-time byte, and the
+  final product sum and the refill sum are carry selects over block sums that
+  synthesis keeps;
+- the demand tracker's read sums and report base are split so that no carry
+  chain spans a whole sum, and the mapper takes ``S(non_assured)`` in its
+  first stage as two rows with products from 3:2 trees;
+- the share divider loads its operands while idle, so that a start sets only
+  its running flag, and the share's class compare and fill result stay off
+  wide register enables and adders.
+
+Before these changes the five had between +173 ps and +336 ps in the runs on
+the previous tree. The figures after them are in Results above. The worst path
+of each build is now elsewhere, in the timeline, with +280 ps and +298 ps.
+
 What was not run
 ----------------
 
@@ -267,8 +309,6 @@ What was not run
 - Reset recovery, which is left to layout as described above.
 - Higher synthesis effort. Both builds use the default effort, since the
   failing paths need an RTL change rather than a longer search.
-- Timing across unit borders in layout. Each unit is laid out alone with the
-  same port budget, so no path that crosses units is timed after layout.
 - The packed register files are simulated at RTL only, with the macro models
   behind the wrapper (``unit-ram-lanes-*`` and ``unit-buf-macro-*``).
 

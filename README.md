@@ -171,7 +171,7 @@ landed, but these are still missing:
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +235 ps full build (scheduler's read command into the buffer's free-list count), +173 ps layout build (AXI4-Lite write address into the register block's commit divider). The timeline's delimiter outcome into its terminal rows has +502 ps in the layout build, against +28 ps before the rows were read a cycle ahead | `make synth` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +280 ps full build (`rst_n` through the register block's read address ready into the timeline's drift store), +298 ps layout build (the timeline's delimiter on-time compare); the five paths where the worst path used to move (demand read into the mapper, queue manager through the scheduler into the buffer's free-list count, policer multiply and refill, register block's commit divider, share divider) have at least 320 ps, a tenth of the period, in both builds | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.8% of lines (4,408 of 4,419), 99.4% of branches (1,753 of 1,764); all 64 cover points hit, counted over every instance; from the 26 runs that `make coverage-select` keeps, which reach every point that all 180 tests reach | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
@@ -184,7 +184,7 @@ landed, but these are still missing:
 
 | item | reason |
 |---|---|
-| Setup timing | `make synth` meets the clock with 235 ps to spare in the full build and 173 ps in the layout build. The worst path still moves by 100 ps or more when the design changes, though a run repeated on one tree gives the same figures. With only the timeline's terminal rows read ahead, the layout build missed by 59 ps on the path from the queue manager through the scheduler into the buffer's free-list count, which now only selects among values formed from its register, and the policer's refill sum fell to 23 ps with no change to the policer. The demand read, that path, the refill sum, the register block's commit divider and the allocation engine's share divider are where the worst path has been seen. Hold timing and the fast corner are not run in synthesis |
+| Setup timing | `make synth` meets the clock with 280 ps to spare in the full build and 298 ps in the layout build, and the five paths where the worst path used to move now keep at least 320 ps in both builds (see the synthesis note). The worst path is now in the timeline, which was not given that margin, and the synthesis tool's own layout estimate meets with only 22 ps and 36 ps on the timeline's delimiter compare. Hold timing and the fast corner are not run in synthesis; layout times both |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof takes 250 to 330 s alone and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
