@@ -164,13 +164,13 @@ landed, but these are still missing:
 
 | figure | target | result | measured by |
 |---|---|---|---|
-| 64-byte frames on four ports at 9.95328 Gb/s through classifier and policer | no loss | 77.76 Mframes/s decided, 0 lost of 8,000, spread over 64 contexts and on one context | `make test` (`top-line-rate`, `top-line-rate-one-context`) |
-| allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start, with any apply | 21,537 cycles at the top level after a full queue of 256 group scaling rows applied before the longest mix of steps (20,513 without the apply), every map full with `DEADLINE` at 30,000; 20,521 at both rates in the engine's own test of the two longest mixes; 13,383 at 9.95328 Gb/s and 12,473 at 2.48832 Gb/s with maps clipped at the top level | `make test` (`top-commit-apply-worst`, `unit-dba-worst`, `top-grant-pass-time`) |
+| 64-byte frames on four ports at 9.95328 Gb/s through classifier and policer | no loss | 77.76 Mframes/s decided and 0 lost of 8,000 in both tests, spread over 64 contexts (`top-line-rate`) and on one context (`top-line-rate-one-context`) | `make test` (`top-line-rate`, `top-line-rate-one-context`) |
+| allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start, with any apply | 21,537 cycles at the top level after a full queue of 256 group scaling rows applied before the longest mix of steps (20,513 without the apply), every map full with `DEADLINE` at 30,000 (`top-commit-apply-worst`); 20,521 at both rates in the engine's own test of the two longest mixes (`unit-dba-worst`); 13,383 at 9.95328 Gb/s and 12,473 at 2.48832 Gb/s with maps clipped at the top level (`top-grant-pass-time`) | `make test` (`top-commit-apply-worst`, `unit-dba-worst`, `top-grant-pass-time`) |
 | unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 70 over-subscribed maps, at both rates, with and without quiet windows, with released reservations and with one overhead left after the fill (12 maps with fill words, 9 with an extension); the test fails on copies of the design without the fill or without the extension | `make test` (`top-grant-unallocated`) |
-| fixed and assured words, up to demand, in every service interval | every interval | 511 intervals of 1 to 16 frames on four ports, and 325 and 449 intervals of 1 to 64 frames on the layout build's port at the high and the low rate, none short | `make test` (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`) |
-| fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.3e-4 bytes | `make test` (`unit-pol-accuracy`) |
-| uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | every length within 0.01 cycles of the pacer's spacing (8.354 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at line rate, no gap | `make test` (`top-uplink-gapless`) |
-| per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason | `make test` (`top-stats-vlan`, `top-stats-race`) |
+| fixed and assured words, up to demand, in every service interval | every interval | 511 intervals of 1 to 16 frames on four ports (`top-grant-intervals-assured-short`), and 325 and 449 intervals of 1 to 64 frames on the layout build's port at the high rate (`top-layout-intervals-assured`) and the low rate (`top-layout-intervals-low-rate`), none short | `make test` (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`) |
+| fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.33e-4 bytes (the peak bucket at 100 Mb/s) | `make test` (`unit-pol-accuracy`) |
+| uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
+| per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +280 ps full build (`rst_n` through the register block's read address ready into the timeline's drift store), +298 ps layout build (the timeline's delimiter on-time compare); the five paths where the worst path used to move (demand read into the mapper, queue manager through the scheduler into the buffer's free-list count, policer multiply and refill, register block's commit divider, share divider) have at least 320 ps, a tenth of the period, in both builds | `make synth` |
 | line and branch coverage | 90% each, every cover point | 99.8% of lines (4,408 of 4,419), 99.4% of branches (1,753 of 1,764); all 64 cover points hit, counted over every instance; from the 26 runs that `make coverage-select` keeps, which reach every point that all 180 tests reach | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
@@ -195,4 +195,4 @@ landed, but these are still missing:
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
 | Layout (`make pnr`) | `buf` misses the clock after layout on the current tree, by 41.8 ps of setup at WC on the path from the scheduler's read command into the free list's count and by 8.3 ps of hold at WC (two runs of `make pnr-buf`, same figures). It met on the tree before its free-list count was formed from its register; that change gave the whole layout build 59 ps it lacked in `make synth`. The reader returns a cell in the cycle its read command is taken. A trial that registered that return (with the cell proof's harness counting the register as a place, proved) met setup with 546 ps to spare, but missed hold at WC by 28 ps on a row data bit that one cell drives to all eight macros of a bank, and moved the layout build's `make synth` result to -142 ps on a path of the register block, so it was not kept. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Units synthesized alone miss the clock (`make pnr-synth-<unit>`: `dem` by 636 ps, `buf` 536, `dba_share` 189, `map` 42) on nets where one small cell drives many macro or flop pins, and all but `buf` meet after layout |
-| Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, ten of the 23 units are proved with the RTL's unknown values as don't-care, and the wiring of `ask_top` between the units is not checked. `make netlist-checks` as one target was not run on the current tree: its parts were run one by one, and the routed netlists were checked unit by unit (`make eqcheck`, `make eqcheck-<unit>`). The mode case's seed 1 on the RTL at the layout size (`top-layout-modes-random-1`) was not run again |
+| Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, ten of the 23 units are proved with the RTL's unknown values as don't-care, and the wiring of `ask_top` between the units is not checked. `make netlist-checks` as one target was not run on the current tree: its parts were run one by one, and the routed netlists were checked unit by unit (`make eqcheck`, `make eqcheck-<unit>`) |
