@@ -364,7 +364,7 @@ Layout
 
 ``make pnr-buf`` lays out the unit alone at the layout size (``NUM_PORTS=1``,
 ``NUM_CELLS=1024``) with the flow settings of the synthesis note, and
-``make eqcheck-buf`` proves the routed netlist equal to the RTL. Each bank is
+``make equiv-buf`` proves the routed netlist equal to the RTL. Each bank is
 eight ``fakeram7_256x256`` macros, and every row data and address bit reaches
 all eight of them.
 

@@ -15,7 +15,7 @@ NETLIST_RESET_MUTANT ?= u_csr.s_axil_rvalid$$
 .PHONY: netlist-checks netlist-test netlist-test-frames netlist-test-grants netlist-test-modes
 .PHONY: netlist-reset-x netlist-reset-x-mutant netlist-layout-present
 
-netlist-checks: netlist-test netlist-reset-x netlist-reset-x-mutant eqcheck
+netlist-checks: netlist-test netlist-reset-x netlist-reset-x-mutant equiv
 
 # LAYOUT NETLIST
 # Synthesis runs again when the RTL is newer than the netlist.
