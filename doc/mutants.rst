@@ -129,9 +129,8 @@ swap-mux             the two arms of a ``?:`` swap
 Choosing the test
 -----------------
 
-The draw script fills in a default test for each file. We then set the test
-of seven rows by hand before the table was committed, where another test
-aims at the line:
+The draw script fills in a default test for each file. Before the table was
+committed, seven rows were given another test that aims at the line:
 
 - M04 and M07 change the table clear after reset, which only a test started
   from a random initial state can see (``unit-cls-random-init``,

@@ -365,7 +365,8 @@ keep their request fields so that the engine must ignore them. The reference
 model computes both maps, both budget write-backs and the clipped bits from
 the interface note. Every record is checked in its slot, every done in its
 fields and order, and the pass cycle register against the last full done.
-The named cases are also checked against sizes worked out by hand.
+The named cases are also checked against fixed sizes written into the
+test apart from the model.
 
 ========================== ================================================================= =======
 test                       stimulus                                                          checks

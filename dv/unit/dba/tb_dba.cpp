@@ -90,7 +90,7 @@ struct PortMap {
   int64_t extension = 0;
 };
 
-// Sizes worked out by hand for the named cases
+// Fixed sizes of the named cases
 struct HandCheck {
   int port;
   int kind;
@@ -99,7 +99,7 @@ struct HandCheck {
   bool seen;
 };
 
-// Records of a map counted by hand
+// Fixed record count of a map
 struct HandCount {
   int port;
   int kind;
