@@ -258,7 +258,7 @@ variable           default                 use
 ``MUTANT_TIMEOUT`` 300                     wall-clock limit of one test in seconds
 ================== ======================= ============================================
 
-A unit's rows can join CI through ``MUTANT_UNITS`` from the landing in which
+A unit's rows can join CI through ``MUTANT_UNITS`` from the commit in which
 its own tests first pass.
 
 Rows that left the table
