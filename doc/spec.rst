@@ -6,7 +6,7 @@ Askeaton-DBA is the upstream half of an optical line terminal for a four-port
 classified, policed and stored in a shared cell buffer, then scheduled onto one
 128-bit AXI4-Stream uplink. Beside the frame path, an allocation engine builds
 a grant map for every port in every 125 µs frame. What is visible at the ports
-and registers is specified in the interface note (``interface.rst``), which
+and registers is specified in the interface note (*Askeaton-DBA interface*), which
 also gives every latency that a model needs. This note describes how the block
 is built.
 
