@@ -1009,40 +1009,31 @@ Tests
 test                             build                   stimulus                                       result
 ================================ ======================= ============================================== =======
 ``unit-bufqm-traffic``           4 ports, 8,192 cells    the phases above                               PASS
-``unit-bufqm-random-init``       4 ports, 8,192 cells    the same from a random initial state           FAIL
+``unit-bufqm-random-init``       4 ports, 8,192 cells    the same from a random initial state           PASS
 ``unit-bufqm-small-traffic``     1 port, 1,024 cells     the phases above                               PASS
 ``unit-bufqm-small-random-init`` 1 port, 1,024 cells     the same from a random initial state           PASS
-``unit-bufqm-reclaim-burst``     4 ports, 8,192 cells    a 75-cell bad frame on port 0 beside 64-byte   FAIL
+``unit-bufqm-reclaim-burst``     4 ports, 8,192 cells    a 75-cell bad frame on port 0 beside 64-byte   PASS
                                                          frames on ports 1 to 3 that admission refuses
 ================================ ======================= ============================================== =======
 
 Each test runs in under 20 seconds. The binary takes ``+test``, ``+seed``,
 ``+cycles`` and ``+trace``, which prints every reclaim pulse.
 
-Open fault
-----------
+Reclaim queue overflow
+----------------------
 
-The buffer's reclaim queue for the queue manager overflows under legal
-traffic, and the overflow assertion of ``ask_buf_check`` stops both failing
-tests.
+``unit-bufqm-random-init`` and ``unit-bufqm-reclaim-burst`` used to fail on
+the overflow assertion of ``ask_buf_check``. The buffer then queued the
+queue manager's reclaims in four entries that only the walker emptied. The
+walker spent about 150 cycles on the 75-cell chain of port 0's bad frame,
+while the queue manager reclaimed a refused minimum frame every four to eight
+cycles, so the fifth pulse after the long chain found the queue full. The
+random run stopped the same way after its reset.
 
-* Stimulus: port 0 sends a 9,600-byte frame with an FCS error, which its port
-  reclaims as one 75-cell chain. Ports 1 to 3 send 64-byte frames back to back
-  into a queue whose admission row is zero, so the queue manager reclaims one
-  cell every four to eight cycles.
-* Expected: every cell returns to a free list. The interface allows minimum
-  frames on every port and a refusal for each of them.
-* Seen: the walker spends 150 cycles on the long chain, and the fifth queue
-  manager pulse after it finds the four-entry queue full, about 20 cycles
-  later (cycle 2,725 of ``unit-bufqm-reclaim-burst``). The random run
-  ``unit-bufqm-random-init`` stops the same way after the reset, where the
-  queue manager alone returns chains of 69, 6, 1, 5, 1 and 4 cells within
-  128 cycles. Other seeds of ``unit-bufqm-traffic`` stop there too.
-
-A queue of four chains does not cover the 150 cycles for which a 75-cell
-chain holds the walker, since the queue manager can decide a frame every four
-cycles. The small build does not fail because its one port decides at most
-one frame in 16 cycles.
+The source queues are now emptied at one chain a cycle into a list of waiting
+chains linked through their first cells, which cannot overflow (see the
+buffer note, Reclaim backlog). Both tests pass on the current tree
+(``make unit-bufqm-random-init`` and ``make unit-bufqm-reclaim-burst``).
 
 Cover points
 ============
