@@ -586,7 +586,9 @@ test                                   what it checks                           
                                        (ports 0, 2 and 3), a best-effort ID on an open terminal
                                        takes the last words ahead of the extension (port 1), the
                                        extension takes what no terminal can use (port 0), and the
-                                       words of every class checked by hand in every map
+                                       words of every class in every map checked against constants
+                                       in the test derived from the class rules of the interface
+                                       note
 ``top-grant-clip-rotation``            C15: two, three or four IDs of index 0 up, equal fixed words   rotation of the clip
                                        on their own terminals, one overhead short of fitting at both
                                        rates, exactly one cut short per map, each cut short once in
@@ -675,8 +677,10 @@ below the overhead. The target alone would not have caught either copy then.
 in each). Without the fill, its maps of ports 2 and 3 differ from the model in
 every frame from 4 to 13 (20 failed checks). Without the extension, the maps
 of port 3 differ from the model in the same frames, and the port leaves the 12
-words of the R10 case unallocated in all nine maps checked by hand (22 failed
-checks).
+words of the R10 case unallocated in all nine maps checked against the
+test's fixed grants (20,000 and 18,844 words, with the 12 words left to
+whichever of the two IDs the model's serving order places later). That copy
+gave 22 failed checks.
 
 The last four tests are listed in ``dv/top/delim.mk`` with
 ``top-layout-policer-index`` (``make delim-test`` runs the five). Drift
@@ -775,7 +779,7 @@ saw on the design before those fixes, with the grant model already following
 them. Before the fixes landed, the new tests were also run against a copy of
 the design with the fixes applied. All five passed there: ``top-grant-overhead-order`` with every fixed
 word in all eight maps and 24 random maps clipped, ``top-grant-fill-order``
-with all 24 hand-checked maps, ``top-grant-clip-rotation`` over ten runs of
+with all 24 maps at the fixed sizes of the test, ``top-grant-clip-rotation`` over ten runs of
 frames, ``top-grant-poll-carry`` with 25 intervals polled and 13 polls
 carried over, and ``top-grant-congestion-probe`` with 4 probes at zero scale
 and 76 above it. ``top-grant-classes`` and ``top-grant-intervals`` pass there
