@@ -127,9 +127,9 @@ in the simulator, and 2.4 to 4.4 s with none bound. The cost was in what the
 assertions sample, not in their number: an assertion that takes ``$past`` or
 ``$stable`` of a design signal, indexes a whole table or waits through a
 ``##N`` sequence makes the simulator keep that value on every clock (see
-``tools/README.rst``). The checkers now take past values from registers of
-their own, look up single bits of their tables outside the assertion and
-check sequences against short histories cleared by reset. Every property keeps
+*Tools*, Steps, in ``tools/README.rst``). The checkers now take past values
+from registers of their own, look up single bits of their tables outside the
+assertion and check sequences against short histories cleared by reset. Every property keeps
 its condition, cycle, label and message. The rewritten sequences were compared
 with the originals in Verilator on 200,000 random cycles with random resets
 and failed on the same cycles. ``top-grant-strobes`` now takes about 7 s.
@@ -1045,8 +1045,9 @@ Cover points
 Cases of the plan that a line or branch count cannot show, mostly two events
 meeting in one cycle, have a ``cover property`` in the bound checker of their
 unit. ``make coverage`` collects them from the same runs as the line and
-branch figures, and ``doc/coverage.rst`` gives their hit counts. The tests
-named below hit each point in the coverage run, the one with most hits first.
+branch figures, and the coverage note (*Code coverage*, Cover points) gives
+their hit counts. The tests named below hit each point in the coverage run,
+the one with most hits first.
 
 .. list-table::
    :header-rows: 1
@@ -1154,11 +1155,11 @@ and window-edge points, and those of ports 2 and 3 for the rate switch.
 ``top-layout-event-wrap`` now drive these timeline cases on every port and on
 the layout build, and the first makes two drift events arrive in one cycle.
 Run alone with coverage, the first two hit these points on every port and
-``cover_drift_two_events`` on port 0. ``doc/coverage.rst`` gives the counts
-per instance that were taken and the layout-size points that no top-level
-test can reach. Run alone with coverage, ``top-layout-pass-time`` hits the
-layout-size ``cover_clipped_map`` and ``top-layout-report-sweep`` the
-layout-size ``cover_report_meets_read``.
+``cover_drift_two_events`` on port 0. The coverage note (*Code coverage*,
+Cover points) gives the counts per instance that were taken and the
+layout-size points that no top-level test can reach. Run alone with coverage,
+``top-layout-pass-time`` hits the layout-size ``cover_clipped_map`` and
+``top-layout-report-sweep`` the layout-size ``cover_report_meets_read``.
 
 Top-level verification of the commit
 ====================================
