@@ -711,7 +711,7 @@ test                                  result  note
 ``top-grant-maps``                    PASS    the first record of every map comes in frame cycle
                                               ``HANDOVER_CYCLE + 3``, as the interface note now states
 ``top-grant-intervals``               PASS
-``top-grant-all-ids``                 PASS    ``PASS_CYCLES`` 12,469 at 9.95328 Gb/s and 12,461 at 2.48832 Gb/s
+``top-grant-all-ids``                 PASS    ``PASS_CYCLES`` 12,473 at both rates
 ``top-grant-report-collision``        PASS
 ``top-grant-strobes``                 PASS
 ``top-grant-rate-switch``             PASS
@@ -741,8 +741,9 @@ top-grant-report-collision-classes    PASS
                                                short, 38 of 72 maps clipped, 2,799,468 cycles
 ``top-layout-intervals-low-rate``      PASS    449 whole service intervals of 1 to 64 frames, none
                                                short, 29 of 72 maps clipped, 2,799,468 cycles
-``top-grant-pass-time``               PASS    ``PASS_CYCLES`` 12,461 at both rates, 32 of 40 maps
-                                              clipped
+``top-grant-pass-time``               PASS    ``PASS_CYCLES`` 13,383 at 9.95328 Gb/s and 12,473 at
+                                              2.48832 Gb/s, 31 of the 32 maps of the measured passes
+                                              clipped, 738,828 cycles
 ``top-layout-pass-time``              PASS    ``PASS_CYCLES`` 2,565 at 9.95328 Gb/s and 1,839 at
                                               2.48832 Gb/s, 12 maps compared and 5 of them clipped,
                                               466,668 cycles (76 s of processor time)
