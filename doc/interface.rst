@@ -433,8 +433,8 @@ first beat is presented only while the credit is not negative, and its
 handshake subtracts ``(L + 20) * 2^16`` (preamble and inter-frame gap
 included). The credit is zero after reset. The cap keeps the fraction left
 when a frame starts. While frames wait and ``tready`` is high, frames of
-every length therefore leave at the line rate, and minimum frames leave 8.36
-cycles apart at 25 Gb/s.
+every length therefore leave at the line rate, and minimum frames leave 8.361
+cycles apart on average at 25 Gb/s and 20.902 at 10 Gb/s.
 
 Egress re-marking
 ~~~~~~~~~~~~~~~~~

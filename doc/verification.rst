@@ -235,8 +235,8 @@ test                          what it checks                                    
                               rates with the MAC at line rate, then levels, quanta and
                               thresholds rewritten while every queue is backlogged
 ``top-uplink-rate``           one backlogged queue of 64-byte frames with ``tready`` always    pacer rate
-                              high, mean spacing of frame starts against 8.36 cycles at
-                              25 Gb/s and 20.90 cycles at 10 Gb/s
+                              high, mean spacing of frame starts at most 0.05 cycles above
+                              the pacer's 8.361 cycles at 25 Gb/s and 20.902 at 10 Gb/s
 ``top-reset``                 reset in mid-traffic with accesses in flight and a commit        reset behaviour
                               armed, then a frame and an access in cycle 0, registers and
                               ``COMMIT_STATUS`` at reset values, then checked traffic

@@ -116,7 +116,7 @@ handshake cycle too. ``tvalid`` of a first beat is held low while the credit
 is negative, and later beats wait only for rows and ``tready``.
 
 The cap of one cycle's rate keeps the fraction of a cycle left over when a
-frame starts, so back-to-back 64-byte frames at 25 Gb/s leave 8.36 cycles
+frame starts, so back-to-back 64-byte frames at 25 Gb/s leave 8.361 cycles
 apart on average, and an idle uplink cannot save up a burst.
 
 Release
@@ -175,14 +175,17 @@ test                        stimulus                                            
                             quantum
 ``unit-qmsch-throughput``   64-byte frames at 25 Gb/s, no frame waits once the     pass
                             credit is not negative
-``unit-qmsch-line-rate``    the same, against 8.36 cycles per frame                pass
+``unit-qmsch-line-rate``    the same, within 0.01 cycles of the pacer's 8.361      pass
+                            cycles per frame
 ``unit-qmsch-tables``       request from the first cycle after reset, read-back,   pass
                             errors, tables of other units
 ``unit-qmsch-reset``        reset in mid-traffic, then jumbo frames                pass
 =========================== ====================================================== ==========
 
+``make unit-qmsch-line-rate`` measures 8.3605 cycles between minimum frames.
 At the top level, 64-byte frames from all four ports into one queue leave
-8.36 cycles apart at 25 Gb/s and 20.90 at 10 Gb/s (``top-uplink-rate``). The
+8.36 cycles apart at 25 Gb/s and 20.90 at 10 Gb/s, to the two decimals that
+``make top-uplink-rate`` prints, against the pacer's 8.361 and 20.902. The
 line-rate tests of the buffer, queue manager and scheduler together
 (``unit-bufqm-line-rate-*``) run every length from 64 to 130 bytes, a mix and
 jumbo frames at 25 Gb/s while all four ports write at line rate, and reach
