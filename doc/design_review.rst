@@ -31,7 +31,8 @@ Plan review
        point after the previous first beat.
      - ``top-random-1``, ``top-random-2``, ``top-random-config-3``,
        ``top-random-rinit-4``, ``top-grant-report-collision``,
-       ``top-commit-pass-start`` (a 4,288-cycle apply before the pass),
+       ``top-commit-pass-start`` (256 rows applied before the pass, which
+       starts at ``F + 1,024``, the latest the interface note allows),
        ``top-modes-random-1``, ``top-modes-random-2`` (commits in mid-traffic)
    * - R2
      - The service interval gated every class, so one ID with interval 2 left

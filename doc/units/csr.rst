@@ -175,9 +175,10 @@ frame's pass starts after ``P``.
 
 The longest apply ahead of the pass is 256 profile, group scaling or terminal
 rows, so the pass starts by frame cycle 1,024, as ``unit-csr-commit``
-measures with 256 group scaling rows. After the longest pass of
-``unit-dba-worst`` (20,517 cycles) the pass ends by frame cycle 21,541,
-within the target of 30,000.
+measures with 256 group scaling rows. ``top-commit-apply-worst`` applies 256
+group scaling rows before the longest mix of steps at the top level, and its
+pass ends in frame cycle 21,537 (``PASS_CYCLES``), within the target of
+30,000. The engine's own longest pass is 20,521 cycles (``unit-dba-worst``).
 
 Timing
 ------

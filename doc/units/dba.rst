@@ -89,9 +89,11 @@ The measured worst case is 20,521 cycles at both 9.95328 and 2.48832 Gb/s,
 for both longest mixes (``unit-dba-worst``, which runs each load at both
 rates), against the target of 30,000. A pass in which every port is clipped
 ends at about 14,540. The pass of a frame with a commit starts after the
-apply's replay and ends later by the apply's length. Added to the 4,288-cycle
-apply of ``top-commit-pass-start``, the worst case above would end at cycle
-24,809, a sum that no test runs.
+replay of the staged profile, group scaling and terminal rows, at most 1,024
+cycles after the frame start (the interface note, Shadow registers and
+commit), and ends later by as much. ``top-commit-apply-worst`` runs the
+longest such apply, 256 group scaling rows, before the longest mix of steps,
+and its pass ends in frame cycle 21,537 (``PASS_CYCLES``).
 
 Ports
 -----
