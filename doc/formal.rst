@@ -18,9 +18,9 @@ and the map twins run in Verilator as well.
 prints ``formal: N passed, N failed``. It fails on any failed, undecided or
 timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``), except the share's, which
-takes 260 to 300 s alone and gets 1,200 s so that a busy machine does not
-end it. Results, logs and run times go
-to ``build/formal/results``. The proof script of the whole-engine map check
+took 252 s to 479 s in the five runs listed under Results, the slowest on a
+loaded machine, and gets 1,200 s so that a busy machine does not end it.
+Results, logs and run times go to ``build/formal/results``. The proof script of the whole-engine map check
 also holds a ``prove`` task (PDR) for an unbounded attempt, which
 ``make formal`` does not run. The room lemmas, the round divider, the class
 steps of the share, the engine's own logic, the placement and the cells, the
