@@ -37,7 +37,9 @@ reset pins are cut in synthesis. The release of ``rst_n`` is synchronized by
 the integrator, so recovery is the only check those paths need, and layout
 times it after clock tree synthesis by setting ``ASK_TIME_RESET=1``. The paths
 from ``rst_n`` to data pins (into the control block's table data register,
-for example) stay timed, and all of them meet with at least 895 ps to spare.
+for example) stay timed, and all of them meet. The full build's latest path is
+one of them, through the register block's read address ready into the first
+timeline's drift store, with 280 ps to spare (see Results).
 
 Results
 -------
@@ -180,14 +182,16 @@ were:
 - a path from the queue manager's descriptor RAM through the scheduler's read
   command into the buffer's reader, free lists and chain list count
   (``free_ram_count``, ``list_count``, ``never_used``): between -82 ps and
-  +406 ps in the layout build, +321 ps in the run above and -59 ps in the run
-  with only the timeline's change (see Paths closed). The read command of an
-  idle reader is taken, its first row read and, for a one-row frame, its cell
-  returned in the handshake cycle, so the whole chain is combinational across
-  three units. Keeping each count's neighbours in registers of their own, so
-  that the late return only selects, made it worse (-157 ps), because the
-  return then drove the next value of three registers, and that change was
-  dropped.
+  +406 ps in the layout build, among them -59 ps in the run with only the
+  timeline's change (see Paths closed). The read command of an idle reader was taken,
+  its first row read and, for a one-row frame, its cell returned in the
+  handshake cycle, so the whole chain was combinational across three units.
+  Keeping each count's neighbours in registers of their own, so that the late
+  return only selects, made it worse (-157 ps), because the return then drove
+  the next value of three registers, and that change was dropped. Since the
+  reader's return was registered (see Margin on the long paths), the path has
+  +791 ps in the full build and above +786 ps in the layout build in the run
+  above.
 - the allocation engine's share divider (``u_dba/u_share/u_divide``), which
   missed by 65 ps in the layout build of the run before the changes and had
   between 149 ps and 670 ps to spare in the later runs.
