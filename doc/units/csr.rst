@@ -189,7 +189,8 @@ fan-out. That path moved between +173 ps and +551 ps from one layout build to
 the next, and fell to -142 ps in a trial that changed only the buffer. The
 table gives the least setup slack in the netlists of ``make synth``, before
 and after these changes, which touched only the register block and the
-policer. The latest path of the commit unit now ends in its row counts.
+policer. Both runs were made before the margin changes of the other units
+were merged. The latest path of the commit unit now ends in its row counts.
 
 =============================== ============== ============== ============== ==============
 registers                       full before    full after     layout before  layout after
@@ -197,6 +198,10 @@ registers                       full before    full after     layout before  lay
 commit unit (``u_commit``)      +292 ps        +575 ps        +173 ps        +844 ps
 rest of the block               +368 ps        +777 ps        +250 ps        +856 ps
 =============================== ============== ============== ============== ==============
+
+The latest ``make synth``, on the merged tree, gives the commit unit +672 ps
+in the full build. In the layout build it is not among the 5,000 latest
+endpoints, so its slack is above +786 ps (see the synthesis note, Results).
 
 RAMs and flops
 --------------

@@ -227,7 +227,8 @@ The block sums of both carry selects carry the ``keep`` attribute, so that
 synthesis builds each pair apart and the carries only select. The table gives
 the least setup slack of each stage in the netlists of ``make synth``, before
 and after these changes, which touched only the policer and the register
-block.
+block. Both runs were made before the margin changes of the other units were
+merged.
 
 =============================== ============== ============== ============== ==============
 stage                           full before    full after     layout before  layout after
@@ -241,9 +242,12 @@ refill sum (``T+6``)            +299 ps        +1,386 ps      +272 ps        +1,
 
 The elapsed time is the engine's latest path after the change. Its stage is
 a 32-bit difference and the clamp at 2^31, and its logic did not change, but
-it fell by 138 ps in the layout build. It is the first candidate for a split
-if it falls further. The engine gained 140 flops and about 1,200 cells
-in both builds, and 131 (full) and 135 (layout) square microns of area.
+it fell by 138 ps in the layout build. The latest ``make synth``, on the
+merged tree, gives it +604 ps in the full build and +334 ps in the layout
+build, and it is still the engine's latest path there (see the synthesis
+note, Results). It is the first candidate for a split if it falls further.
+The engine gained 140 flops and about 1,200 cells in both builds, and 131
+(full) and 135 (layout) square microns of area.
 
 Not built yet
 -------------
