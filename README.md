@@ -165,7 +165,7 @@ landed, but these are still missing:
 | figure | target | result | measured by |
 |---|---|---|---|
 | 64-byte frames on four ports at 9.95328 Gb/s through classifier and policer | no loss | 77.76 Mframes/s decided and 0 lost of 8,000 in both tests, spread over 64 contexts (`top-line-rate`) and on one context (`top-line-rate-one-context`) | `make test` (`top-line-rate`, `top-line-rate-one-context`) |
-| allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start, with any apply | 21,537 cycles at the top level after a full queue of 256 group scaling rows applied before the longest mix of steps (20,513 without the apply), every map full with `DEADLINE` at 30,000 (`top-commit-apply-worst`); 20,521 at both rates in the engine's own test of the two longest mixes (`unit-dba-worst`); 13,383 at 9.95328 Gb/s and 12,473 at 2.48832 Gb/s with maps clipped at the top level (`top-grant-pass-time`) | `make test` (`top-commit-apply-worst`, `unit-dba-worst`, `top-grant-pass-time`) |
+| allocation pass, all 2,048 IDs active, every class | within 30,000 cycles of frame start | 21,537 cycles at the top level after a full queue of 256 group scaling rows applied before the longest mix of steps (20,513 without the apply), every map full with `DEADLINE` at 30,000 (`top-commit-apply-worst`); 20,521 at both rates in the engine's own test of the two longest mixes (`unit-dba-worst`); 13,383 at 9.95328 Gb/s and 12,473 at 2.48832 Gb/s with maps clipped at the top level (`top-grant-pass-time`) | `make test` (`top-commit-apply-worst`, `unit-dba-worst`, `top-grant-pass-time`) |
 | unallocated words when demand exceeds capacity | fewer than one burst overhead | 0 words in the worst of 70 over-subscribed maps, at both rates, with and without quiet windows, with released reservations and with one overhead left after the fill (12 maps with fill words, 9 with an extension); the test fails on copies of the design without the fill or without the extension | `make test` (`top-grant-unallocated`) |
 | fixed and assured words, up to demand, in every service interval | every interval | 511 intervals of 1 to 16 frames on four ports (`top-grant-intervals-assured-short`), and 325 and 449 intervals of 1 to 64 frames on the layout build's port at the high rate (`top-layout-intervals-assured`) and the low rate (`top-layout-intervals-low-rate`), none short | `make test` (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`) |
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.33e-4 bytes (the peak bucket at 100 Mb/s) | `make test` (`unit-pol-accuracy`) |
@@ -186,13 +186,13 @@ landed, but these are still missing:
 |---|---|
 | Setup timing | `make synth` meets the clock with 280 ps to spare in the full build and 298 ps in the layout build, and the five paths where the worst path used to move now keep at least 320 ps in both builds (see the synthesis note). The worst path is now in the timeline, which was not given that margin, and the synthesis tool's own layout estimate meets with only 22 ps and 36 ps on the timeline's delimiter compare. Hold timing and the fast corner are not run in synthesis; layout times both |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
-| Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof takes 250 to 330 s alone and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
+| Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof took 252 to 479 s alone in the runs that the formal note lists (321 s in a 2-core CI run) and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
 | Cell conservation return bound (`formal-cells-prove`) | the bound counts open cycles, so it says nothing of how long `tready` and the pacer hold rows back, and a cell in the reader waits that long. The proof has one port. The ingress stand-in builds one frame at a time and does not hold the real ingress's spare cell between frames, and the decision stand-in takes one frame at a time. The decision path and the scheduler stay stand-ins in the proof |
-| Reclaim rate | the walker returns 0.5 cells per cycle on long chains, which meets the plan's rate with no margin |
+| Reclaim rate | the walker returns one cell every two cycles on long chains (0.502 cells per cycle in `unit-buf-reclaim-rate`). Chains that wait are linked through their first cells, so none is lost, and the backlog test (`unit-buf-reclaim-backlog`) frees every cell again, but a faster walker would need a second one interleaved with the first (see the buffer note, Not built yet) |
 | Drift and ranging corners | the wrap of the dropped drift-event count at 2^16 is tested on the timeline unit only (`unit-tl-drift-wrap`, 516 frames, 90 s of processor time in `make unit-tl-drift-wrap`), because a port queues at most 128 drift events a frame and the 512 frames it needs, about 20 million cycles, are beyond a top-level run. At the top level the model's drift count is not checked across its wrap. The ranging count's wrap, two drift events in one cycle, terminal clears meeting outcomes and reports in the last cycle before their outcome are tested at the top level (`top-grant-event-wrap`, `top-grant-drift-corners`) |
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
-| CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
+| CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see the tools note, `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
 | Layout (`make pnr`) | `buf` misses the clock after layout on the current tree, by 41.8 ps of setup at WC on the path from the scheduler's read command into the free list's count and by 8.3 ps of hold at WC (two runs of `make pnr-buf`, same figures). It met on the tree before its free-list count was formed from its register; that change gave the whole layout build 59 ps it lacked in `make synth`. The reader returns a cell in the cycle its read command is taken. A trial that registered that return (with the cell proof's harness counting the register as a place, proved) met setup with 546 ps to spare, but missed hold at WC by 28 ps on a row data bit that one cell drives to all eight macros of a bank, and moved the layout build's `make synth` result to -142 ps on a path of the register block, so it was not kept. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Units synthesized alone miss the clock (`make pnr-synth-<unit>`: `dem` by 636 ps, `buf` 536, `dba_share` 189, `map` 42) on nets where one small cell drives many macro or flop pins, and all but `buf` meet after layout |
 | Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, ten of the 23 units are proved with the RTL's unknown values as don't-care, and the wiring of `ask_top` between the units is not checked. `make netlist-checks` as one target was not run on the current tree: its parts were run one by one, and the routed netlists were checked unit by unit (`make eqcheck`, `make eqcheck-<unit>`) |
