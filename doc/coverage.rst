@@ -108,39 +108,43 @@ started always fails the target.
 Results
 -------
 
-These figures come from ``make coverage-select``, which ran every one of the
-180 tests with coverage on the tree before the checkers were made cheap in
-the simulator and the timeline's rows were read ahead, all of them passing,
-in 96 processor-minutes. Each unit was measured from its own unit tests
-(named below) together with every top-level test. This is the first run with
-coverage of the three service-interval tests
-(``top-grant-intervals-assured-short``, ``top-layout-intervals-assured`` and
-``top-layout-intervals-low-rate``), and they reach no point that the other
-tests miss.
+These figures come from ``make coverage`` on the current tree. It ran the 26
+tests that ``make coverage-select`` kept on the earlier tree named above, all
+of them passing, with the exclusions below in place.
 
-======== ============================== ================= =================
-unit     unit tests                     lines             branches
-======== ============================== ================= =================
-buf      ``unit-buf*``                  247/247 (100%)    120/120 (100%)
-cls      ``unit-cls*``                  109/109 (100%)    36/36 (100%)
-csr      ``unit-csr*``                  506/506 (100%)    218/218 (100%)
-dba      ``unit-dba-*``                 896/898 (99.8%)   384/388 (99.0%)
-dem      ``unit-mapdem-dem*``           380/380 (100%)    130/130 (100%)
-ing      ``unit-ing-*``                 340/340 (100%)    111/112 (99.1%)
-map      ``unit-mapdem-map*``           265/265 (100%)    89/89 (100%)
-pol      ``unit-pol-*``                 231/231 (100%)    106/107 (99.1%)
-qm       ``unit-qmsch-*``               285/285 (100%)    125/125 (100%)
-ram      all                            40/47 (85.1%)     21/24 (87.5%)
-sch      ``unit-qmsch-*``               232/232 (100%)    109/109 (100%)
-stat     ``unit-stat-*``                227/229 (99.1%)   84/85 (98.8%)
-tl       ``unit-tl-*``                  600/600 (100%)    206/207 (99.5%)
-top      ``top-*``                      25/25 (100%)      none
-total                                   4383/4394 (99.7%) 1739/1750 (99.4%)
-======== ============================== ================= =================
+======== ================== =================
+unit     lines              branches
+======== ================== =================
+buf      258/258 (100%)     124/124 (100%)
+cls      109/109 (100%)     36/36 (100%)
+csr      505/505 (100%)     218/218 (100%)
+dba      908/908 (100%)     384/387 (99.2%)
+dem      385/385 (100%)     130/130 (100%)
+ing      340/340 (100%)     111/112 (99.1%)
+map      290/290 (100%)     93/93 (100%)
+pol      234/234 (100%)     110/111 (99.1%)
+qm       285/285 (100%)     125/125 (100%)
+ram      31/32 (96.9%)      17/18 (94.4%)
+sch      232/232 (100%)     109/109 (100%)
+stat     226/226 (100%)     83/83 (100%)
+tl       622/622 (100%)     220/221 (99.5%)
+top      25/25 (100%)       none
+total    4450/4451 (99.98%) 1760/1767 (99.6%)
+======== ================== =================
 
-The lines of ``ask_ram_2p`` not hit are its lane-count function, which runs
-at elaboration only, and the plain macro columns of a two-port RAM, which no
-test builds with the macro models behind it.
+Without the five exclusions added on this tree (the share state's default
+arm, the counter command arm of ``ask_stat_grant`` and three constant
+functions) the same run gave 4451/4472 lines (99.5%) and 1761/1772 branches
+(99.4%).
+
+The line of ``ask_ram_2p`` not hit and one of its branches belong to the
+plain macro columns of a two-port RAM, whose read enable is never asserted
+in a coverage run. The only such instance is the mapper's budget RAM in the
+macro build of ``unit-mapdem``, and that build runs only the demand tests
+(``unit-mapdem-dem-macros`` and ``unit-mapdem-report-age-macros``, both run
+with coverage here and neither reads the mapper). The map test run alone on
+that build with coverage, outside any make target, passed and took the arm.
+No test of the suite does this.
 
 Note that a Verilator line point covers a whole block of statements and that
 continuous assignments carry none. These figures say less than the same
@@ -150,20 +154,26 @@ these:
 ==================================== ========================================================
 point                                what it is
 ==================================== ========================================================
-``ask_dba_fill.sv:239``              the extension limited by the ID's maximum headroom
-``ask_dba_share.sv:303``             the default arm of the share step's case
-``ask_dba_tally.sv:125``, ``:126``   saturation of the per-port request sums
-``ask_dem_estimate.sv:281``          the estimate saturating at 2^32 - 1
+``ask_dba_fill.sv:247``              the extension limited by the ID's maximum headroom
+``ask_dba_tally.sv:125``, ``:126``   saturation of the per-port request sums at 17 bits
 ``ask_ing.sv:163``                   the saturating arm of the frame word count
 ``ask_pol_mul.sv:112``               the saturating arm of the refill product
-``ask_stat_grant.sv:96``             a counter command held while its own ID is charged
+``ask_ram_2p.sv:115``                a read of the plain macro columns (see above)
 ``ask_tl.sv:223``                    the clamp of ``REPORT_LAG`` to 1,024 words
 ==================================== ========================================================
 
-Every one of the 64 cover properties was hit in that run, among them
-``cover_drift_two_events`` of the timeline checker, which
-``top-grant-drift-corners`` hits. ``coverage-target`` is no longer listed in
-``dv/known_failures.txt``.
+The clamp in ``ask_tl`` is dead at the top level, because the register block
+refuses a ``REPORT_LAG`` above 1,024, but the unit testbench drives the
+registers directly and could reach it. It is therefore not excluded.
+
+None of these points was hit by the 31 skipped unit tests of ``dba``,
+``ing``, ``pol``, ``stat`` and ``tl``, which were run with coverage on the
+current tree, outside ``make coverage``, all passing. The skipped tests of
+the other units and the skipped top-level tests were not run with coverage
+on this tree.
+
+Every one of the 64 cover properties was hit in this run.
+``coverage-target`` is not listed in ``dv/known_failures.txt``.
 
 Exclusions
 ----------
@@ -186,6 +196,17 @@ lines                        reason
 ``ask_tl_delim.sv`` judge    Verilator places the counter of an arm that ends in ``return``
                              after the return, so these arms always read zero. The on-time
                              and out-of-window outcomes are checked by the delimiter tests.
+``ask_dba_share.sv`` default The share state has three bits and the case lists all eight
+                             states, so its default arm cannot be taken.
+``ask_ram_2p.sv`` lane count ``lane_count`` is only called for localparams, so it runs at
+                             elaboration. Verilator still gives its lines run-time
+                             counters, which stay at zero.
+``ask_map.sv`` tree sizes    ``tree_rows`` and ``tree_levels`` size the compressor tree and
+                             are only called for localparams, so they run at elaboration.
+``ask_stat_grant.sv`` hold   A held charge always issues the waiting command in the same
+                             cycle, so the ``charge_held`` arm after ``command_issue`` is
+                             never taken. The implicit ``else`` on its line is dropped
+                             with it, although the tests take it.
 ============================ ==============================================================
 
 Cover points
@@ -279,8 +300,12 @@ What was not run
 
 - ``make coverage`` runs 26 of the 180 tests (see Choice of runs). The other
   154 were run with coverage once, by ``make coverage-select``, on the tree
-  named above. No test has been run with coverage on a later tree except
-  the 26.
+  named above. On the current tree, besides the 26, only the 31 skipped unit
+  tests of ``dba``, ``ing``, ``pol``, ``stat`` and ``tl`` and
+  ``unit-mapdem-report-age-macros`` were run with coverage, each outside the
+  make targets, to look for the missed points (see Results).
+  ``make coverage-select`` was not run again, because no missed point was
+  found in a skipped test, so ``dv/coverage/skipped.txt`` is unchanged.
 - ``top-grant-drift-corners``, ``top-grant-event-wrap`` and
   ``top-layout-event-wrap`` were written for the missed points. They send
   on-time, window-edge, out-of-window and missing delimiters on every port,
@@ -308,5 +333,5 @@ What was not run
   first hits ``cover_clipped_map`` of the layout-size allocation engine 6
   times, and the second hits ``cover_report_meets_read`` of the layout-size
   demand tracker 3 times. Neither was in the full coverage run above.
-- ``unit-tl-drift-wrap`` was added after the last coverage run and has not
-  been run with coverage.
+- ``unit-tl-drift-wrap`` was run with coverage on the current tree among
+  the 31 unit tests above, and passed.
