@@ -203,10 +203,6 @@ lines                        reason
                              counters, which stay at zero.
 ``ask_map.sv`` tree sizes    ``tree_rows`` and ``tree_levels`` size the compressor tree and
                              are only called for localparams, so they run at elaboration.
-``ask_stat_grant.sv`` hold   A held charge always issues the waiting command in the same
-                             cycle, so the ``charge_held`` arm after ``command_issue`` is
-                             never taken. The implicit ``else`` on its line is dropped
-                             with it, although the tests take it.
 ============================ ==============================================================
 
 Cover points

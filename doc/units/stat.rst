@@ -124,9 +124,9 @@ adder in ``c + 2`` starts from flops with a small fan-out.
 
 The charge stream can hold the read port in every cycle for a whole map, so a
 command cannot be given a fixed slot. It issues as an op in the first cycle in
-which its port has no charge to issue, and until then the charges of its own
-ID are held aside in a small accumulator instead of going to the RAM. The op
-adds the held charges after taking its snapshot, or writes them alone when it
+which its port has no charge of another ID to issue. A charge of its own ID
+issues the command at once and rides with it instead of going to the RAM. The
+op adds that charge after taking its snapshot, or writes it alone when it
 clears. The snapshot therefore holds exactly the charges in cycles up to
 ``W``, whatever the wait, and a clear never loses a charge. A stream is at
 most 512 records long, so a command is done by ``W + 516``.

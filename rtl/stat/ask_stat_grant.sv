@@ -54,12 +54,10 @@ module ask_stat_grant
   assign grant_init_done = !init_active_q;
 
   // ISSUE
-  // A command waits while charges of other IDs hold the read port. Charges of
-  // its own ID in that time are held aside and added after the snapshot, so
-  // the snapshot holds exactly the charges before the command arrived.
+  // A command waits while charges of other IDs hold the read port. A charge of
+  // its own ID issues the command at once and rides with it, to be added after
+  // the snapshot, so the snapshot holds exactly the charges before it.
   logic                       command_issued_q;
-  logic      [STAT_INC_W-1:0] held_amount_q;
-  logic      [STAT_INC_W-1:0] held_frames_q;
   logic                       charge_counted;
   logic                       command_waiting;
   logic                       charge_held;
@@ -76,27 +74,16 @@ module ask_stat_grant
   assign charge_issue = charge_counted && !charge_held;
   assign command_issue = command_waiting && !charge_issue;
 
-  assign held_amount = held_amount_q + (charge_held ? STAT_INC_W'(tl_grant_charge_words) : '0);
-  assign held_frames = held_frames_q + (charge_held ? STAT_INC_W'(1) : '0);
+  assign held_amount = charge_held ? STAT_INC_W'(tl_grant_charge_words) : '0;
+  assign held_frames = charge_held ? STAT_INC_W'(1) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       command_issued_q <= 1'b0;
-      held_amount_q <= '0;
-      held_frames_q <= '0;
-    end else begin
-      if (command_issue) begin
-        command_issued_q <= 1'b1;
-      end else if (grant_cmd_done) begin
-        command_issued_q <= 1'b0;
-      end
-      if (command_issue) begin
-        held_amount_q <= '0;
-        held_frames_q <= '0;
-      end else if (charge_held) begin
-        held_amount_q <= held_amount;
-        held_frames_q <= held_frames;
-      end
+    end else if (command_issue) begin
+      command_issued_q <= 1'b1;
+    end else if (grant_cmd_done) begin
+      command_issued_q <= 1'b0;
     end
   end
 
