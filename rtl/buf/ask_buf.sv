@@ -116,8 +116,8 @@ module ask_buf
   // Links are packed into register-file rows in a power of two per row, so that the row and the
   // lane are slices of the read address, which comes late from the walker and the reader.
   ask_ram_2p #(
-      .WIDTH(CELL_IDX_W),
-      .DEPTH(NUM_CELLS),
+      .WIDTH (CELL_IDX_W),
+      .DEPTH (NUM_CELLS),
       .PACKED(1)
   ) u_link (
       .clk  (clk),

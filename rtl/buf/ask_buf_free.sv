@@ -36,8 +36,8 @@ module ask_buf_free #(
   logic                   ram_read;
 
   ask_ram_2p #(
-      .WIDTH(BANK_CELL_W),
-      .DEPTH(BANK_CELLS),
+      .WIDTH (BANK_CELL_W),
+      .DEPTH (BANK_CELLS),
       .PACKED(1)
   ) u_returned (
       .clk  (clk),

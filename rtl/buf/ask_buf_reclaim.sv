@@ -105,8 +105,8 @@ module ask_buf_reclaim
   assign list_ram_read = chain_load && (list_count > (CELL_IDX_W + 1)'(1));
 
   ask_ram_2p #(
-      .WIDTH($bits(chain_t)),
-      .DEPTH(NUM_CELLS),
+      .WIDTH ($bits(chain_t)),
+      .DEPTH (NUM_CELLS),
       .PACKED(1)
   ) u_list_ram (
       .clk  (clk),

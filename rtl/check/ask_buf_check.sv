@@ -107,7 +107,7 @@ module ask_buf_check
       reclaim_cell_was_free[s] = free_bit[src_reclaim[s].first_cell[CELL_IDX_W-1:0]];
     end
     append_cell_was_free = free_bit[list_append_cell];
-    read_cell_was_free = free_bit[reader_bank_read_cell];
+    read_cell_was_free   = free_bit[reader_bank_read_cell];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -79,10 +79,10 @@ module ask_dem_check
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // Charges of the last three cycles, the most recent first
-    logic [2:0]              charge_valid_history_q;
-    logic [2:0][ALLOC_W-1:0] charge_alloc_history_q;
-    logic [FRAME_TAG_W-1:0]  charge_frame_tag_q;
-    logic                    report_valid_q;
+    logic [            2:0]              charge_valid_history_q;
+    logic [            2:0][ALLOC_W-1:0] charge_alloc_history_q;
+    logic [FRAME_TAG_W-1:0]              charge_frame_tag_q;
+    logic                                report_valid_q;
 
     always_ff @(posedge clk) begin
       charge_valid_history_q <= {charge_valid_history_q[1:0], tl_dem_charge_valid[p]};

@@ -42,16 +42,16 @@ module ask_map_check
   localparam int unsigned ID_ROWS = NUM_PORTS * ALLOCS_PER_PORT;
 
   // Sweeps in flight, by age
-  logic [3:0] answer_valid_q;
+  logic       [3:0] answer_valid_q;
   sweep_req_t [3:0] answer_id_q;
 
   // SAMPLED HISTORY
   // Delayed checks read these registers in place of sequences and $past, which cost the
   // simulator far more. The reset clears the histories that stand for attempts in flight, as
   // the reset disables those attempts.
-  logic [4:1] sweep_valid_past;
-  logic [2:1] read_valid_history;
-  logic       pass_start_history;
+  logic       [4:1] sweep_valid_past;
+  logic       [2:1] read_valid_history;
+  logic             pass_start_history;
 
   always_ff @(posedge clk) begin
     sweep_valid_past <= {sweep_valid_past[3:1], dba_map_sweep_valid};

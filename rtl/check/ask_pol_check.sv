@@ -45,10 +45,10 @@ module ask_pol_check
   // Delayed checks read these registers in place of sequences, $past and $stable, which cost
   // the simulator far more. The reset clears the histories that stand for attempts in flight,
   // as the reset disables those attempts.
-  logic [RESULT_LATENCY:1] op_valid_past;
-  logic [RESULT_LATENCY:1] op_history;
-  cfg_req_t                cfg_req_past;
-  logic [    ACK_BOUND:1] ack_wait;
+  logic     [RESULT_LATENCY:1] op_valid_past;
+  logic     [RESULT_LATENCY:1] op_history;
+  cfg_req_t                    cfg_req_past;
+  logic     [     ACK_BOUND:1] ack_wait;
 
   always_ff @(posedge clk) begin
     op_valid_past <= {op_valid_past[RESULT_LATENCY-1:1], cls_pol_op_valid};
@@ -62,7 +62,7 @@ module ask_pol_check
       ack_wait   <= '0;
     end else begin
       op_history <= {op_history[RESULT_LATENCY-1:1], cls_pol_op_valid};
-      ack_wait   <= {
+      ack_wait <= {
         ack_wait[ACK_BOUND-1:1] & {(ACK_BOUND - 1) {!pol_csr_cfg_rsp.ack}},
         req_ours && !req_open && init_done
       };
@@ -147,8 +147,7 @@ module ask_pol_check
   assert property (@(posedge clk) disable iff (!rst_n)
       req_ours && !pol_csr_cfg_rsp.ack |=>
       csr_pol_cfg_req.valid && (csr_pol_cfg_req == cfg_req_past));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ack_wait[ACK_BOUND] |-> pol_csr_cfg_rsp.ack);
+  assert property (@(posedge clk) disable iff (!rst_n) ack_wait[ACK_BOUND] |-> pol_csr_cfg_rsp.ack);
 
   // COVER POINTS
   localparam logic [2:0] FWD_SLOT_BEHIND = 3'd2;

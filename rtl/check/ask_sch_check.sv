@@ -52,14 +52,14 @@ module ask_sch_check
   // PAST VALUES
   // The previous cycles' values are kept in local registers in place of $past and $stable, which
   // cost the simulator far more. They only sample, so they have no reset.
-  logic            [2:0] admit_history_q;
-  logic                  tx_drr_start_q;
-  logic  [BEAT_BITS-1:0] tdata_q;
-  logic [BEAT_BYTES-1:0] tkeep_q;
-  logic                  tlast_q;
-  read_cmd_t             read_q;
-  logic                  read_waiting_q;
-  read_row_t             row_q;
+  logic      [           2:0] admit_history_q;
+  logic                       tx_drr_start_q;
+  logic      [ BEAT_BITS-1:0] tdata_q;
+  logic      [BEAT_BYTES-1:0] tkeep_q;
+  logic                       tlast_q;
+  read_cmd_t                  read_q;
+  logic                       read_waiting_q;
+  read_row_t                  row_q;
 
   always_ff @(posedge clk) begin
     admit_history_q <= {admit_history_q[1:0], qm_sch_admit_valid};

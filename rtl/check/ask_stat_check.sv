@@ -38,9 +38,9 @@ module ask_stat_check
   // Delayed checks read these registers in place of sequences and $past, which cost the
   // simulator far more. The reset clears the update history, which stands for attempts in
   // flight, as the reset disables those attempts.
-  logic [            3:1]                  desc_valid_past;
-  logic [            3:1][      VID_W-2:0] update_row_past;
-  logic [STAT_COLORS-1:0][            3:1] update_history;
+  logic [            3:1]            desc_valid_past;
+  logic [            3:1][VID_W-2:0] update_row_past;
+  logic [STAT_COLORS-1:0][      3:1] update_history;
 
   always_ff @(posedge clk) begin
     desc_valid_past <= {desc_valid_past[2:1], cls_stat_desc_valid};

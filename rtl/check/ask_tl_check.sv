@@ -101,13 +101,13 @@ module ask_tl_check
   // PAST VALUES
   // The previous cycle's values are kept in local registers in place of $past and $stable, which
   // cost the simulator far more. They only sample, so they have no reset.
-  logic     [  GRANT_BITS-1:0] grant;
-  logic     [  GRANT_BITS-1:0] grant_q;
-  logic     [TL_DROPPED_W-1:0] drift_dropped_q;
-  logic     [             1:0] drift_lost_q;
-  logic     [TL_DROPPED_W-1:0] ranging_dropped_q;
-  logic                        ranging_drop_q;
-  logic                        cfg_req_valid_q;
+  logic [  GRANT_BITS-1:0] grant;
+  logic [  GRANT_BITS-1:0] grant_q;
+  logic [TL_DROPPED_W-1:0] drift_dropped_q;
+  logic [             1:0] drift_lost_q;
+  logic [TL_DROPPED_W-1:0] ranging_dropped_q;
+  logic                    ranging_drop_q;
+  logic                    cfg_req_valid_q;
 
   assign grant = {
     tl_framer_grant_alloc,

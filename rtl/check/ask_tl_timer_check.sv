@@ -29,8 +29,7 @@ module ask_tl_timer_check
   assert property (@(posedge clk) disable iff (!rst_n)
       timer_all_frame_start == (timer_all_frame_cycle == '0));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      timer_all_now == now_q + 1'b1 || in_reset_q);
+  assert property (@(posedge clk) disable iff (!rst_n) timer_all_now == now_q + 1'b1 || in_reset_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       timer_all_frame_start && !in_reset_q |-> timer_all_frame_number == frame_number_q + 1'b1);

@@ -9,11 +9,11 @@ module ask_csr_ports
     input logic rst_n,
 
     // WRITE SIDE
-    input  logic              csr_ports_write_valid,       // accepted write to a port window
+    input  logic              csr_ports_write_valid,        // accepted write to a port window
     input  logic [PORT_W-1:0] csr_ports_write_port,
     input  logic [       7:0] csr_ports_write_offset,
-    input  logic [      31:0] csr_ports_write_data,        // already merged under the strobes
-    input  logic [      15:0] csr_ports_write_low,         // low half as on the W channel
+    input  logic [      31:0] csr_ports_write_data,         // already merged under the strobes
+    input  logic [      15:0] csr_ports_write_low,          // low half as on the W channel
     input  logic [       1:0] csr_ports_write_low_strobes,
     output logic [      31:0] ports_csr_write_old,
     output logic              ports_csr_write_mapped,
@@ -140,11 +140,11 @@ module ask_csr_ports
   // Each checked field is merged with the written bytes and compared in every port, and the
   // port and offset only pick a result. Merging after the register select put the compare
   // behind the whole address decode, late in the write cycle.
-  function automatic logic [15:0] merge_low(input logic [15:0] old_value,
-                                            input logic [15:0] new_value,
-                                            input logic [1:0] strobes);
-    return {strobes[1] ? new_value[15:8] : old_value[15:8],
-            strobes[0] ? new_value[7:0] : old_value[7:0]};
+  function automatic logic [15:0] merge_low(
+      input logic [15:0] old_value, input logic [15:0] new_value, input logic [1:0] strobes);
+    return {
+      strobes[1] ? new_value[15:8] : old_value[15:8], strobes[0] ? new_value[7:0] : old_value[7:0]
+    };
   endfunction
 
   logic [MAX_PORTS-1:0] max_length_error;
@@ -156,12 +156,15 @@ module ask_csr_ports
     logic [15:0] deadline;
     logic [15:0] report_lag;
 
-    assign max_length = LEN_W'(merge_low(16'(port_regs[p].max_length), csr_ports_write_low,
-                                         csr_ports_write_low_strobes));
-    assign deadline = merge_low(16'(port_regs[p].deadline), csr_ports_write_low,
-                                csr_ports_write_low_strobes);
-    assign report_lag = merge_low(16'(port_regs[p].report_lag), csr_ports_write_low,
-                                  csr_ports_write_low_strobes);
+    assign max_length = LEN_W'(merge_low(
+        16'(port_regs[p].max_length), csr_ports_write_low, csr_ports_write_low_strobes
+    ));
+    assign deadline = merge_low(
+        16'(port_regs[p].deadline), csr_ports_write_low, csr_ports_write_low_strobes
+    );
+    assign report_lag = merge_low(
+        16'(port_regs[p].report_lag), csr_ports_write_low, csr_ports_write_low_strobes
+    );
 
     assign max_length_error[p] = (max_length < LEN_W'(MIN_FRAME_BYTES)) ||
         (max_length > LEN_W'(MAX_FRAME_BYTES));

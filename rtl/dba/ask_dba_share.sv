@@ -638,8 +638,14 @@ module ask_dba_share
       short_p4 <= TALLY_W'(fill_words_p3) != unmet_p3;
       // The first fill sweep adds its words to the non-assured class words.
       class_words_p4 <= '{
-          non_assured: (class_q != CLASS_NA) ? row_p3.non_assured :
-              (mode_fill ? na_filled_p3 : row_p3.non_assured + add_p3),
+          non_assured:
+          (
+          class_q != CLASS_NA
+          ) ?
+          row_p3.non_assured
+          : (
+          mode_fill ? na_filled_p3 : row_p3.non_assured + add_p3
+          ),
           best_effort: row_p3.best_effort + ((class_q == CLASS_BE) ? add_p3 : '0)
       };
     end

@@ -254,17 +254,15 @@ module ask_dem
   // Both sums are reduced to two rows by carry-save stages, and the rows are added in two
   // halves, the low carry picking one of two high sums through an AND-OR. Synthesis otherwise
   // built one carry chain over all 35 bits behind the RAM read.
-  function automatic logic [WIDE_W-1:0] halves_sum(input logic [WIDE_W-1:0] first,
-                                                   input logic [WIDE_W-1:0] second,
-                                                   input logic carry_in);
+  function automatic logic [WIDE_W-1:0] halves_sum(
+      input logic [WIDE_W-1:0] first, input logic [WIDE_W-1:0] second, input logic carry_in);
     logic [LOW_W:0] low;
     logic [HIGH_W-1:0] high;
     logic [HIGH_W-1:0] high_carried;
     low = {1'b0, first[LOW_W-1:0]} + {1'b0, second[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
     high = first[WIDE_W-1:LOW_W] + second[WIDE_W-1:LOW_W];
     high_carried = first[WIDE_W-1:LOW_W] + second[WIDE_W-1:LOW_W] + 1'b1;
-    return {(high & {HIGH_W{!low[LOW_W]}}) | (high_carried & {HIGH_W{low[LOW_W]}}),
-            low[LOW_W-1:0]};
+    return {(high & {HIGH_W{!low[LOW_W]}}) | (high_carried & {HIGH_W{low[LOW_W]}}), low[LOW_W-1:0]};
   endfunction
 
   logic [WIDE_W-1:0] report_words_wide_s1;

@@ -404,12 +404,12 @@ module ask_dem_bank
 
   always_ff @(posedge clk) begin
     if (report_valid_s1) begin
-      report_row_s2 <= report_row_s1;
-      report_slot_s2 <= report_slot_s1;
+      report_row_s2   <= report_row_s1;
+      report_slot_s2  <= report_slot_s1;
       report_words_s2 <= report_words_s1;
-      report_tag_s2 <= report_tag_s1;
+      report_tag_s2   <= report_tag_s1;
       report_total_s2 <= report_history_s1.total;
-      report_pick_s2 <= report_pick_s1;
+      report_pick_s2  <= report_pick_s1;
       report_after_s2 <= report_after_s1;
     end
   end
@@ -432,8 +432,7 @@ module ask_dem_bank
   assign report_base_choice_s2[0] = report_total_s2;
 
   for (genvar k = 1; k < AFTER_CHOICES; k++) begin : g_base
-    assign report_base_low_s2[k] = {1'b0, report_total_s2[SUM_W-1:0]} -
-        {1'b0, report_after_s2[k]};
+    assign report_base_low_s2[k] = {1'b0, report_total_s2[SUM_W-1:0]} - {1'b0, report_after_s2[k]};
     assign report_base_choice_s2[k] = {
       (report_total_high_s2 & {BASE_HIGH_W{!report_base_low_s2[k][SUM_W]}}) |
           (report_total_borrow_s2 & {BASE_HIGH_W{report_base_low_s2[k][SUM_W]}}),

@@ -77,15 +77,16 @@ module ask_map
 
   function automatic logic [GRANT_WORDS_W-1:0] scaled_sum(input logic [PRODUCT_W-1:0] first,
                                                           input logic [PRODUCT_W-1:0] second);
-    logic [BYTE_W:0] low;
+    logic [  BYTE_W:0] low;
     logic [BYTE_W-1:0] high;
     logic [BYTE_W-1:0] high_carried;
     low = {1'b0, first[3*BYTE_W-1:2*BYTE_W]} + {1'b0, second[3*BYTE_W-1:2*BYTE_W]} +
         (BYTE_W + 1)'(low_carry(first[GRANT_WORDS_W-1:0], second[GRANT_WORDS_W-1:0]));
     high = first[4*BYTE_W-1:3*BYTE_W] + second[4*BYTE_W-1:3*BYTE_W];
     high_carried = first[4*BYTE_W-1:3*BYTE_W] + second[4*BYTE_W-1:3*BYTE_W] + 1'b1;
-    return {(high & {BYTE_W{!low[BYTE_W]}}) | (high_carried & {BYTE_W{low[BYTE_W]}}),
-            low[BYTE_W-1:0]};
+    return {
+      (high & {BYTE_W{!low[BYTE_W]}}) | (high_carried & {BYTE_W{low[BYTE_W]}}), low[BYTE_W-1:0]
+    };
   endfunction
 
   // Rows left after each level of 3:2 compressors, starting from one row per bit of a request.
@@ -99,7 +100,9 @@ module ask_map
 
   function automatic int unsigned tree_levels();
     int unsigned levels = 0;
-    while (tree_rows(levels) > 2) begin
+    while (tree_rows(
+        levels
+    ) > 2) begin
       levels++;
     end
     return levels;
@@ -472,8 +475,10 @@ module ask_map
       scale_s2 <= scale_s1;
       scaled_first_s2 <= product_first[BUDGET_PRODUCT][PRODUCT_W-1:GRANT_WORDS_W];
       scaled_second_s2 <= product_second[BUDGET_PRODUCT][PRODUCT_W-1:GRANT_WORDS_W];
-      scaled_carry_s2 <= low_carry(product_first[BUDGET_PRODUCT][GRANT_WORDS_W-1:0],
-                                   product_second[BUDGET_PRODUCT][GRANT_WORDS_W-1:0]);
+      scaled_carry_s2 <= low_carry(
+          product_first[BUDGET_PRODUCT][GRANT_WORDS_W-1:0],
+          product_second[BUDGET_PRODUCT][GRANT_WORDS_W-1:0]
+      );
       opens_s2 <= opens_s1;
       open_room_full_s2 <= open_room_full_s1;
       stored_room_full_s2 <= stored_room_full_s1;
@@ -588,15 +593,18 @@ module ask_map
   logic room_below_demand_s2;
   logic [GRANT_WORDS_W-1:0] best_effort_words_s2;  // words before scaling
 
-  assign room_left_s2 = ROOM_SUM_W'($signed(room_full_s2)) - ROOM_SUM_W'(scaled_first_s2) -
-      ROOM_SUM_W'(scaled_second_s2) - ROOM_SUM_W'(scaled_carry_s2);
+  assign room_left_s2 = ROOM_SUM_W'($signed(
+      room_full_s2
+  )) - ROOM_SUM_W'(scaled_first_s2) - ROOM_SUM_W'(scaled_second_s2) - ROOM_SUM_W'(scaled_carry_s2);
   assign room_low_s2 = room_left_s2[GRANT_WORDS_W-1:0];
   assign room_positive_s2 = $signed(room_left_s2) > 0;
   assign cap_held_s2 = best_effort_cap_s2[GRANT_WORDS_W];
   assign demand_held_s2 = (demand_s2[LEFT_W-1:ROOM_W-1] != '0) ? (ROOM_W'(1) << (ROOM_W - 1)) :
       ROOM_W'(demand_s2[ROOM_W-2:0]);
   assign demand_over_s2 = OVER_W'(scaled_first_s2) + OVER_W'(scaled_second_s2) +
-      OVER_W'(scaled_carry_s2) + OVER_W'(demand_held_s2) + OVER_W'($signed(~room_offset_s2));
+      OVER_W'(scaled_carry_s2) + OVER_W'(demand_held_s2) + OVER_W'($signed(
+      ~room_offset_s2
+  ));
   assign room_below_demand_s2 = !demand_over_s2[OVER_W-1];
 
   always_comb begin
@@ -662,10 +670,12 @@ module ask_map
   assign product_words[BEST_EFFORT_PRODUCT] = best_effort_words_s3;
   assign product_scale[BEST_EFFORT_PRODUCT] = scale_s3;
 
-  assign non_assured_s3 = scaled_sum(product_first[NON_ASSURED_PRODUCT],
-                                     product_second[NON_ASSURED_PRODUCT]);
-  assign best_effort_s3 = scaled_sum(product_first[BEST_EFFORT_PRODUCT],
-                                     product_second[BEST_EFFORT_PRODUCT]);
+  assign non_assured_s3 = scaled_sum(
+      product_first[NON_ASSURED_PRODUCT], product_second[NON_ASSURED_PRODUCT]
+  );
+  assign best_effort_s3 = scaled_sum(
+      product_first[BEST_EFFORT_PRODUCT], product_second[BEST_EFFORT_PRODUCT]
+  );
 
   // SWEEP STAGE 3, REQUEST
   request_t request_s3;

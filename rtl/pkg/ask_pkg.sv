@@ -365,10 +365,10 @@ package ask_pkg;
   } request_t;
 
   typedef struct packed {
-    logic                poll_missed;  // guaranteed grant below the poll
+    logic                poll_missed;        // guaranteed grant below the poll
     logic [ALLOC_W-1:0]  alloc;
     logic [PORT_W-1:0]   port;
-    logic [BUDGET_W-1:0] remaining;  // fixed words left after this map
+    logic [BUDGET_W-1:0] remaining;          // fixed words left after this map
     logic [BUDGET_W-1:0] assured_remaining;  // assured words left after this map
   } budget_write_t;
 

@@ -492,16 +492,15 @@ module ask_pol
   assign tokens_s6 = {tokens_p_s6, tokens_c_s6};
 
   for (genvar b = 0; b < 2; b++) begin : g_refill
-    logic [FRAC_LOW_W:0] low;
-    (* keep *) logic [FRAC_HIGH_W:0] middle;
-    (* keep *) logic [FRAC_HIGH_W:0] middle_carry;
-    (* keep *) logic [WHOLE_W-1:0] whole;
-    (* keep *) logic [WHOLE_W-1:0] whole_carry;
+    logic [ FRAC_LOW_W:0] low;
+    (* keep *)logic [FRAC_HIGH_W:0] middle;
+    (* keep *)logic [FRAC_HIGH_W:0] middle_carry;
+    (* keep *)logic [  WHOLE_W-1:0] whole;
+    (* keep *)logic [  WHOLE_W-1:0] whole_carry;
     logic [FRAC_HIGH_W:0] middle_sel;
 
     // Low fraction
-    assign low = {1'b0, start_bucket_s6[b][FRAC_LOW_W-1:0]} +
-        {1'b0, tokens_s6[b][FRAC_LOW_W-1:0]};
+    assign low = {1'b0, start_bucket_s6[b][FRAC_LOW_W-1:0]} + {1'b0, tokens_s6[b][FRAC_LOW_W-1:0]};
 
     // High fraction, with and without the carry
     assign middle = {1'b0, start_bucket_s6[b][RATE_FRAC_W-1:FRAC_LOW_W]} +

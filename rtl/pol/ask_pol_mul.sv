@@ -102,9 +102,7 @@ module ask_pol_mul
 
   assign product_large_s3 = |final_high_sel_s3[HIGH_W-1:HIGH_KEPT_W];
   assign product_s3 = {
-    final_high_sel_s3[HIGH_KEPT_W-1:0],
-    final_low_s3[LOW_SPLIT-1:0],
-    sum_low_s3[ELAPSED_LO_W-1:0]
+    final_high_sel_s3[HIGH_KEPT_W-1:0], final_low_s3[LOW_SPLIT-1:0], sum_low_s3[ELAPSED_LO_W-1:0]
   };
 
   always_ff @(posedge clk) begin
