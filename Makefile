@@ -16,6 +16,8 @@ PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 LINT_VERILATOR := verilator --lint-only -Wall --top-module ask_top rtl/lint_waivers.vlt
 LINT_SLANG := slang --top ask_top
+FORMAT_VERILOG := verible-verilog-format
+RTL_FILES := $(sort $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.v'))
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -37,12 +39,12 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/netlist/netlist.mk
 -include tools/pnr.mk
 
-.PHONY: all lint test elab clean lint-full lint-layout test-run test-seconds
+.PHONY: all lint test elab clean lint-full lint-layout format-check test-run test-seconds
 
 all: lint test elab
 
 # LINT
-lint: lint-full lint-layout
+lint: lint-full lint-layout format-check
 
 lint-full:
 	$(LINT_VERILATOR) -f $(FULL_F) -f $(CHECK_F)
@@ -51,6 +53,27 @@ lint-full:
 lint-layout:
 	$(LINT_VERILATOR) -f $(LAYOUT_F) -f $(CHECK_F)
 	$(LINT_SLANG) -f $(LAYOUT_F) -f $(CHECK_F)
+
+# The formatter exits 0 on a file it cannot parse and prints it unchanged, so anything it writes
+# to stderr counts as a failure.
+format-check:
+	@mkdir -p $(BUILD)/format
+	@test -n "$(RTL_FILES)" || { echo "format-check: no RTL files found"; exit 1; }
+	@status=0; \
+	for file in $(RTL_FILES); do \
+	  if ! $(FORMAT_VERILOG) $$file >$(BUILD)/format/out.sv 2>$(BUILD)/format/err.txt || \
+	    [ -s $(BUILD)/format/err.txt ]; then \
+	    echo "format-check: $$file: the formatter failed"; \
+	    cat $(BUILD)/format/err.txt; \
+	    status=1; \
+	  elif ! cmp -s $(BUILD)/format/out.sv $$file; then \
+	    echo "format-check: $$file is not formatted"; \
+	    diff -u $$file $(BUILD)/format/out.sv | head -n 20; \
+	    status=1; \
+	  fi; \
+	done; \
+	[ $$status -eq 0 ] && echo "format-check: $(words $(RTL_FILES)) files formatted"; \
+	exit $$status
 
 # TESTS
 # Make starts the prerequisites of test-run in the order given, so the longest recorded tests go

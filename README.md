@@ -59,7 +59,7 @@ step's result is counted on its own. Every make target used alone takes
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and the layout build, with the checkers; every waiver is in `rtl/lint_waivers.vlt` with its reason |
+| `make lint` | Verilator `-Wall` and slang on the full build and the layout build, with the checkers; every waiver is in `rtl/lint_waivers.vlt` with its reason. `make format-check` (part of `make lint`) fails on every RTL file that `verible-verilog-format` with its default options would change |
 | `make test` | unit and top-level tests on fixed seeds with assertions on, some from a random initial state |
 | `make elab` | the synthesis front end reads the whole design at both sizes and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make coverage` | the same tests built with line and branch coverage, merged and reported per unit, with the cover points of the checkers |
