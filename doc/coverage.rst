@@ -157,7 +157,7 @@ point                                what it is
 ``ask_dba_fill.sv:247``              the extension limited by the ID's maximum headroom
 ``ask_dba_tally.sv:125``, ``:126``   saturation of the per-port request sums at 17 bits
 ``ask_ing.sv:163``                   the saturating arm of the frame word count
-``ask_pol_mul.sv:112``               the saturating arm of the refill product
+``ask_pol_mul.sv:110``               the saturating arm of the refill product
 ``ask_ram_2p.sv:115``                a read of the plain macro columns (see above)
 ``ask_tl.sv:223``                    the clamp of ``REPORT_LAG`` to 1,024 words
 ==================================== ========================================================

@@ -6,9 +6,10 @@ notice them. The faults are deliberate test bugs. They live only in
 ``dv/mutants/mutants.tsv`` and in copies under ``build/mutants/``, and the
 design itself never carries a switch for them.
 
-The table holds 48 live rows across the twelve units. Every row gives the line, the old and new text and the test
-that should catch it. The table is committed before any mutant is run. A row
-leaves it only if its fault does not build or its line is gone, and later
+The table holds 47 live rows across the twelve units. Every row gives the
+line, the old and new text and the test that should catch it. The table is
+committed before any mutant is run. A row leaves it only if its fault does
+not build or its line is gone, and later
 draws only add rows. The first draw gave M01 to M30. The timing and uplink-rate
 changes removed the lines of four rows, and a second draw added M31 to M34 in
 their place. When the allocation classes, statistics, drift handling and the
@@ -264,7 +265,8 @@ its own tests first pass.
 Rows that left the table
 ------------------------
 
-Six lines were gone after later changes, so their rows left the table. Their ids are not reused.
+Seven lines were gone after later changes, so their rows left the table.
+Their ids are not reused.
 
 ===== ====== ======= ============================ ================= ==================================================
 row   unit   kind    line                         operator          reason
@@ -313,8 +315,12 @@ M29   ``rtl/csr/ask_csr.sv``          206       208
 M30   ``rtl/csr/ask_csr.sv``          354       356
 ===== =============================== ========= ========
 
-The old text of M22 is also on line 124 of ``ask_dba.sv``. The run changes the
-copy nearest the recorded line 119, which is the drawn one.
+Later changes and the formatting of the RTL with Verible moved the lines of
+more rows without changing their text. The table now gives the lines of the
+formatted files, and so does the results table below.
+
+The old text of M22 is also on line 151 of ``ask_dba.sv``. The run changes the
+copy nearest the recorded line 146, which is the drawn one.
 
 Results
 -------
@@ -323,51 +329,65 @@ The last run was the mutants step of ``.ci/run`` in a clean clone on an
 8-core machine, on the tree with the packed RAMs of the demand tracker and
 the buffer and the mapper's new pipeline. The unmutated copy passes all 23
 named tests, 46 of the 47 rows are killed, M19 survives and is waived, and
-the target exits with zero. The table below is from the run after the third
-draw, in which M39 was still in the table and waived, and the outcomes of the
-fourth draw follow it.
+the target exits with zero. The outcomes of M01 to M44 in the table below are
+from the run after the third draw, in which M39 was still in the table and
+waived, and those of M45 to M54 are from the last run. After the RTL was
+formatted, the unmutated copy (``dv/mutants/mutant.py baseline``, as run by
+``make mutant-baseline``) passed all 23 named tests on the formatted tree, and
+every row ran again through its own ``make mutant-<id>`` target with the same
+outcomes (46 killed, M19 survived and waived).
 
 ===== ====== ======= ================================= ================= ========================= ========
 row   unit   kind    line                              operator          test                      outcome
 ===== ====== ======= ================================= ================= ========================= ========
-M01   ing    control ``ask_ing.sv:106``                drop-term         unit-ing-random           killed
-M02   ing    data    ``ask_ing.sv:337``                swap-mux          unit-ing-cell-banks       killed
-M03   ing    control ``ask_ing.sv:497``                drop-term         unit-ing-random           killed
+M01   ing    control ``ask_ing.sv:105``                drop-term         unit-ing-random           killed
+M02   ing    data    ``ask_ing.sv:336``                swap-mux          unit-ing-cell-banks       killed
+M03   ing    control ``ask_ing.sv:484``                drop-term         unit-ing-random           killed
 M04   cls    control ``ask_cls.sv:88``                 invert-condition  unit-cls-random-init      killed
 M05   cls    control ``ask_cls.sv:114``                drop-not          unit-cls                  killed
 M06   cls    data    ``ask_cls.sv:192``                swap-mux          unit-cls                  killed
-M07   pol    data    ``ask_pol.sv:96``                 add-to-sub        unit-pol-reset            killed
-M08   pol    control ``ask_pol.sv:207``                drop-term         unit-pol-hazard           killed
+M07   pol    data    ``ask_pol.sv:98``                 add-to-sub        unit-pol-reset            killed
+M08   pol    control ``ask_pol.sv:209``                drop-term         unit-pol-hazard           killed
 M10   buf    data    ``ask_buf_arb.sv:19``             flip-constant     unit-buf-traffic          killed
-M12   buf    control ``ask_buf_reader.sv:172``         drop-term         unit-buf-traffic          killed
+M12   buf    control ``ask_buf_reader.sv:185``         drop-term         unit-buf-traffic          killed
 M13   qm     data    ``ask_qm_adm.sv:289``             swap-mux          unit-qmsch-hazard         killed
 M15   sch    data    ``ask_sch_drr.sv:132``            swap-mux          unit-qmsch-random         killed
 M16   sch    control ``ask_sch_drr.sv:134``            flip-constant     unit-qmsch-drr            killed
-M17   dem    control ``ask_dem.sv:118``                or-to-and         unit-mapdem-dem           killed
-M18   dem    data    ``ask_dem_bank.sv:133``           constant-plus-one unit-mapdem-dem           killed
-M19   map    data    ``ask_map.sv:50``                 add-to-sub        unit-mapdem-map           waived
-M20   map    control ``ask_map.sv:230``                and-to-or         unit-mapdem-map           killed
-M22   dba    control ``ask_dba.sv:142``                invert-condition  unit-dba-random           killed
-M23   dba    data    ``ask_dba.sv:202``                drop-invert       unit-dba-quiet            killed
-M24   dba    data    ``ask_dba_place.sv:344``          add-to-sub        unit-dba-random           killed
+M17   dem    control ``ask_dem.sv:117``                or-to-and         unit-mapdem-dem           killed
+M18   dem    data    ``ask_dem_bank.sv:141``           constant-plus-one unit-mapdem-dem           killed
+M19   map    data    ``ask_map.sv:52``                 add-to-sub        unit-mapdem-map           waived
+M20   map    control ``ask_map.sv:279``                and-to-or         unit-mapdem-map           killed
+M22   dba    control ``ask_dba.sv:146``                invert-condition  unit-dba-random           killed
+M23   dba    data    ``ask_dba.sv:206``                drop-invert       unit-dba-quiet            killed
+M24   dba    data    ``ask_dba_place.sv:348``          add-to-sub        unit-dba-random           killed
 M27   tl     data    ``ask_tl_timeline.sv:251``        flip-constant     unit-tl-grant-path        killed
-M28   csr    data    ``ask_csr.sv:181``                swap-mux          unit-csr                  killed
-M29   csr    data    ``ask_csr.sv:233``                swap-mux          unit-csr                  killed
+M28   csr    data    ``ask_csr.sv:193``                swap-mux          unit-csr                  killed
+M29   csr    data    ``ask_csr.sv:256``                swap-mux          unit-csr                  killed
 M30   csr    control ``ask_csr_table.sv:83``           le-to-lt          unit-csr-table-commands   killed
-M31   ing    control ``ask_ing.sv:451``                invert-condition  unit-ing-random           killed
+M31   ing    control ``ask_ing.sv:444``                invert-condition  unit-ing-random           killed
 M32   cls    control ``ask_cls.sv:266``                drop-term         unit-cls                  killed
-M33   pol    control ``ask_pol.sv:271``                invert-condition  unit-pol-random           killed
-M34   csr    data    ``ask_csr.sv:841``                swap-mux          unit-csr                  killed
+M33   pol    control ``ask_pol.sv:273``                invert-condition  unit-pol-random           killed
+M34   csr    data    ``ask_csr.sv:703``                swap-mux          unit-csr                  killed
 M35   cls    control ``ask_cls.sv:113``                or-to-and         unit-cls                  killed
 M36   buf    control ``ask_buf_reader.sv:125``         drop-term         unit-buf-traffic          killed
-M37   dem    data    ``ask_dem_estimate.sv:266``       add-to-sub        unit-mapdem-dem           killed
-M38   dem    control ``ask_dem_estimate.sv:271``       flip-constant     unit-mapdem-dem           killed
+M37   dem    data    ``ask_dem_estimate.sv:280``       add-to-sub        unit-mapdem-dem           killed
+M38   dem    control ``ask_dem_estimate.sv:295``       flip-constant     unit-mapdem-dem           killed
 M39   map    control ``ask_map.sv:465``                lt-to-le          unit-mapdem-map           waived, since left
-M40   map    data    ``ask_map_scale.sv:130``          swap-mux          unit-mapdem-map           killed
-M41   dba    data    ``ask_dba_fill.sv:169``           swap-mux          unit-dba-share            killed
-M42   dba    control ``ask_dba_share.sv:272``          and-to-or         unit-dba-share            killed
-M43   tl     data    ``ask_tl_delim.sv:156``           flip-constant     unit-tl-grant-path        killed
-M44   stat   data    ``ask_stat_grant.sv:220``         and-to-or         unit-stat-grant           killed
+M40   map    data    ``ask_map_scale.sv:88``           swap-mux          unit-mapdem-map           killed
+M41   dba    data    ``ask_dba_fill.sv:180``           swap-mux          unit-dba-share            killed
+M42   dba    control ``ask_dba_share.sv:312``          and-to-or         unit-dba-share            killed
+M43   tl     data    ``ask_tl_delim.sv:158``           flip-constant     unit-tl-grant-path        killed
+M44   stat   data    ``ask_stat_grant.sv:207``         and-to-or         unit-stat-grant           killed
+M45   dem    control ``ask_dem.sv:322``                drop-not          unit-mapdem-dem           killed
+M46   dem    control ``ask_dem_bank.sv:644``           eq-to-ne          unit-mapdem-dem           killed
+M47   dem    data    ``ask_dem_bank.sv:652``           drop-invert       unit-mapdem-report-age    killed
+M48   map    control ``ask_map.sv:306``                eq-to-ne          unit-mapdem-map           killed
+M49   map    data    ``ask_map.sv:470``                swap-mux          unit-mapdem-map           killed
+M50   dba    data    ``ask_dba_cut.sv:203``            flip-constant     unit-dba-clip             killed
+M51   dba    control ``ask_dba_tally.sv:67``           and-to-or         unit-dba-share            killed
+M52   csr    control ``ask_csr_commit.sv:59``          eq-to-ne          unit-csr-commit           killed
+M53   csr    data    ``ask_csr_commit.sv:227``         sub-to-add        unit-csr-commit           killed
+M54   csr    data    ``ask_csr_commit.sv:288``         add-to-sub        unit-csr-commit           killed
 ===== ====== ======= ================================= ================= ========================= ========
 
 The first run of the third draw left three rows alive besides the waived M19:
