@@ -30,7 +30,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(FLOW_HOME)/platforms/as
 # files stood 2 um apart and the router could not reach their pins through
 # the gap.
 export MACRO_PLACE_HALO = 10 10
-# Pin columns go midway between M5 tracks, clear of the macros' own rails.
+# Pin columns go midway between M5 tracks, clear of the macros' own rails,
+# and M5 is blocked over them so that their pins are reached on M4.
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_tracks.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
