@@ -80,6 +80,11 @@ export SDC_FILE = $(PNR_HOME)/../syn/ask_top.sdc
 # um2, which leaves the cells their room at the usual density.
 PNR_UTILIZATION_top := 35
 
+# A halo of 12 um gives the pin columns of neighbouring register files more
+# room to escape. Before the M5 blockage the router left 50 violations with
+# 10 um, 45 of them at six pin columns, and 3 with 12 um, at one pin column.
+export MACRO_PLACE_HALO = 12 12
+
 # The router gets up to two more passes where it leaves violations.
 export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)/route_retry.tcl
 endif
