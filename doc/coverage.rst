@@ -108,9 +108,10 @@ started always fails the target.
 Results
 -------
 
-These figures come from ``make coverage`` on the current tree. It ran the 26
-tests that ``make coverage-select`` kept on the earlier tree named above, all
-of them passing, with the exclusions below in place.
+These figures come from ``make coverage`` on the current tree, as CI runs
+it (``.ci/run`` in a clean clone held to two cores). It ran the 26 tests that
+``make coverage-select`` kept on the earlier tree named above, all of them
+passing, with the exclusions below in place.
 
 ======== ================== =================
 unit     lines              branches
@@ -119,23 +120,23 @@ buf      258/258 (100%)     124/124 (100%)
 cls      109/109 (100%)     36/36 (100%)
 csr      505/505 (100%)     218/218 (100%)
 dba      908/908 (100%)     384/387 (99.2%)
-dem      385/385 (100%)     130/130 (100%)
+dem      384/384 (100%)     130/130 (100%)
 ing      340/340 (100%)     111/112 (99.1%)
-map      290/290 (100%)     93/93 (100%)
+map      291/291 (100%)     93/93 (100%)
 pol      234/234 (100%)     110/111 (99.1%)
 qm       285/285 (100%)     125/125 (100%)
 ram      31/32 (96.9%)      17/18 (94.4%)
 sch      232/232 (100%)     109/109 (100%)
-stat     226/226 (100%)     83/83 (100%)
+stat     222/222 (100%)     85/85 (100%)
 tl       622/622 (100%)     220/221 (99.5%)
 top      25/25 (100%)       none
-total    4450/4451 (99.98%) 1760/1767 (99.6%)
+total    4446/4447 (99.98%) 1762/1769 (99.6%)
 ======== ================== =================
 
-Without the five exclusions added on this tree (the share state's default
-arm, the counter command arm of ``ask_stat_grant`` and three constant
-functions) the same run gave 4451/4472 lines (99.5%) and 1761/1772 branches
-(99.4%).
+Before the four exclusions added on this tree (the share state's default
+arm and three constant functions), and before the grant counter's
+held-charge registers left ``ask_stat_grant``, the same 26 runs gave
+4451/4472 lines (99.5%) and 1761/1772 branches (99.4%).
 
 The line of ``ask_ram_2p`` not hit and one of its branches belong to the
 plain macro columns of a two-port RAM, whose read enable is never asserted

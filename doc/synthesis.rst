@@ -37,9 +37,9 @@ reset pins are cut in synthesis. The release of ``rst_n`` is synchronized by
 the integrator, so recovery is the only check those paths need, and layout
 times it after clock tree synthesis by setting ``ASK_TIME_RESET=1``. The paths
 from ``rst_n`` to data pins (into the control block's table data register,
-for example) stay timed, and all of them meet. The full build's latest path is
-one of them, through the register block's read address ready into the first
-timeline's drift store, with 280 ps to spare (see Results).
+for example) stay timed, and all of them meet. The latest of them in the full
+build runs into the first timeline's drift store, with 491 ps to spare
+(``build/synth/full/reset_paths.txt``).
 
 Results
 -------
@@ -55,48 +55,61 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           731,576        335,034
+cells                           731,592        335,034
 registers                       149,425        72,168
-area                            814,743        209,835
+area                            814,756        209,835
 ``fakeram7_256x256``            197            47
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
 ``fakeregfile_128x64``          302            42
 ``fakeregfile_32x46``           8              2
-worst setup slack               +280 ps        +298 ps
+worst setup slack               +166 ps        +298 ps
 total negative slack            0 ps           0 ps
-slack by the layout estimate    +22 ps         +36 ps
+slack by the layout estimate    +10 ps         +36 ps
 =============================== ============== ==============
 
-Both builds meet the clock. These figures come from one run of ``make synth``
-on the tree laid out below (commit a2052d8). The latest path of the full
-build runs from ``rst_n`` through the register block's read address ready
-into the first timeline's drift store (``drift_store_q``, +280 ps). That of
-the layout build is the timeline's delimiter on-time compare
-(``u_delim/s3_on_time_q``, +298 ps), which is also the latest path of the
-synthesis tool's layout estimate in both builds.
+Both builds meet the clock. These figures come from ``make synth`` on the
+tree of the README, the tree laid out below: the full build from
+``make synth-full``, and the layout build from the ``make synth-layout`` that
+``make pnr`` runs before its netlist checks. The latest path of both builds is
+the timeline's delimiter on-time compare (``u_delim/s3_on_time_q``, +166 ps on
+port 1 of the full build, +298 ps in the layout build), which is also the
+latest path of the synthesis tool's layout estimate in both builds. On the
+tree before (commit a2052d8), whose RTL differs only in its layout of white
+space and in two registers of the statistics block's grant counter that
+could never load, the full build had 731,576 cells and its latest path, with
++280 ps, ran from ``rst_n`` through the register block's read address ready
+into the first timeline's drift store. The delimiter compare of port 1 moved
+by more than 100 ps between the two runs, although the timeline did not
+change.
 
-The five paths where the worst path had been seen before now have at least a
-tenth of the period to spare (see Margin on the long paths):
+The five paths where the worst path had been seen before were given a tenth
+of the period to spare (see Margin on the long paths). On this tree four keep
+it in both builds, and the mapper's scaling unit has +291 ps in the full
+build, 29 ps short:
 
 =============================================== ============== ==============
 path                                            full build     layout build
 =============================================== ============== ==============
-demand read into the mapper (``u_map``)         +321 ps        +373 ps
-queue manager through the scheduler into the    +791 ps        above +786 ps
-buffer's free-list count
-policer multiply and refill (``u_pol``)         +604 ps        +334 ps
-register block's commit divider (``u_commit``)  +672 ps        above +786 ps
-allocation engine's share divider               above +808 ps  above +786 ps
+demand read into the mapper (``u_map``)         +291 ps        +373 ps
+queue manager through the scheduler into the    +693 ps        above +786 ps
+buffer (``u_buf``)
+policer multiply and refill (``u_pol``)         +607 ps        +334 ps
+register block's commit divider (``u_commit``)  +648 ps        above +786 ps
+allocation engine's share divider               above +775 ps  above +786 ps
 =============================================== ============== ==============
 
 Each figure is the least slack of any endpoint in that part, read from
 ``build/synth/*/endpoints.txt``, which lists the 5,000 latest endpoints. A
 figure given as "above" is the slack of the last endpoint in the list, which
 the part does not reach. The mapper's figures are those of its scaling unit
-(``scaled_carry_s2`` in the full build, ``u_scale`` in the layout build),
-which has less slack than its demand read. The policer's is the elapsed time
-stage of its multiplier, whose logic did not change.
+(``u_scale``, the group scale multiply), which has less slack than its demand
+read (+537 ps full, +677 ps layout). In the full build that multiply ends in a
+carry chain of full adders across the product, and no change has yet split
+it. The buffer's is its reader's cell from the queue manager's descriptor
+RAM, and its free-list count is not among the listed endpoints. The
+policer's is the refill product sum in the full build and the elapsed time
+stage of its multiplier in the layout build.
 
 Synthesis keeps every module in the hierarchy but optimises logic across the
 module borders before it groups the cells into modules, so the unit figures
@@ -114,19 +127,19 @@ unit   full build                layout build
 ------ ------------------------- -------------------------
 \      cells     flops    macros cells     flops    macros
 ====== ========= ======== ====== ========= ======== ======
-ing    20,041    6,484    4      5,420     1,585    1
-cls    1,142     392      2      647       227      2
-pol    17,895    3,369    32     15,750    3,327    4
-buf    10,585    1,946    192    5,060     1,361    24
-qm     50,385    10,648   12     46,441    9,853    16
-sch    26,533    6,632    2      26,785    6,629    2
-dem    106,854   20,979   188    16,680    3,280    26
-map    34,466    5,616    24     33,774    5,609    3
-dba    51,256    11,972   18     72,883    18,407   9
-tl     356,115   74,972   64     89,412    18,733   8
-csr    15,540    3,026    1      6,761     1,426    1
-stat   18,943    3,309    56     11,062    1,651    28
-top    21,821    80       0      4,359     80       0
+ing    20,032    6,484    4      5,420     1,585    1
+cls    1,156     392      2      647       227      2
+pol    17,855    3,369    32     15,750    3,327    4
+buf    10,658    1,946    192    5,060     1,361    24
+qm     49,660    10,648   12     46,441    9,853    16
+sch    26,366    6,632    2      26,785    6,629    2
+dem    107,683   20,979   188    16,680    3,280    26
+map    34,527    5,616    24     33,774    5,609    3
+dba    51,393    11,972   18     72,883    18,407   9
+tl     356,023   74,972   64     89,412    18,733   8
+csr    15,561    3,026    1      6,761     1,426    1
+stat   18,892    3,309    56     11,062    1,651    28
+top    21,786    80       0      4,359     80       0
 ====== ========= ======== ====== ========= ======== ======
 
 The cells column counts every cell, macros and flops included. ``build/synth/*/units.txt`` also gives the area of
@@ -299,8 +312,12 @@ port or in any documented timing:
   wide register enables and adders.
 
 Before these changes the five had between +173 ps and +336 ps in the runs on
-the previous tree. The figures after them are in Results above. The worst path
-of each build is now elsewhere, in the timeline, with +280 ps and +298 ps.
+the previous tree. The figures after them are in Results above. All five kept
+320 ps in both builds on the tree of commit a2052d8, the mapper's scaling unit
+with +321 ps in the full build. On the tree of the README it has +291 ps
+there, although the mapper did not change, so that margin is not met (see the
+known issues in the README). The worst path of each build is now elsewhere,
+in the timeline, with +166 ps and +298 ps.
 
 What was not run
 ----------------
@@ -319,89 +336,111 @@ What was not run
 Layout
 ------
 
-We lay out the layout build unit by unit. At about 330,000 cells it is far
-past the 40,000 cells that one run of the layout flow handles on our machines,
-so each unit is synthesized on its own, with the parameters that its parent
-passes at the layout size, and the stock OpenROAD flow for ASAP7 then
-floorplans, places, builds the clock tree, routes, fills and extracts it.
-``make pnr`` runs every unit in turn on three cores and ends with the results
-table. It is not part of CI. ``make pnr-<unit>`` runs one unit, and
-``make pnr-table`` prints the table from the reports that are there. Which
-tool runs each step is in ``tools/README.rst``. The figures below were
-measured on the tree of commit fbabe4f, on which every unit was synthesized
-and laid out again, so they cover the storage and mapper changes. Eighteen
-units ran at commit 609b5f8 or the one before it, which differ from fbabe4f
-only in comments and in the utilization of ``stat`` and ``qm_adm``, and those
-two ran at fbabe4f. ``buf``, ``tl_terminal`` and ``tl_delim`` were laid out
-again on commit 684426d, after their RTL changed (see Results).
+We lay out the layout build in two steps. Each of the 13 blocks that
+``ask_top`` instantiates is synthesized on its own, with the parameters that
+``ask_top`` passes it at the layout size, and laid out whole by the stock
+OpenROAD flow for ASAP7 (floorplan, placement, clock tree, routing, fill and
+extraction). The whole layout build is then synthesized and laid out as one
+design from the same settings, so that the top's own glue is placed and
+every path between blocks is timed after routing. ``make pnr`` runs the
+blocks side by side, then the top alone, prints the results table and ends
+with the netlist checks (see the verification note). It is not part of CI.
+``make pnr-units`` runs the blocks alone, ``make pnr-<block>`` one of them,
+``make pnr-top`` the top, and ``make pnr-table`` prints the table from the
+reports that are there. The submodules of the three largest blocks can
+still be laid out alone (``make pnr-<part>``, listed in ``pnr/units.mk``),
+which is quicker while one of them changes, but ``make pnr`` leaves them out.
+Which tool runs each step is in ``tools/README.rst``.
 
-Each unit's folder under ``build/pnr`` keeps these files at fixed paths:
+``make pnr-units`` starts one layout for every two cores, and no more than
+the free memory holds at 3 GiB each (``PNR_JOBS``). Each gets ``nproc``
+divided by the number of jobs as threads unless ``PNR_CORES`` is given. The
+peak memory of a block was 1.9 GB (``tl`` and ``stat``). The top needs about
+@@TOPMEM@@ GB and takes its cores alone.
 
-=========================== =================================================
-path                        contents
-=========================== =================================================
-``<unit>/synth.v``          synthesized netlist, the flow's input
-``<unit>/stages/``          synthesis stages, which guide the equivalence check
-``<unit>/final.v``          routed netlist, without fillers and taps
-``<unit>/flow/``            the flow's logs, reports and results
-=========================== =================================================
+Each layout's folder under ``build/pnr`` keeps these files at fixed paths:
+
+=============================== =================================================
+path                            contents
+=============================== =================================================
+``<block>/synth.v``             synthesized netlist, the flow's input
+``<block>/stages/``             synthesis stages, which guide the equivalence check
+``<block>/final.v``             routed netlist, without fillers and taps
+``<block>/flow/``               the flow's logs, reports and results
+``<block>/synth_time.txt``      wall time and peak memory of synthesis
+``<block>/flow_time.txt``       wall time and peak memory of the flow
+=============================== =================================================
 
 Flow settings
 ~~~~~~~~~~~~~
 
-The settings are in ``pnr/config.mk``, which takes the unit from the make
-variable ``UNIT``, and the units and their parameters are in
+The settings are in ``pnr/config.mk``, which takes the block from the make
+variable ``UNIT``, and the blocks, parts and their parameters are in
 ``pnr/units.mk``.
 
 - Two corners are timed, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), on
   RVT cells. Repair and the final report work on both.
 - The RAM macros, one for each model in ``rtl/ram/macros``, are listed in
   ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` and in the library lists of
-  both corners. Their Liberty
-  files describe one typical corner, so both corners time the macros at
-  typical. The flow places the macros with the platform's halo of 10 um.
+  both corners. Their Liberty files describe one typical corner, so both
+  corners time the macros at typical. The flow places the macros with the
+  platform's halo of 10 um.
 - After macro placement, ``pnr/macro_tracks.tcl`` moves each macro sideways
   by at most half an M5 pitch (24 nm), so that its column of M4 pins lies
   midway between two M5 tracks. In every RAM macro that the design uses but
   ``fakeregfile_32x46``, the pins end 24 nm short of the macro's own M4
-  supply rails.
-  Where a pin lay on or near an M5 track, the router reached it through a via
-  whose M4 patch came within spacing of a rail. This move alone took
-  ``dba_share`` from 204 violations at its register files to none in
-  ``make pnr-dba_share``. A run of the flow up to routing with the pins
-  centred on a track instead ended with 545.
-- The core is square at 45% utilization. Some units get a larger core: those
-  whose macros are tall next to their logic, so that the macros fit with
-  their halos (``cls`` 17%, ``ing`` and ``csr`` 30%, ``pol`` 28%), the two
-  timeline units with over 4,000 port bits, so that the pins fit on the edge
-  (``tl_timeline`` 8%, ``tl_delim`` 25%). ``stat`` and ``qm_adm``, which had
-  30% and 25% while their register files did not route, are back at 45%.
+  supply rails. Where a pin lay on or near an M5 track, the router reached it
+  through a via whose M4 patch came within spacing of a rail (204 violations
+  in the allocation engine's share unit, none after the move). The same hook
+  then blocks M5 over the pin column and the track on either side of it, so
+  that no via lands on a pin and every pin is reached on M4 from outside the
+  macro (see the top's routing below).
+- The core is square at 45% utilization. Some blocks get a larger core:
+  those whose macros are tall next to their logic, so that the macros fit
+  with their halos (``cls`` 17%, ``ing`` and ``csr`` 30%, ``pol`` 28%). The
+  top runs at 35%, because its 124 macros with their halos need about
+  390,000 um2 of the core, and its macros keep a halo of 12 um.
 - Hold repair keeps a margin of 10 ps.
+- ``buf`` alone gets two hooks around global routing. Every input bit of
+  ``buf`` reaches a flop or macro whose clock arrives 250 to 700 ps after the
+  port's 50 ps minimum delay at WC, and its row data and addresses fan out to
+  all eight macros of a bank over wires whose routed delay the repair can
+  only estimate. ``pnr/macro_hold_margin.tcl`` asks hold repair for 50 ps
+  more at the macro clock pins before global routing, and
+  ``pnr/hold_repair.tcl`` repeats the repair after it without the flow's cap
+  on added buffers, routes the changed nets again and then takes the extra
+  margin off, so that routing and the final report time the macros against
+  the SDC alone.
+- In the top, ``pnr/route_retry.tcl`` runs after detailed routing. Where the
+  router has left violations it routes again from the wires in place, with
+  seed 7 and then seed 11.
 
 Constraints
 ~~~~~~~~~~~
 
-``pnr/ask_unit.sdc`` gives each unit the clock and port budgets of the top
-(see Constraints above). A fifth of the period is left outside the unit at
-every input and output, and every port but ``clk`` has a minimum and a
-maximum delay. Note that a path that crosses a unit boundary without a
-register is budgeted as if both ends were registered. Such a path can miss
-at the unit where it meets at the top, and it can meet at both units where
-the whole path misses, so the unit results do not replace timing the top.
+The top is laid out with ``syn/ask_top.sdc``, the constraints of synthesis.
+Each block is laid out with ``pnr/ask_unit.sdc``, which gives it the clock
+and port budgets of the top (see Constraints above). A fifth of the period
+is left outside the block at every input and output, and every port but
+``clk`` has a minimum and a maximum delay. A path that crosses a block
+boundary without a register is budgeted as if both ends were registered.
+Such a path can miss at the block where it meets at the top, and it can meet
+at both blocks where the whole path misses, so only the top layout times the
+paths between blocks as they are.
 
-The only exception is the reset. The SDC cuts the paths from ``rst_n`` to
-reset pins, as in synthesis, and the hook ``pnr/reset_recovery.tcl`` removes
-that cut just before clock tree synthesis. From then on repair, routing and
-the final report time recovery at the setup side and removal at the hold
-side, with the buffered reset net and the propagated clock. The final report
-writes the worst such paths to ``6_unit_reset.rpt``.
+The only exception is the reset. Both SDC files cut the paths from ``rst_n``
+to reset pins, as in synthesis, and the hook ``pnr/reset_recovery.tcl``
+removes that cut just before clock tree synthesis. From then on repair,
+routing and the final report time recovery at the setup side and removal at
+the hold side, with the buffered reset net and the propagated clock. The
+final report writes the worst such paths to ``6_unit_reset.rpt``.
 
 Criteria
 ~~~~~~~~
 
 The hook ``pnr/unit_report.tcl`` runs at the end of the final report, on
 parasitics extracted from the routed layout, and ``pnr/unit_table.py``
-collects its figures. A unit passes when all of these hold:
+collects its figures. A layout passes when all of these hold:
 
 - no negative setup or hold slack at WC or BC, worst or total;
 - no design rule violation in the router's last report, nor in the router's
@@ -409,207 +448,173 @@ collects its figures. A unit passes when all of these hold:
 - no unrouted net (a signal net with two or more pins and no wire), and no
   open or dead end in the wiring check.
 
-A missing report, a line that the script cannot read, or a unit that has not
-run fails ``make pnr``.
+A missing report, a line that the script cannot read, or a layout that has
+not run fails ``make pnr-table`` and so ``make pnr``.
 
-Units
-~~~~~
+Blocks
+~~~~~~
 
-The units are those of ``ask_top``. The timeline (``ask_tl``), the
-allocation engine (``ask_dba``) and the queue manager (``ask_qm``) are each
-past 40,000 cells, and no parameter brings them below it. Fewer allocation
-IDs shrink the arrays below the macro threshold, so they become flops and the
-unit grows. The engine with 16 terminals in place of 128 is still 44,670
-cells.
+The blocks are those that ``ask_top`` instantiates, with the parameters that
+it passes each at the layout size. Their size after synthesis alone
+(``make pnr-synth-<block>``, part of ``make pnr-<block>``) is:
 
-==================================== =========================== ========
-``make pnr-synth-<unit>``            ``PNR_PARAMS_<unit>``       cells
-==================================== =========================== ========
-``tl``, layout size                  256 allocation IDs          90,059
-``tl``                               128 allocation IDs          89,752
-``tl``                               64 allocation IDs           127,675
-``dba``, layout size                 256 IDs, 128 terminals      73,162
-``dba``                              256 IDs, 16 terminals       44,670
-``dba``                              128 IDs, 128 terminals      91,059
-``qm``, layout size                  1,024 cells                 46,050
-``qm``                               512 cells                   46,143
-``qm``                               256 cells                   57,487
-==================================== =========================== ========
+============ ============================================= ======= ===================================
+block        parameters                                    cells   macros
+============ ============================================= ======= ===================================
+``tl``       ``PORT=0 ALLOCS_PER_PORT=256``                90,034  8 ``fakeram7_256x32``
+``dba``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           73,182  7 ``fakeram7_256x32``,
+                                                                   2 ``fakeregfile_128x64``
+``qm``       ``NUM_CELLS=1024``                            46,050  14 ``fakeram7_256x32``,
+                                                                   2 ``fakeregfile_128x64``
+``map``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           34,852  1 ``fakeram7_256x256``,
+                                                                   2 ``fakeregfile_128x64``
+``sch``                                                    26,719  2 ``fakeram7_256x32``
+``pol``      ``NUM_POLICERS=512``                          16,480  4 ``fakeram7_256x256``
+``dem``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           16,277  24 ``fakeregfile_128x64``,
+                                                                   2 ``fakeregfile_32x46``
+``stat``     ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           10,776  24 ``fakeram7_256x256``,
+                                                                   4 ``fakeregfile_128x64``
+``buf``      ``NUM_PORTS=1 NUM_CELLS=1024``                7,802   16 ``fakeram7_256x256``,
+                                                                   8 ``fakeregfile_128x64``
+``csr``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           7,183   1 ``fakeram7_256x256``
+             ``NUM_POLICERS=512 NUM_CELLS=1024``
+``ing``      ``PORT=0``                                    6,005   1 ``fakeram7_256x256``
+``cls``      ``NUM_PORTS=1 NUM_POLICERS=512``              953     2 ``fakeram7_2048x39``
+``tl_timer``                                               322
+============ ============================================= ======= ===================================
 
-We therefore lay out their submodules as units of their own, at the layout
-size. This leaves two parts of the design without a layout: the timeline's
-own logic (about 38,600 cells, the whole timeline less its three
-submodules), which holds the burst walkers and the grant stream, and the
-allocation engine's own logic (about 2,700 cells). The top's merging of
-configuration responses and status bits is not laid out either.
-
-The units, their parameters and their size after synthesis on the tree of
-the results below (``make pnr-synth-<unit>``, part of ``make pnr-<unit>``)
-are:
-
-=============== ============================================= ======= ================================
-unit            parameters                                    cells   macros
-=============== ============================================= ======= ================================
-``tl_timer``                                                  322
-``cls``         ``NUM_PORTS=1 NUM_POLICERS=512``              953     2 ``fakeram7_2048x39``
-``dba_grant``   ``ALLOCS_PER_PORT=256 NUM_TERMS=128``         2,170
-``dba_tally``   ``NUM_PORTS=1 NUM_TERMS=128``                 2,779
-``ing``         ``PORT=0``                                    6,005   1 ``fakeram7_256x256``
-``csr``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           7,176   1 ``fakeram7_256x256``
-                ``NUM_POLICERS=512 NUM_CELLS=1024``
-``buf``         ``NUM_PORTS=1 NUM_CELLS=1024``                7,899   16 ``fakeram7_256x256``,
-                                                                      8 ``fakeregfile_128x64``
-``tl_timeline``                                               8,409
-``stat``        ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           10,776  24 ``fakeram7_256x256``,
-                                                                      4 ``fakeregfile_128x64``
-``tl_terminal`` ``PORT=0``                                    15,145
-``pol``         ``NUM_POLICERS=512``                          15,252  4 ``fakeram7_256x256``
-``qm_adm``      ``NUM_CELLS=1024``                            18,884  2 ``fakeram7_256x32``,
-                                                                      2 ``fakeregfile_128x64``
-``dba_share``   ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           20,069  2 ``fakeregfile_128x64``
-                ``NUM_TERMS=128``
-``dba_cut``     ``NUM_TERMS=128 MAX_FRAMES_LEFT=64``          20,378
-``dba_place``   ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           25,089  1 ``fakeram7_256x32``
-                ``NUM_TERMS=128``
-``sch``                                                       26,719  2 ``fakeram7_256x32``
-``tl_delim``                                                  27,888
-``qm_list``     ``NUM_CELLS=1024``                            28,319  12 ``fakeram7_256x32``
-``dem``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           16,557  24 ``fakeregfile_128x64``,
-                                                                      2 ``fakeregfile_32x46``
-``map``         ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           33,919  1 ``fakeram7_256x256``,
-                                                                      2 ``fakeregfile_128x64``
-=============== ============================================= ======= ================================
-
-Four units miss the clock in synthesis alone, where the netlist is timed
-with ideal clocks and wires estimated from fan-out (``make pnr-synth-<unit>``):
-``dem`` by 636 ps, ``dba_share`` by 189 ps, ``buf`` by 159 ps (536 ps on the
-tree of this note) and ``map`` by 42 ps. ``dem``, ``dba_share`` and ``map``
-meet after layout, with 291 ps to 759 ps of setup slack at WC (see Results
-below), and ``buf`` met on the earlier tree but misses by 41.8 ps on this
-one. We timed the synthesized netlists of ``buf`` and ``dem`` by hand
-with OpenSTA to see why. Their worst paths end on nets where one small cell
-drives many macro or flop pins, which layout buffers:
-
-- ``dem``: from the input ``timer_dem_frame_start`` to ``wmask_in`` of the
-  used-word register files (``u_estimate.g_used[0].u_used_ram``), with two
-  X1 cells each driving 22 or 23 macro pins;
-- ``buf``: from ``u_reclaim.tail_cell[0]`` back to itself, through a net of
-  73 pins driven by an X1 flop and an X1 inverter.
+The three largest blocks are past 40,000 cells and are laid out whole all the
+same, so that their own logic (the timeline's burst tables, walkers, handover
+and grant stream, the allocation engine's sequencer, request store and
+tallies, and the queue manager's glue) is placed and routed with the rest. The
+13 blocks hold the 124 macros of the layout build. Synthesized alone, they add
+up to 336,635 cells, against 335,034 in the layout build of ``make synth``,
+which optimizes across block borders.
 
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-table`` after ``make pnr-<unit>`` had
-run for every unit, one after another on three cores. The five units that
-had failed before (``stat``, ``dba_share``, ``buf``, ``map`` and ``dem``) ran
-first. Cells are counted after layout, with the
-clock tree, the repair and hold buffers and the tie cells, and without
-fillers, decaps and taps. Area is theirs and the macros', in square microns,
-and utilization is that area over the core. Slack figures are in
-picoseconds, with WNS the worst negative slack (0 where every path meets) and
-TNS the total. DRC counts the router's last report and its check of the
-filled layout, and unrouted counts nets without wires and faults of the
-wiring check.
+The figures below are from one run of ``make pnr`` on the tree of the README,
+on the 8-core machine with the run held to six of its cores. ``make
+pnr-units`` ran three blocks at a time on two cores each and took 9 minutes,
+and the top then ran alone on six cores in 6 min 32 s after 27 s of
+synthesis, with a peak of 6.3 GB. The table is the output of ``make
+pnr-table``. Cells are counted after layout, with the clock tree, the repair
+and hold buffers and the tie cells, and without fillers, decaps and taps.
+Area is theirs and the macros', in square microns, and utilization is that
+area over the core. Slack figures are in picoseconds, with WNS the worst
+negative slack (0 where every path meets) and TNS the total. DRC counts the
+router's last report and its check of the filled layout, and unrouted counts
+nets without wires and faults of the wiring check.
 
-=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
-unit        cells area um2 util % WC setup WNS WC setup TNS WC hold WNS WC hold TNS BC setup WNS BC setup TNS BC hold WNS BC hold TNS DRC unrouted result
-=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
-tl_timer    431   58       53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-cls         1808  6973     17.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-dba_grant   2770  388      51.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-dba_tally   3167  491      48.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-ing         8671  3983     31.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-csr         11486 4212     32.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-buf         18576 49014    46.0   -41.8        -41.8        -8.3        -10.6       0.0          0.0          0.0         0.0         0   0        missed
-tl_timeline 14191 1518     11.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-stat        19899 70543    45.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-tl_terminal 17603 2707     48.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-pol         19446 13752    28.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-qm_adm      25119 4713     50.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-dba_share   25686 4024     51.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-dba_cut     22499 3464     47.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-dba_place   27104 4275     47.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-sch         32580 5640     49.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-tl_delim    35936 4485     29.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-qm_list     32800 9446     47.1   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-dem         25612 10150    48.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-map         52524 10370    53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-=========== ===== ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
+======== ======= ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
+layout   cells   area um2 util % WC setup WNS WC setup TNS WC hold WNS WC hold TNS BC setup WNS BC setup TNS BC hold WNS BC hold TNS DRC unrouted result
+======== ======= ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
+tl       116,956 18,274   51.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+dba      81,363  14,972   47.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+qm       64,002  14,958   50.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+map      52,389  10,400   53.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+sch      32,586  5,641    49.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+dem      23,269  9,941    47.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+pol      20,592  13,863   28.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+stat     19,177  70,465   45.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+buf      23,719  49,459   46.4   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+csr      10,730  4,153    32.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+ing      8,666   3,983    31.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+cls      1,808   6,973    17.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+tl_timer 431     58       53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+top      395,324 217,479  35.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+======== ======= ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
 
-Every unit met every criterion in its first run on that tree. The timeline's
-terminal rows were then read a cycle ahead and the buffer's free-list count
-formed from its register, so ``tl_terminal``, ``tl_delim`` and ``buf`` were
-laid out again on the tree of commit 684426d (the RTL of the other 17 units did not
-change), and their rows above are from those runs. ``tl_terminal`` and
-``tl_delim`` meet every criterion. ``buf`` misses setup at WC by 41.8 ps, on
-the path from the scheduler's read command (input ``sch_buf_read[4]``, with
-its port budget) into the free list's count (``g_free[1].u_free.free_ram_count``),
-and hold at WC by 8.3 ps (TNS -10.6 ps), from a row input to a data RAM
-macro. A second run gave the same figures, so ``make pnr-table`` fails on
-``buf``. Its read command returns a cell to the free list in the cycle it is
-taken, and that return is what a register would take off this path (see
-the known issues in the README). The summary of the earlier runs gave its
-slacks in the timer's seconds, which printed a negative slack of a few
-picoseconds as zero. It now gives picoseconds, and the table counts a value
-that rounds to minus zero as a miss. The 17 summaries of the earlier runs
-print every slack as 0.0, never -0.0, so none of those units has a negative
-slack. ``stat`` first met at 30% and ``qm_adm`` at 25%,
-and the table shows their second runs, at 45%. The worst slack of each unit,
-from the paths that the final report writes (``6_unit_setup.rpt`` at WC and
-``6_unit_hold.rpt`` at BC), shows the margin that the WNS columns hide:
+Every layout met every criterion in this run. The worst slack of each, from
+the paths that the final report writes (``6_unit_setup.rpt`` at WC and
+``6_unit_hold.rpt`` at BC, five a path group), shows the margin that the WNS
+columns hide:
 
-=========== ============= ============
-unit        setup at WC   hold at BC
-=========== ============= ============
-tl_timer    +1976         +35
-cls         +2129         +26
-dba_grant   +1432         +28
-dba_tally   +1280         +29
-ing         +1345         +23
-csr         +1234         +10
-buf         -41.8         +11.3
-tl_timeline +1255         +35
-stat        +1090         +27
-tl_terminal +1321         +36
-pol         +698          +24
-qm_adm      +1128         +21
-dba_share   +759          +24
-dba_cut     +1136         +39
-dba_place   +1433         +15
-sch         +584          +31
-tl_delim    +701          +27
-qm_list     +1163         +22
-dem         +291          +30
-map         +551          +27
-=========== ============= ============
+======== =========== ========== ====================================================================
+layout   setup at WC hold at BC worst setup path
+======== =========== ========== ====================================================================
+tl       +697.8      +20.7      input ``ing_tl_delim_valid`` to ``u_delim.s1_key_q``
+dba      +1,070.7    +11.7      ``u_share.u_fill.last_maximum_q`` to ``fill_share_extend_size``
+qm       +891.4      +15.5      input ``sch_qm_release`` to ``u_adm.group_green_q``
+map      +559.7      +16.6      input ``timer_map_frame_start`` to ``u_scale`` multiply stage
+sch      +583.5      +31.2      input ``csr_sch_uplink_25g`` to ``u_tx.credit_q``
+dem      +214.4      +32.3      input ``timer_dem_frame_number[0]`` to ``charge_frame_s1``
+pol      +915.5      +28.5      ``u_mul_c.part_lo_s2`` to ``u_mul_c.sum_low_s3``
+stat     +1,028.7    +33.5      input ``csr_stat_cmd_valid`` to ``g_bank[0].u_grant.op_s1``
+buf      +435.0      +35.1      input ``sch_buf_read[3]`` to ``u_reader.rows_left``
+csr      +1,458.8    +16.2      input ``unit_csr_status[10]`` to ``vlan_invalid_drops``
+ing      +1,344.8    +23.2      input ``framer_ing_word[53]`` to ``close_s1``
+cls      +2,129.5    +25.9      input ``csr_cls_cfg_req[143]`` to the VLAN table macro
+tl_timer +1,976.3    +35.4      ``timer_all_frame_cycle[0]`` to ``timer_all_frame_number[31]``
+top      +496.5      +12.1      input ``s_axil_awaddr[7]`` to ``u_csr.u_ports.port_regs``
+======== =========== ========== ====================================================================
 
-The tightest setup path is that of ``dem``, from its input
-``timer_dem_frame_number[0]`` into ``g_bank[0].u_bank.charge_frame_s1``, with
-291 ps to spare against the port budget. Hold repair leaves every unit above
-its margin of 10 ps except ``csr``, whose worst hold path has 9.6 ps.
+The top's tightest setup paths run from the register block's write address
+port, with its port budget, and its tightest hold path from the buffer's link
+write cell register to a link RAM macro (``u_buf.u_link``). None of the paths
+that its report lists crosses from one block to another. The tightest block is ``dem``, whose input
+``timer_dem_frame_number[0]`` carries the port budget of a fifth of the period
+where in the top it comes from a flop of the timer. The thinnest hold margins
+are those of ``dba`` (+11.7 ps, a class RAM's write data) and the top
+(+12.1 ps), just above the repair's margin of 10 ps.
 
-The register files now route clean. Before the macros were moved between the
-M5 tracks, ``dba_share`` ended routing on this tree with 204 violations, all
-at the pins of its two register files (``make pnr-dba_share``), and on the
-previous layout tree ``stat`` ended with 219 and ``buf`` (1,734) and ``dem``
-(2,395) stopped in routing, all around their register files.
+The final report of ``buf`` alone counts 220 pins above the library's slew
+limit of 320 ps, the worst at 883 ps, all at inputs of hold buffers that its
+own repair hook added. Slew is not one of the criteria, and the top, whose
+layout does not run those hooks, has none. No other
+layout has a slew or capacitance violation.
 
-The routed netlist (``final.v``) of every unit was proved equal to its RTL on
-the same tree, first those of the five units that route for the first time
-(``make eqcheck-<unit>``), then all 20 (``make eqcheck``, 0 of 20 without
-a pass), and ``stat`` and ``qm_adm`` once more after their runs at 45%.
-The routed netlists of ``buf``, ``tl_terminal`` and ``tl_delim`` from their
-runs on the tree of commit 684426d were proved equal to its RTL as well
-(``make eqcheck-<unit>``).
+Routing the top
+~~~~~~~~~~~~~~~
+
+The top took four runs, each of the flow from synthesis on, before it routed
+clean. Timing met in every run that reached the final report.
+
+======================================== ========================================================
+settings                                 router's result
+======================================== ========================================================
+35%, halo 10 um, pin columns moved       50 violations after two retry passes (36, 54, 47, 50),
+                                         10 of them shorts to the supply nets on M4, so the
+                                         extraction refused the layout and no timing was run
+30%, halo 10 um, pin columns moved       stopped during routing at 13 violations, to give its
+                                         cores to the last run
+35%, halo 12 um, pin columns moved       3 violations after two retry passes (6, 3), all M5
+                                         end-of-line faults between two pins of one register
+                                         file; setup +406.0 ps at WC and hold +15.2 ps at BC
+35%, halo 12 um, M5 blocked over the     none after the first routing, so no retry pass ran;
+pin columns                              the results above
+======================================== ========================================================
+
+In the first run 45 of the 50 violations sat at the pin columns of six
+``fakeregfile_128x64`` macros (the buffer's free lists and link RAM, the
+demand tracker's history and slot RAMs and a grant counter RAM of the
+statistics block), although each column had been moved midway between two M5
+tracks. The register file's pins are 24 nm squares on M4 at its edge, and its
+own M4 supply rails begin 24 nm inside them. Where the router dropped a via on
+a pin, it grew the M4 patch inwards to the layer's minimum area, onto the rail
+or within spacing of it. The blockage of M5 over each pin column takes the
+vias off the pins, so every pin is reached on M4 from outside the macro. With
+its pins centred on M5 tracks, ``dba_share`` ended routing with 582
+violations without the blockage and none with it (``make pnr-dba_share``).
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv``, the last step of ``make netlist-checks``, proved the routed
+netlist (``final.v``) of every block and of the top equal to the RTL of the
+same tree (see the verification note, Netlist checks, for the method and the
+figures).
 
 What was not run
 ~~~~~~~~~~~~~~~~
 
-- The timeline's own logic, the allocation engine's own logic and the top's
-  merging of responses and status bits, which belong to no laid-out unit.
-- Timing across units. Each unit is timed against its port budgets only, and
-  no top-level assembly or hierarchical timing was run.
-- Design rule checks beyond the router's own (no KLayout DRC on the GDS), LVS,
-  antenna checks beyond the flow's repair, and a review of the flow's IR
-  drop figures.
+- Design rule checks beyond the router's own (no KLayout DRC on the merged
+  GDS, which holds the RAM macros as empty cells), LVS, antenna checks beyond
+  the flow's repair, and a review of the flow's IR drop figures.
 - The macros at a slow or fast corner, since their Liberty files have one.
+- Signal integrity and on-chip variation. The two corners are timed with
+  the flow's extraction and no derating.
+- The submodules of ``tl``, ``dba`` and ``qm`` laid out alone (``make
+  pnr-<part>``). ``make pnr`` leaves them out, and no figure above comes from
+  them.

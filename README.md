@@ -66,15 +66,19 @@ step's result is counted on its own. Every make target used alone takes
 | `make formal` | SymbiYosys proofs at small sizes, with their assertion twins run in simulation |
 | `make mutants` | the mutation table of deliberate one-line test bugs, each applied to a copy and run against its test |
 | `make synth` | synthesis and setup timing of the full build and the layout build (outside CI) |
-| `make pnr` | synthesis and layout of each unit at the layout size with the stock OpenROAD flow, the results table, then the netlist checks (outside CI) |
-| `make netlist-checks` | top-level tests and a reset from unknown values on the synthesized layout netlist, and each unit's netlist checked equal to its RTL (outside CI) |
+| `make pnr` | synthesis and layout of each of the 13 blocks at the layout size, then of the whole layout build, with the stock OpenROAD flow, the results table, then the netlist checks (outside CI) |
+| `make netlist-checks` | top-level tests and a reset from unknown values on the synthesized layout netlist, and the routed netlist of every block and of the top proved equal to its RTL (outside CI) |
 
 The full build has four ports, 512 allocation IDs per port, 4,096 policers and
 8,192 cells. The layout build (`rtl/ask_layout.f`) has one port, 256
-allocation IDs, 512 policers and 1,024 cells. Tests that fail today are listed
-in `dv/known_failures.txt` and in the known issues below. They run and are
-reported, but do not fail CI. Commands that name the simulator and the
-synthesis tool are in `tools/`.
+allocation IDs, 512 policers and 1,024 cells. `make pnr` lays out each of
+the 13 blocks of the layout build whole, the three past 40,000 cells among
+them, from one config (`pnr/config.mk`) and one SDC (`pnr/ask_unit.sdc`,
+which gives each block the top's port budgets), and then the whole layout
+build from the same config with the SDC of synthesis (`syn/ask_top.sdc`).
+Tests that fail today are listed in `dv/known_failures.txt` and in the known
+issues below. They run and are reported, but do not fail CI. The commands of
+the simulator, synthesis, layout and equivalence tools are in `tools/`.
 
 ## Features that work today
 
@@ -172,7 +176,7 @@ landed, but these are still missing:
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +280 ps full build (`rst_n` through the register block's read address ready into the timeline's drift store), +298 ps layout build (the timeline's delimiter on-time compare); the five paths where the worst path used to move (demand read into the mapper, queue manager through the scheduler into the buffer's free-list count, policer multiply and refill, register block's commit divider, share divider) have at least 320 ps, a tenth of the period, in both builds | `make synth` |
-| line and branch coverage | 90% each, every cover point | 99.98% of lines (4,450 of 4,451), 99.6% of branches (1,760 of 1,767); all 64 cover points hit, counted over every instance; measured on the current tree by the 26 runs that `make coverage-select` kept on an earlier tree, with the constant functions and unreachable arms excluded (see `doc/coverage.rst`) | `make coverage` |
+| line and branch coverage | 90% each, every cover point | 99.98% of lines (4,446 of 4,447), 99.6% of branches (1,762 of 1,769); all 64 cover points hit, counted over every instance; measured on this tree by the 26 runs that `make coverage-select` kept on an earlier tree, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
