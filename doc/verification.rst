@@ -1345,8 +1345,8 @@ The mode case runs seed 2, and seed 1 runs on the RTL at the layout size
 leaves out the bound checkers' assertions, the full build, every other
 top-level case and timing, because the cells run without delays. It
 runs in two states, so unknown values are the business of the reset check
-below. No routed netlist of the whole top exists, because layout runs unit
-by unit, so the routed units are covered only by the equivalence check.
+below. The routed netlists, the top's among them, are not simulated. The
+equivalence check below proves each of them equal to its RTL.
 
 Reset from unknown state
 ------------------------
@@ -1402,8 +1402,8 @@ unknown outputs.
 Equivalence
 -----------
 
-``make eqcheck-<unit>`` proves the netlist of one layout unit equal to its
-RTL, and ``make eqcheck`` runs every unit of the layout's unit list in turn
+``make equiv-<layout>`` proves the netlist of one layout equal to its RTL,
+and ``make equiv`` runs every block of the layout's list and the top in turn
 and fails unless each one passes. The netlist is ``EQ_NETLIST`` in the unit's
 folder under ``EQ_ROOT``, by default ``build/pnr/<unit>/final.v``, the routed
 netlist, with the synthesis stages of ``build/pnr/<unit>/stages`` as hints for
@@ -1423,91 +1423,68 @@ in 35 s, and netlists built with other parameters than the reference were
 refused for their port widths or left without an answer for a macro without a
 partner.
 
-The equivalence check leaves out the wiring of ``ask_top`` between the units,
-which belongs to no unit. The netlist test above runs that wiring only as the
-synthesis of the whole top builds it, not as the routed units are joined. The
-design has one clock, so no crossing is checked.
+The routed top is proved as a whole against ``ask_top``, so the wiring
+between the blocks is checked with the rest. The design has one clock, so no
+crossing is checked.
 
 Results
 -------
 
-The figures below were measured on commit ``a98c937`` (tree of ``rtl/``
-``cefb918bca48``), the tree with the timeline's terminal rows read a cycle
-ahead and the changed buffer free list, demand tracker and mapper. They ran on
-the shared 8-core machine under a load average of about 17, with two threads
-for synthesis and for the equivalence check. A later change of the RTL needs
-the targets run again.
+The figures below come from one run of ``make pnr`` on the tree of the
+README, which ended with ``make synth-layout`` and ``make netlist-checks`` as
+one target. It ran on the 8-core machine held to six of its cores, with
+``.ci/run`` on the other two, and took 31 minutes from the first synthesis
+to the last verdict, with two threads for the equivalence check.
 
 ======================================== =============================== ==================================================
 check                                    measured by                     result
 ======================================== =============================== ==================================================
-layout netlist                           ``make synth-layout``           332,835 cells, 72,021 of them registers, 124
-                                                                         macros, +173 ps setup slack
+layout netlist                           ``make synth-layout``           335,034 cells, 72,168 of them registers, 124
+                                                                         macros, +298 ps setup slack
 frame case on the netlist                ``make netlist-test-frames``    passed, 65,543 cycles, 3,451 checks, 272 frames
                                                                          out, 13 VLAN rows and 5 policer rows (none
-                                                                         committed in this seed), 55 processor-seconds
+                                                                         committed in this seed), 32 processor-seconds
 grant case on the netlist                ``make netlist-test-grants``    passed, 233,388 cycles, 5,934 checks, 6 maps
-                                                                         with 1,024 grants compared, 179
+                                                                         with 1,024 grants compared, 122
                                                                          processor-seconds
 mode case on the netlist                 ``make netlist-test-modes``     passed, 662,203 cycles, 4,657 checks, 12
                                                                          commits, 874 frames out, 17 maps with 76
-                                                                         grants compared, 540 processor-seconds
+                                                                         grants compared, 347 processor-seconds
 reset from unknown state                 ``make netlist-reset-x``        passed, 40,000 cycles after reset with no
                                                                          unknown sample, 931 reads, 1 grant record,
-                                                                         ``init_done`` seen, 75 s with the build
+                                                                         ``init_done`` seen
 cut reset caught                         ``make netlist-reset-x-mutant`` passed, 2,000 unknown samples of
                                                                          ``s_axil_rvalid`` and ``s_axil_arready`` in
                                                                          1,000 cycles
+routed netlists equal to the RTL         ``make equiv``                  14 of 14 proved, the 13 blocks and the top
 ======================================== =============================== ==================================================
 
-The equivalence check ran on synthesized netlists only. ``make
-pnr-synth-<unit>`` synthesized each of the 20 units of the layout's unit list
-alone with the layout's settings, and ``make eqcheck EQ_NETLIST=synth.v`` then
-proved all 20 equal to their RTL (``0 of 20 units without a pass``). The
-timeline, the allocation engine and the queue manager, which layout takes
-apart, were also synthesized whole in a folder of their own and proved with
-``make eqcheck-<unit> PNR_UNITS=<unit> EQ_ROOT=<folder> EQ_NETLIST=synth.v``.
-The 13 whole units (the twelve below ``ask_top`` and the timer) add up to
-334,795 cells, against 332,835 in the layout build, which optimizes across
-unit borders. The check was shown to fail on this tree as well. With the
-``AND2`` cell that drives ``timer_all_frame_cycle`` bit 6 in the timer's
-netlist changed to an ``OR2`` it reported the difference at that output in
-4 s.
+The routed netlists are those of the layout table in the synthesis note
+(``build/pnr/<layout>/final.v``), from the same run. The cell counts below
+are those after layout, fillers, decaps and taps left out:
 
 =========== ========== ======= ================================================
-unit        cells      seconds result
+layout      cells      seconds result
 =========== ========== ======= ================================================
-tl_timer    322        1       proved
-cls         953        1       proved
-dba_grant   2,170      2       proved
-dba_tally   2,779      1       proved
-ing         6,005      2       proved, x as don't-care
-csr         7,176      5       proved, x as don't-care
-buf         7,870      3       proved
-tl_timeline 8,409      4       proved
-stat        10,776     5       proved
-pol         15,252     7       proved
-tl_terminal 15,448     12      proved
-dem         16,557     10      proved
-qm_adm      18,884     25      proved, x as don't-care
-dba_share   20,069     13      proved, x as don't-care
-dba_cut     20,378     13      proved, x as don't-care
-dba_place   25,089     8       proved
-sch         26,719     52      proved, x as don't-care
-tl_delim    27,806     16      proved
-qm_list     28,319     28      proved
-map         33,919     29      proved, x as don't-care
-qm          46,050     39      proved, x as don't-care
-dba         73,162     42      proved, x as don't-care
-tl          90,034     48      proved, x as don't-care
+tl_timer    431        0       proved
+cls         1,808      0       proved
+ing         8,666      2       proved, x as don't-care
+csr         10,730     4       proved, x as don't-care
+stat        19,177     2       proved
+pol         20,592     3       proved
+dem         23,269     5       proved
+buf         23,719     2       proved
+sch         32,586     45      proved, x as don't-care
+map         52,389     23      proved, x as don't-care
+qm          64,002     34      proved, x as don't-care
+dba         81,363     27      proved, x as don't-care
+tl          116,956    31      proved, x as don't-care
+top         395,324    211     proved, x as don't-care
 =========== ========== ======= ================================================
 
-The cell counts are those after synthesis. Some checks were not run on this
-tree:
-
-- No unit of this tree has been laid out, so no routed netlist was checked.
-- ``make netlist-checks`` was not run as one target, because its equivalence
-  step takes the routed netlists (``final.v``) by default. Its parts were run
-  one by one as listed above.
-- ``top-layout-modes-random-1``, seed 1 of the mode case on the RTL at the
-  layout size, was not run again.
+Each check also compares the RAM macros at their pins (124 in the top). The
+check was shown to fail on an earlier tree, with one ``AND2`` cell of the
+timer's netlist changed to an ``OR2`` (see Equivalence), and was not shown to
+fail again on this one. Not run on this tree: the netlist tests on the
+routed top (they run on the synthesized netlist), any netlist test of the
+full build, and timing in simulation, since the cells run without delays.

@@ -387,31 +387,32 @@ route step therefore:
   the macros against the unit SDC alone.
 
 ======================================= ===========================================
-figure                                  ``make pnr-buf``
+figure                                  ``make pnr-buf``, in ``make pnr``
 ======================================= ===========================================
-cells, without fillers, taps and decaps 25,108
-area, with the macros                   49,638 um2
-utilization                             46.6%
-worst setup slack at WC                 +551 ps, ``sch_buf_read[4]`` into
+cells, without fillers, taps and decaps 23,719
+area, with the macros                   49,459 um2
+utilization                             46.4%
+worst setup slack at WC                 +435 ps, ``sch_buf_read[3]`` into
                                         ``u_reader.rows_left``
-worst hold slack at WC                  +24 ps, a data macro into the output queue
-worst hold slack at BC                  +38 ps
+worst hold slack at BC                  +35 ps
 negative setup or hold slack            none, at WC and BC
 router DRC violations                   0
 unrouted nets and wiring faults         0
 ======================================= ===========================================
 
-A second run of ``make pnr-buf`` gave the same routed netlist.
+These figures are from the run of ``make pnr`` on the tree of the README (see
+the synthesis note, Layout). The buffer counts of the hold repair above are
+from an earlier run of ``make pnr-buf``.
 
 Before the reader's return was registered, the unit missed setup at WC by
 41.8 ps on the path from ``sch_buf_read`` into ``free_ram_count``, and hold
 at WC by 8.3 ps at a data macro.
 
-The final report counts 147 pins above the library's slew limit of 320 ps, the
-worst at 781 ps, all at pins of hold buffers. Slew is not one of the layout
-criteria. A trial that repaired slew and then hold once more after the last
-hold repair left 32 such pins, the worst at 797 ps, with 2,473 more cells, and
-was not kept.
+The final report counts 220 pins above the library's slew limit of 320 ps,
+the worst at 883 ps, all at inputs of hold buffers. Slew is not one of the
+layout criteria. In an earlier run (147 such pins), a trial that repaired
+slew and then hold once more after the last hold repair left 32 such pins,
+the worst at 797 ps, with 2,473 more cells, and was not kept.
 
 Not built yet
 -------------

@@ -148,21 +148,25 @@ Control:
 
 ## Release status
 
-This tree is not release 1.0. Every feature of the specification is built and
-tested at the top level, and the allocation fixes of the design review have
-landed, but these are still missing:
+This tree is release 1.0. Every feature of the specification is built and
+tested at the top level, CI passes, `make pnr` passes (every block and the
+whole layout build meet every layout criterion, every routed netlist is
+proved equal to its RTL, and the synthesized netlist passes its top-level
+tests and leaves reset with every control output known), and `make synth`
+meets the clock in both builds. The known issues below hold no data
+corruption, hang, starvation or missing feature. The release carries these
+limits, each listed below with its reason:
 
-- a whole proof of the map invariant: every step of the allocation engine
-  is proved on its own at small sizes, the share's class steps among them,
-  but the links of the share proof to the tally unit and the request store
-  are checked in simulation only, and the whole-engine check is undecided
-  (see the formal note);
-- a return bound for cells in the reader that holds with the real scheduler
-  (the proved bound assumes the scheduler stand-in, see the formal note);
-- a layout of the whole design: 19 of 20 units meet every criterion on
-  their own (`make pnr-table`), `buf` misses by 41.8 ps, the timeline's and
-  the allocation engine's own logic and the top's glue are not laid out, and
-  no timing across units is run after layout.
+- the map invariant is proved by composition at one port, two IDs and two
+  terminals, and the bounded check of the whole engine (`formal-grant-map`)
+  stays undecided and is listed in `dv/known_failures.txt`;
+- the cell return bound is proved in open cycles, so it does not bound the
+  time that the uplink's `tready` and the pacer hold rows back;
+- the layout has no KLayout DRC or LVS, and the macros are timed at one
+  typical corner;
+- the mapper's scaling unit keeps 291 ps of setup slack in the full build's
+  synthesis, short of the 320 ps design margin, and the worst path of
+  synthesis still moves by 100 ps or more between runs.
 
 ## Measured results
 
@@ -175,20 +179,42 @@ landed, but these are still missing:
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.33e-4 bytes (the peak bucket at 100 Mb/s) | `make test` (`unit-pol-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +280 ps full build (`rst_n` through the register block's read address ready into the timeline's drift store), +298 ps layout build (the timeline's delimiter on-time compare); the five paths where the worst path used to move (demand read into the mapper, queue manager through the scheduler into the buffer's free-list count, policer multiply and refill, register block's commit divider, share divider) have at least 320 ps, a tenth of the period, in both builds | `make synth` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +166 ps full build, +298 ps layout build, both on the timeline's delimiter on-time compare; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (queue manager through the scheduler into the buffer, policer multiply and refill, register block's commit divider, share divider), and the mapper's scaling unit has +291 ps in the full build and +373 ps in the layout build | `make synth` |
+| lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 70 RTL files as the formatter writes them | `make lint` |
+| elaboration | no latch, combinational loop, undriven or multiply driven net | none at either size | `make elab` |
+| tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 180 of 180 unit and top-level tests pass | `make test` |
 | line and branch coverage | 90% each, every cover point | 99.98% of lines (4,446 of 4,447), 99.6% of branches (1,762 of 1,769); all 64 cover points hit, counted over every instance; measured on this tree by the 26 runs that `make coverage-select` kept on an earlier tree, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
-| layout at the layout size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 19 of 20 units meet every criterion on the current RTL; `buf` misses setup at WC by 41.8 ps (the scheduler's read command into the free list's count) and hold at WC by 8.3 ps, in both of two runs; every unit routes with no violation, the register files since each macro's pin column is moved between two M5 tracks; worst setup slack of the others +291 ps at WC (`dem`), worst hold slack +9.6 ps at BC (`csr`) | `make pnr` (`make pnr-<unit>`, `make pnr-table`) |
-| synthesized layout netlist | one top-level test passes, every control output known after reset from X | on this tree, frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 332,835-cell netlist, and no control output is unknown in 40,000 cycles after reset. The 20 units of the layout's list and the whole timeline, allocation engine and queue manager, each synthesized alone, are proved equal to their RTL (23 of 23). The 20 routed netlists are proved equal to their RTL as well (`make eqcheck`), 17 on the tree the layout started from, whose RTL of those units is unchanged, and `buf`, `tl_terminal` and `tl_delim` on the current tree | `make synth-layout`, `make netlist-test`, `make netlist-reset-x`, `make netlist-reset-x-mutant`; `make pnr-synth-<unit>` then `make eqcheck EQ_NETLIST=synth.v` |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 2 minutes 44 s for `make lint test elab` on 8 cores; 8 minutes 53 s for `.ci/run` on 8 cores, 47 core-minutes in all, of which `make test` took 9 core-minutes of runs (180 tests) and `make coverage` 2; 28 minutes on 2 cores (the same script pinned to two cores) | `make lint test elab` and `.ci/run` in clean clones, 8 cores and 2 cores |
+| layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion in one run (table below): no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +496.5 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +12.1 ps in the top | `make pnr` (`make pnr-units`, `make pnr-top`, `make pnr-table`) |
+| synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 335,034-cell netlist of this tree, and no control output is unknown in 40,000 cycles after reset; the routed netlists of the 13 blocks and of the top are proved equal to the RTL of this tree (14 of 14) | `make netlist-checks` as one target, the last step of `make pnr` |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 19 minutes 25 s for `.ci/run` held to two cores (`taskset -c 0,1`, in a clean clone with an empty environment, while layout ran on the other six cores), with 214 checks passed and the listed `formal-grant-map` failed; @@EIGHT@@ | `.ci/run` in clean clones |
+
+The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in µm² with the macros, slack in ps, WNS and TNS 0 where every path meets; worst slacks and settings in the synthesis note):
+
+| layout | cells | area | utilization | setup WC WNS / TNS | hold WC WNS / TNS | setup BC WNS / TNS | hold BC WNS / TNS | DRC | unrouted |
+|---|---|---|---|---|---|---|---|---|---|
+| `tl` | 116,956 | 18,274 | 51.6% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `dba` | 81,363 | 14,972 | 47.5% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `qm` | 64,002 | 14,958 | 50.7% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `map` | 52,389 | 10,400 | 53.3% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `sch` | 32,586 | 5,641 | 49.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `dem` | 23,269 | 9,941 | 47.9% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `pol` | 20,592 | 13,863 | 28.7% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `stat` | 19,177 | 70,465 | 45.5% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `buf` | 23,719 | 49,459 | 46.4% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `csr` | 10,730 | 4,153 | 32.2% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `ing` | 8,666 | 3,983 | 31.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `cls` | 1,808 | 6,973 | 17.2% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `tl_timer` | 431 | 58 | 53.7% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `top` | 395,324 | 217,479 | 35.9% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| Setup timing | `make synth` meets the clock with 280 ps to spare in the full build and 298 ps in the layout build, and the five paths where the worst path used to move now keep at least 320 ps in both builds (see the synthesis note). The worst path is now in the timeline, which was not given that margin, and the synthesis tool's own layout estimate meets with only 22 ps and 36 ps on the timeline's delimiter compare. Hold timing and the fast corner are not run in synthesis; layout times both |
+| Setup timing | `make synth` meets the clock with 166 ps to spare in the full build and 298 ps in the layout build, both on the timeline's delimiter compare, which was not given the 320 ps design margin. On the tree before, whose RTL differs only in white space and two grant-counter registers that could never load, the full build had +280 ps on another path, so the worst path still moves by 100 ps or more between runs. The mapper's scaling unit keeps +291 ps in the full build, 29 ps short of that margin (it had +321 ps on the tree before); its group scale multiply ends in a ripple of full adders that no change has yet split. The synthesis tool's own layout estimate meets with only 10 ps and 36 ps. Hold timing and the fast corner are not run in synthesis; layout times both, and every block and the top meet after layout |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof took 252 to 479 s alone in the runs that the formal note lists (321 s in a 2-core CI run) and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
@@ -198,5 +224,5 @@ landed, but these are still missing:
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see the tools note, `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
-| Layout (`make pnr`) | `buf` misses the clock after layout on the current tree, by 41.8 ps of setup at WC on the path from the scheduler's read command into the free list's count and by 8.3 ps of hold at WC (two runs of `make pnr-buf`, same figures). It met on the tree before its free-list count was formed from its register; that change gave the whole layout build 59 ps it lacked in `make synth`. The reader returns a cell in the cycle its read command is taken. A trial that registered that return (with the cell proof's harness counting the register as a place, proved) met setup with 546 ps to spare, but missed hold at WC by 28 ps on a row data bit that one cell drives to all eight macros of a bank, and moved the layout build's `make synth` result to -142 ps on a path of the register block, so it was not kept. The timeline's and the allocation engine's own logic and the top's glue are not laid out, no timing across units is run after layout, and no KLayout DRC or LVS is run. Units synthesized alone miss the clock (`make pnr-synth-<unit>`: `dem` by 636 ps, `buf` 536, `dba_share` 189, `map` 42) on nets where one small cell drives many macro or flop pins, and all but `buf` meet after layout |
-| Netlist checks | the netlist tests run in two states without the checkers, the reset run is idle, ten of the 23 units are proved with the RTL's unknown values as don't-care, and the wiring of `ask_top` between the units is not checked. `make netlist-checks` as one target was not run on the current tree: its parts were run one by one, and the routed netlists were checked unit by unit (`make eqcheck`, `make eqcheck-<unit>`) |
+| Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +12.1 ps (top) against the repair's margin of 10 ps. `buf` alone leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps (slew is not a layout criterion; the top has none). The top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um; the third run had left 3 violations at one pin column and the first 50 (see the synthesis note) |
+| Netlist checks | the netlist tests run in two states without the checkers, on the synthesized netlist rather than the routed one, and the reset run is idle (no frames, one grant record). Several blocks are proved with the RTL's unknown values as don't-care |
