@@ -356,7 +356,7 @@ Which tool runs each step is in ``tools/README.rst``.
 the free memory holds at 3 GiB each (``PNR_JOBS``). Each gets ``nproc``
 divided by the number of jobs as threads unless ``PNR_CORES`` is given. The
 peak memory of a block was 1.9 GB (``tl`` and ``stat``). The top needs about
-@@TOPMEM@@ GB and takes its cores alone.
+6.6 GB and takes its cores alone.
 
 Each layout's folder under ``build/pnr`` keeps these files at fixed paths:
 
@@ -498,7 +498,7 @@ The figures below are from one run of ``make pnr`` on the tree of the README,
 on the 8-core machine with the run held to six of its cores. ``make
 pnr-units`` ran three blocks at a time on two cores each and took 9 minutes,
 and the top then ran alone on six cores in 6 min 32 s after 27 s of
-synthesis, with a peak of 6.3 GB. The table is the output of ``make
+synthesis, with a peak of 6.6 GB. The table is the output of ``make
 pnr-table``. Cells are counted after layout, with the clock tree, the repair
 and hold buffers and the tie cells, and without fillers, decaps and taps.
 Area is theirs and the macros', in square microns, and utilization is that
