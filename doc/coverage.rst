@@ -136,7 +136,8 @@ total    4446/4447 (99.98%) 1762/1769 (99.6%)
 Before the four exclusions added on this tree (the share state's default
 arm and three constant functions), and before the grant counter's
 held-charge registers left ``ask_stat_grant``, the same 26 runs gave
-4451/4472 lines (99.5%) and 1761/1772 branches (99.4%).
+4451/4472 lines (99.5%) and 1761/1772 branches (99.4%), in a run of ``make
+coverage`` whose log was not kept.
 
 The line of ``ask_ram_2p`` not hit and one of its branches belong to the
 plain macro columns of a two-port RAM, whose read enable is never asserted
@@ -144,8 +145,8 @@ in a coverage run. The only such instance is the mapper's budget RAM in the
 macro build of ``unit-mapdem``, and that build runs only the demand tests
 (``unit-mapdem-dem-macros`` and ``unit-mapdem-report-age-macros``, both run
 with coverage here and neither reads the mapper). The map test run alone on
-that build with coverage, outside any make target, passed and took the arm.
-No test of the suite does this.
+that build with coverage, outside any make target and with no log kept,
+passed and took the arm. No test of the suite does this.
 
 Note that a Verilator line point covers a whole block of statements and that
 continuous assignments carry none. These figures say less than the same
@@ -169,7 +170,8 @@ registers directly and could reach it. It is therefore not excluded.
 
 None of these points was hit by the 31 skipped unit tests of ``dba``,
 ``ing``, ``pol``, ``stat`` and ``tl``, which were run with coverage on the
-current tree, outside ``make coverage``, all passing. The skipped tests of
+tree before the white-space format and the grant counter change, outside
+``make coverage`` and with no log kept, all passing. The skipped tests of
 the other units and the skipped top-level tests were not run with coverage
 on this tree.
 

@@ -91,7 +91,7 @@ build, 29 ps short:
 =============================================== ============== ==============
 path                                            full build     layout build
 =============================================== ============== ==============
-demand read into the mapper (``u_map``)         +291 ps        +373 ps
+mapper's scaling unit (``u_map/u_scale``)       +291 ps        +373 ps
 queue manager through the scheduler into the    +693 ps        above +786 ps
 buffer (``u_buf``)
 policer multiply and refill (``u_pol``)         +607 ps        +334 ps
@@ -109,7 +109,8 @@ carry chain of full adders across the product, and no change has yet split
 it. The buffer's is its reader's cell from the queue manager's descriptor
 RAM, and its free-list count is not among the listed endpoints. The
 policer's is the refill product sum in the full build and the elapsed time
-stage of its multiplier in the layout build.
+stage of its multiplier in the layout build. The share's fill result, also
+changed with the divider, has +672 ps and +641 ps.
 
 Synthesis keeps every module in the hierarchy but optimises logic across the
 module borders before it groups the cells into modules, so the unit figures
@@ -355,8 +356,8 @@ Which tool runs each step is in ``tools/README.rst``.
 ``make pnr-units`` starts one layout for every two cores, and no more than
 the free memory holds at 3 GiB each (``PNR_JOBS``). Each gets ``nproc``
 divided by the number of jobs as threads unless ``PNR_CORES`` is given. The
-peak memory of a block was 1.9 GB (``tl`` and ``stat``). The top needs about
-6.6 GB and takes its cores alone.
+peak memory of a block was 1.8 GiB (``tl`` and ``stat``). The top needs about
+6.3 GiB and takes its cores alone.
 
 Each layout's folder under ``build/pnr`` keeps these files at fixed paths:
 
@@ -391,7 +392,8 @@ variable ``UNIT``, and the blocks, parts and their parameters are in
   ``fakeregfile_32x46``, the pins end 24 nm short of the macro's own M4
   supply rails. Where a pin lay on or near an M5 track, the router reached it
   through a via whose M4 patch came within spacing of a rail (204 violations
-  in the allocation engine's share unit, none after the move). The same hook
+  in the allocation engine's share unit in an earlier run, none after the
+  move). The same hook
   then blocks M5 over the pin column and the track on either side of it, so
   that no via lands on a pin and every pin is reached on M4 from outside the
   macro (see the top's routing below).
@@ -496,9 +498,10 @@ Results
 
 The figures below are from one run of ``make pnr`` on the tree of the README,
 on the 8-core machine with the run held to six of its cores. ``make
-pnr-units`` ran three blocks at a time on two cores each and took 9 minutes,
+pnr-units`` ran three blocks at a time on two cores each and took about 8
+minutes,
 and the top then ran alone on six cores in 6 min 32 s after 27 s of
-synthesis, with a peak of 6.6 GB. The table is the output of ``make
+synthesis, with a peak of 6.3 GiB. The table is the output of ``make
 pnr-table``. Cells are counted after layout, with the clock tree, the repair
 and hold buffers and the tie cells, and without fillers, decaps and taps.
 Area is theirs and the macros', in square microns, and utilization is that
@@ -560,8 +563,8 @@ are those of ``dba`` (+11.7 ps, a class RAM's write data) and the top
 (+12.1 ps), just above the repair's margin of 10 ps.
 
 The final report of ``buf`` alone counts 220 pins above the library's slew
-limit of 320 ps, the worst at 883 ps, all at inputs of hold buffers that its
-own repair hook added. Slew is not one of the criteria, and the top, whose
+limit of 320 ps, the worst at 883 ps, all at pins of hold buffers (138
+inputs and 82 outputs). Slew is not one of the criteria, and the top, whose
 layout does not run those hooks, has none. No other
 layout has a slew or capacitance violation.
 
@@ -574,14 +577,16 @@ clean. Timing met in every run that reached the final report.
 ======================================== ========================================================
 settings                                 router's result
 ======================================== ========================================================
-35%, halo 10 um, pin columns moved       50 violations after two retry passes (36, 54, 47, 50),
-                                         10 of them shorts to the supply nets on M4, so the
-                                         extraction refused the layout and no timing was run
+35%, halo 10 um, pin columns moved       61 violations after routing and 50 after each of two
+                                         retry passes, 10 of them shorts to the supply nets on
+                                         M4, so the extraction refused the layout and no
+                                         timing was run
 30%, halo 10 um, pin columns moved       stopped during routing at 13 violations, to give its
                                          cores to the last run
-35%, halo 12 um, pin columns moved       3 violations after two retry passes (6, 3), all M5
-                                         end-of-line faults between two pins of one register
-                                         file; setup +406.0 ps at WC and hold +15.2 ps at BC
+35%, halo 12 um, pin columns moved       6 violations after routing and 3 after each of two
+                                         retry passes, all M5 end-of-line faults between two
+                                         pins of one register file; setup +406.0 ps at WC and
+                                         hold +15.2 ps at BC
 35%, halo 12 um, M5 blocked over the     none after the first routing, so no retry pass ran;
 pin columns                              the results above
 ======================================== ========================================================
@@ -594,9 +599,9 @@ tracks. The register file's pins are 24 nm squares on M4 at its edge, and its
 own M4 supply rails begin 24 nm inside them. Where the router dropped a via on
 a pin, it grew the M4 patch inwards to the layer's minimum area, onto the rail
 or within spacing of it. The blockage of M5 over each pin column takes the
-vias off the pins, so every pin is reached on M4 from outside the macro. With
-its pins centred on M5 tracks, ``dba_share`` ended routing with 582
-violations without the blockage and none with it (``make pnr-dba_share``).
+vias off the pins, so every pin is reached on M4 from outside the macro. In a trial with its pins centred on M5 tracks, ``dba_share`` ended
+routing with 582 violations without the blockage and none with it (``make
+pnr-dba_share`` with a changed hook, which is not kept).
 
 Equivalence
 ~~~~~~~~~~~

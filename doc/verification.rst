@@ -150,9 +150,9 @@ the proofs and twins                        ``make formal`` in the 2-core run   
                                                                                          480 s limit
 =========================================== ============================================ ============================
 
-The share proof took 321 s in the 2-core run, within the 252 s to 479 s of
-the five runs that the formal note lists (*Formal proofs at small sizes*,
-Results). On two cores the proofs run one after another and end last.
+The share proof took 123 s in the 2-core CI run of this tree and 321 s in
+one on an earlier tree. The formal note lists five runs of 252 s to 479 s
+(*Formal proofs at small sizes*, Results). On two cores the proofs run one after another and end last.
 
 Reading of the specification
 ----------------------------

@@ -373,16 +373,19 @@ at WC the clock tree reaches the unit's flops about 650 to 700 ps and its
 macros about 270 to 300 ps after that edge. Every input bit therefore needs a
 few hundred picoseconds of hold delay before its first flop or macro. In the
 block, the neighbours launch from the same tree, so most of this delay is owed
-to the unit budget. Hold repair stops at a cap of added buffers, and the unit
-reached it in the clock tree step (5,041 buffers) and again in the global
-route step (6,075), with paths still failing. For this unit alone, the global
-route step therefore:
+to the unit budget. Hold repair stops at a cap of added buffers. In an
+earlier run the unit reached it in the clock tree step (5,041 buffers) and
+again in the global route step (6,075), with paths still failing, and in the
+run of the table below it reached the cap of 5,461 in the clock tree step
+(5,460 buffers) and added 5,011 in the global route step. For this unit
+alone, the global route step therefore:
 
 - keeps 50 ps more hold slack at the macro clock pins
   (``pnr/macro_hold_margin.tcl``), because the delay of the routed nets to
   eight macros is only estimated there,
-- repairs hold once more without the cap (3,553 more buffers) and routes the
-  changed nets again (``pnr/hold_repair.tcl``),
+- repairs hold once more without the cap (3,553 more buffers in the earlier
+  run, 2,545 in the run below) and routes the changed nets again
+  (``pnr/hold_repair.tcl``),
 - takes the macro margin off again, so that routing and the final report time
   the macros against the unit SDC alone.
 
@@ -401,15 +404,15 @@ unrouted nets and wiring faults         0
 ======================================= ===========================================
 
 These figures are from the run of ``make pnr`` on the tree of the README (see
-the synthesis note, Layout). The buffer counts of the hold repair above are
-from an earlier run of ``make pnr-buf``.
+the synthesis note, Layout).
 
 Before the reader's return was registered, the unit missed setup at WC by
 41.8 ps on the path from ``sch_buf_read`` into ``free_ram_count``, and hold
 at WC by 8.3 ps at a data macro.
 
 The final report counts 220 pins above the library's slew limit of 320 ps,
-the worst at 883 ps, all at inputs of hold buffers. Slew is not one of the
+the worst at 883 ps, all at pins of hold buffers (138 inputs and 82
+outputs). Slew is not one of the
 layout criteria. In an earlier run (147 such pins), a trial that repaired
 slew and then hold once more after the last hold repair left 32 such pins,
 the worst at 797 ps, with 2,473 more cells, and was not kept.

@@ -151,8 +151,8 @@ Control:
 This tree is release 1.0. Every feature of the specification is built and
 tested at the top level, CI passes, `make pnr` passes (every block and the
 whole layout build meet every layout criterion, every routed netlist is
-proved equal to its RTL, and the synthesized netlist passes its top-level
-tests and leaves reset with every control output known), and `make synth`
+proved to implement its RTL, and the synthesized netlist passes three
+top-level cases and leaves reset with every control output known), and `make synth`
 meets the clock in both builds. The known issues below hold no data
 corruption, hang, starvation or missing feature. The release carries these
 limits, each listed below with its reason:
@@ -216,7 +216,7 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 |---|---|
 | Setup timing | `make synth` meets the clock with 166 ps to spare in the full build and 298 ps in the layout build, both on the timeline's delimiter compare, which was not given the 320 ps design margin. On the tree before, whose RTL differs only in white space and two grant-counter registers that could never load, the full build had +280 ps on another path, so the worst path still moves by 100 ps or more between runs. The mapper's scaling unit keeps +291 ps in the full build, 29 ps short of that margin (it had +321 ps on the tree before); its group scale multiply ends in a ripple of full adders that no change has yet split. The synthesis tool's own layout estimate meets with only 10 ps and 36 ps. Hold timing and the fast corner are not run in synthesis; layout times both, and every block and the top meet after layout |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
-| Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof took 252 to 479 s alone in the runs that the formal note lists (321 s in a 2-core CI run) and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
+| Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof took 252 to 479 s alone in the runs that the formal note lists (123 s in the 2-core CI run of this tree) and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
 | Cell conservation return bound (`formal-cells-prove`) | the bound counts open cycles, so it says nothing of how long `tready` and the pacer hold rows back, and a cell in the reader waits that long. The proof has one port. The ingress stand-in builds one frame at a time and does not hold the real ingress's spare cell between frames, and the decision stand-in takes one frame at a time. The decision path and the scheduler stay stand-ins in the proof |
 | Reclaim rate | the walker returns one cell every two cycles on long chains (0.502 cells per cycle in `unit-buf-reclaim-rate`). Chains that wait are linked through their first cells, so none is lost, and the backlog test (`unit-buf-reclaim-backlog`) frees every cell again, but a faster walker would need a second one interleaved with the first (see the buffer note, Not built yet) |
@@ -225,4 +225,4 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see the tools note, `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
 | Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +12.1 ps (top) against the repair's margin of 10 ps. `buf` alone leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps (slew is not a layout criterion; the top has none). The top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um; the third run had left 3 violations at one pin column and the first 50 (see the synthesis note) |
-| Netlist checks | the netlist tests run in two states without the checkers, on the synthesized netlist rather than the routed one, and the reset run is idle (no frames, one grant record). Several blocks are proved with the RTL's unknown values as don't-care |
+| Netlist checks | the netlist tests run in two states without the checkers, on the synthesized netlist rather than the routed one, and the reset run is idle (no frames, one grant record). The equivalence proof is one way (the netlist implements the RTL), and `tl`, `dba`, `qm`, `map`, `sch`, `csr`, `ing` and the top are proved with the RTL's unknown values as don't-care |
