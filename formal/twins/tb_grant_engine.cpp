@@ -1,6 +1,5 @@
 // Random run of the engine proof harness with its concurrent twins.
 #include <cstdint>
-#include <cstdio>
 
 #include "Vask_grant_engine_proof.h"
 #include "twin_bench.h"
@@ -70,33 +69,10 @@ struct Bench : TwinBench<Vask_grant_engine_proof> {
 
 int main(int argc, char** argv) {
   TwinArguments arguments = twin_arguments(argc, argv, 1000000);
-  uint64_t cycles = arguments.cycles;
   Bench bench(arguments.seed);
-
-  uint64_t maps = 0;
-  uint64_t share_reads = 0;
-  uint64_t full_grants = 0;
-  for (uint64_t cycle = 0; cycle < cycles; cycle++) {
-    bool in_reset = (cycle % RESET_EVERY) < 2;
-    bench.dut->rst_n = !in_reset;
-    bench.drive();
-    bench.dut->eval();
-    if (!in_reset) {
-      maps += bench.dut->proof_map_done;
-      share_reads += bench.dut->proof_share_read;
-      full_grants += bench.dut->proof_full_grant;
-    }
-    bench.step();
-    if (bench.context->gotFinish()) break;
-  }
-  bench.dut->final();
-  std::printf("maps %llu, share reads checked %llu, full-map grants %llu\n",
-              static_cast<unsigned long long>(maps), static_cast<unsigned long long>(share_reads),
-              static_cast<unsigned long long>(full_grants));
-  if (maps == 0 || share_reads == 0 || full_grants == 0) {
-    std::printf("FAIL the checks were not reached\n");
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  return run_twin(bench, arguments.cycles, RESET_EVERY, 2, [&](uint64_t) { bench.drive(); },
+                  {{"maps", [&] { return uint64_t{bench.dut->proof_map_done}; }},
+                   {"share reads checked", [&] { return uint64_t{bench.dut->proof_share_read}; }},
+                   {"full-map grants", [&] { return uint64_t{bench.dut->proof_full_grant}; }}},
+                  "the checks were not reached");
 }

@@ -1,6 +1,5 @@
 // Random run of the placement proof harness with its concurrent twins.
 #include <cstdint>
-#include <cstdio>
 
 #include "Vask_grant_place_proof.h"
 #include "twin_bench.h"
@@ -42,31 +41,13 @@ struct Bench : TwinBench<Vask_grant_place_proof> {
 
 int main(int argc, char** argv) {
   TwinArguments arguments = twin_arguments(argc, argv, 1000000);
-  uint64_t cycles = arguments.cycles;
   Bench bench(arguments.seed);
-
-  uint64_t maps = 0;
-  uint64_t pairs = 0;
-  for (uint64_t cycle = 0; cycle < cycles; cycle++) {
-    bool in_reset = (cycle % RESET_EVERY) < 2;
-    bench.dut->rst_n = !in_reset;
+  auto drive = [&](uint64_t cycle) {
     if ((cycle % RESET_EVERY) == 0) bench.pick();
     bench.drive();
-    bench.dut->eval();
-    if (!in_reset) {
-      maps += bench.dut->proof_map_done;
-      pairs += bench.dut->proof_pair_seen;
-    }
-    bench.step();
-    if (bench.context->gotFinish()) break;
-  }
-  bench.dut->final();
-  std::printf("maps %llu, pairs checked %llu\n", static_cast<unsigned long long>(maps),
-              static_cast<unsigned long long>(pairs));
-  if (maps == 0 || pairs == 0) {
-    std::printf("FAIL no map reached the checks\n");
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  };
+  return run_twin(bench, arguments.cycles, RESET_EVERY, 2, drive,
+                  {{"maps", [&] { return uint64_t{bench.dut->proof_map_done}; }},
+                   {"pairs checked", [&] { return uint64_t{bench.dut->proof_pair_seen}; }}},
+                  "no map reached the checks");
 }

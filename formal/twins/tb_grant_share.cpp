@@ -1,6 +1,5 @@
 // Random run of the share proof harness with its concurrent twins.
 #include <cstdint>
-#include <cstdio>
 
 #include "Vask_grant_share_proof.h"
 #include "twin_bench.h"
@@ -52,33 +51,10 @@ struct Bench : TwinBench<Vask_grant_share_proof> {
 
 int main(int argc, char** argv) {
   TwinArguments arguments = twin_arguments(argc, argv, 1000000);
-  uint64_t cycles = arguments.cycles;
   Bench bench(arguments.seed);
-
-  uint64_t maps = 0;
-  uint64_t rounds = 0;
-  uint64_t extensions = 0;
-  for (uint64_t cycle = 0; cycle < cycles; cycle++) {
-    bool in_reset = (cycle % RESET_EVERY) < 2;
-    bench.dut->rst_n = !in_reset;
-    bench.drive();
-    bench.dut->eval();
-    if (!in_reset) {
-      maps += bench.dut->proof_map_done;
-      rounds += bench.dut->proof_round_seen;
-      extensions += bench.dut->proof_extension_seen;
-    }
-    bench.step();
-    if (bench.context->gotFinish()) break;
-  }
-  bench.dut->final();
-  std::printf("maps %llu, weighted round grants %llu, extensions %llu\n",
-              static_cast<unsigned long long>(maps), static_cast<unsigned long long>(rounds),
-              static_cast<unsigned long long>(extensions));
-  if (maps == 0 || rounds == 0 || extensions == 0) {
-    std::printf("FAIL the checks were not reached\n");
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  return run_twin(bench, arguments.cycles, RESET_EVERY, 2, [&](uint64_t) { bench.drive(); },
+                  {{"maps", [&] { return uint64_t{bench.dut->proof_map_done}; }},
+                   {"weighted round grants", [&] { return uint64_t{bench.dut->proof_round_seen}; }},
+                   {"extensions", [&] { return uint64_t{bench.dut->proof_extension_seen}; }}},
+                  "the checks were not reached");
 }
