@@ -166,8 +166,8 @@ their apply at the next frame start.
   ``REPORT_LAG``, ``DRIFT_LIMIT``, ``IDLE_WORDS``). A write changes the
   shadow, and a read returns the shadow. The block uses the active copy,
   which takes the shadow at an apply. Both hold the reset value after reset.
-- Staged tables: policer config (2), profile (6), group scaling (7) and
-  terminal (11), the tables that a run-time mode or the allocation pass
+- Staged tables: policer config (2), profile (6), group scaling (7),
+  terminal (11) and aggregate config (13), the tables that a run-time mode or the allocation pass
   reads. A ``TBL_CMD`` write to one of them checks the command as described
   under Tables and, when it passes, appends the table number, the index and
   ``TBL_DATA0`` to ``TBL_DATA3`` to the staged-write queue, which holds 256
@@ -200,14 +200,16 @@ while ``STATUS.table_busy`` is set. The apply runs as follows:
   register, so the block uses the new values from cycle ``F`` on.
 - The staged rows are replayed one at a time, first the profile, group
   scaling and terminal rows in the order they were staged, then the policer
-  configuration rows in the order they were staged. With ``a`` rows of the
+  configuration and aggregate configuration rows in the order they were
+  staged. With ``a`` rows of the
   first kind and ``n`` rows in all, row ``k = 0, 1, ... n - 1`` of this
   order acts exactly as a ``TBL_CMD`` write of that row written in cycle
   ``W_k``, with ``W_0 = F - 1`` and ``W_(k+1) = W_k + d_k``. The slot
   ``d_k`` is 4 cycles for a profile, group scaling or terminal row and 16
-  cycles for a policer configuration row. Each table's own timing rules apply
-  from ``W_k``, for example a policer row is applied by the maintenance op at
-  the smallest ``M >= W_k + 2`` with ``M mod 4 = 0``. When the owner answers
+  cycles for a policer or aggregate configuration row. Each table's own
+  timing rules apply from ``W_k``, for example a policer row is applied by the
+  maintenance op at the smallest ``M >= W_k + 2`` with ``M mod 4 = 0``, and an
+  aggregate row by the aggregate maintenance op at the same ``M``. When the owner answers
   a replayed row with an error (a group scaling row with ``Up > 0`` and
   ``Up <= Lo``), the row is not written, ``STATUS.table_error`` is set and
   the replay goes on. Replayed rows never clear ``STATUS.table_error``, so
@@ -216,8 +218,8 @@ while ``STATUS.table_busy`` is set. The apply runs as follows:
 - The allocation pass of frame ``F / 38,880`` starts in cycle
   ``P = W_a + 1 = F + 4 a``, after the last profile, group scaling and
   terminal row, so it uses every shadowed register and every row of those
-  tables. ``P = F`` when none was staged. The policer rows are replayed
-  while the pass runs, because the pass does not read them.
+  tables. ``P = F`` when none was staged. The policer and aggregate rows are
+  replayed while the pass runs, because the pass does not read them.
 
 A commit is pending from cycle ``W + 1`` to cycle ``W_n``, the cycle after
 the last slot (``F - 1`` when nothing was staged), which is ``P - 1`` when no
@@ -232,7 +234,7 @@ the commit, stops a replay between rows and sets shadow and active registers
 to their reset values. The replay does not set ``STATUS.table_busy``.
 
 The pass starts at most 1,024 cycles after ``F``, for 256 profile, group
-scaling or terminal rows, and the policer rows end at most
+scaling or terminal rows, and the policer and aggregate rows end at most
 ``4 a + 16 (n - a) <= 4,096`` cycles after ``F``. The pass time target counts
 from ``F`` whatever the apply, and ``PASS_CYCLES`` includes the apply.
 
@@ -249,6 +251,8 @@ quiet window, burst overhead     passes from frame ``F``
 demand mode (profile row)        pass of frame ``F``
 marking and red action           policer ops from the row's ``M``
 (policer row)
+aggregate rates, enable and red  aggregate ops from the row's ``M``
+action (aggregate row)
 uplink rate (``UPLINK``)         pacer from cycle ``F``
 congestion thresholds            pass of frame ``F``, with ``Y`` still sampled in
 (group scaling row)              cycle ``F``
@@ -372,6 +376,64 @@ an op without a frame. It never changes a later color when a full bucket
 refills within 2^31 cycles, which holds for any CBS and PBS at rates from
 about 20 kb/s, so the model need not follow it. At lower rates a context idle
 for more than 2^31 cycles may refill more than the clamped model predicts.
+
+Hierarchical policing
+~~~~~~~~~~~~~~~~~~~~~
+
+Each terminal of each port has an aggregate, a second two-rate three-color
+marker that caps the sum of the terminal's VLANs. Aggregate ``a`` belongs to
+terminal ``t`` of port ``p`` with ``a = 128 * p + t``; there are
+``128 * NUM_PORTS`` of them. An aggregate has the CIR, PIR, CBS, PBS,
+buckets, ``last`` and ``red_drop`` of a policer, and an ``enable`` bit. It is
+always color-aware. The aggregates are a second lane of the policer beside
+the VLAN policers: a frame's aggregate op runs at the same ``I`` as its
+policer op, and aggregate maintenance ops run at cycles that are 0 mod 4,
+beside the policers' own. The refill at an op, the configuration op of a row
+and the refresh of idle aggregates follow the rules of Policing exactly, with
+the aggregate's own rates, sizes and ``last``.
+
+A frame takes its aggregate when the VLAN row's ``aggregate`` bit is set and
+the aggregate's ``enable`` is set; otherwise it does not, and nothing below
+that names the aggregate applies. A frame of ``L`` bytes, with
+``B = L * 2^32``, at policer ``v`` and aggregate ``a`` is colored at ``I``
+after both are refilled to ``I``:
+
+1. ``c1`` is the color of ``v`` by the rules of Policing, without its debit.
+2. The entry color ``e`` is ``c1``, except that ``e`` is yellow when ``c1`` is
+   red and ``v``'s ``red_drop`` is clear. Re-marked traffic therefore still
+   spends the aggregate's peak bucket.
+3. ``c2`` is the color-aware color of ``a``: red if ``e`` is red or
+   ``Tp(a) < B``; else yellow if ``e`` is yellow or ``Tc(a) < B``; else green.
+   A frame that does not take its aggregate has ``c2 = e``.
+4. The final color ``f`` is the worse of ``c1`` and ``c2`` (green, yellow,
+   red in that order).
+5. ``a`` is debited by ``c2``: green ``Tp -= B`` and ``Tc -= B``, yellow
+   ``Tp -= B``, red nothing. ``v`` is debited by ``f`` the same way. A frame
+   that does not take its aggregate leaves ``a`` as it is.
+6. The frame is dropped when ``c1`` is red and ``v``'s ``red_drop`` is set, or
+   when it takes its aggregate, ``c2`` is red and ``a``'s ``red_drop`` is set.
+   Such a frame is counted in ``RED_DROPS``. Any other frame with ``f`` red is
+   re-marked: admission treats it as yellow, and it leaves with DEI set.
+7. The aggregate turned the frame red when it takes its aggregate, ``c2`` is
+   red and ``e`` is not red. Such a frame is counted in the aggregate's
+   counters (see Per-aggregate counters), whether it is dropped or re-marked.
+
+With every ``aggregate`` bit clear, or every aggregate disabled, ``f = c1`` and
+every color, debit and drop is as in Policing. Both lanes colour and debit in
+the same pipeline, so the decision timing of Decision timing does not change:
+each op sees its own context after the debit of every earlier op on it.
+
+Aggregate rows are a table of their own (aggregate config, 13) with the
+layout of a policer row in which bit 119 is ``enable``. They are staged like
+policer rows, and a row replayed as a table command written in cycle ``W`` is
+applied by the aggregate maintenance op at the smallest ``M >= W + 2`` with
+``M mod 4 = 0``, with the refill, clamp and ``fill`` rules of a policer row.
+Every later op on the aggregate, including a frame op at ``M + 2``, sees the
+new row. An aggregate disabled and enabled again keeps refilling at its
+rates while disabled. After reset every aggregate is disabled, with zero
+rates, zero sizes, empty buckets and ``last = 0``, and every VLAN row has
+``aggregate`` clear. The aggregate state table (14) reads an aggregate's
+buckets as the policer state table reads a policer's.
 
 Admission
 ~~~~~~~~~
@@ -869,7 +931,8 @@ interrupt bit, and a dropped drift event still sets the row's drift flag.
 Statistics
 ----------
 
-The block keeps 64-bit counters per VLAN and per allocation ID. They are read
+The block keeps 64-bit counters per VLAN, per aggregate and per allocation
+ID. They are read
 and cleared a row at a time through a snapshot window, described under
 Reading and clearing below. Every counter wraps at 2^64 and is zero when
 ``STATUS.init_done`` rises after reset.
@@ -881,12 +944,13 @@ Each VID has six counters: green bytes, green frames, yellow bytes, yellow
 frames, red bytes and red frames. A frame is counted when its VLAN lookup at
 ``S`` finds a valid row. It adds its length ``L`` (FCS included) to the bytes
 counter and one to the frames counter of its VID, in the color with which it
-leaves the policer:
+leaves the policer, after its aggregate (the final color ``f`` of
+Hierarchical policing):
 
 - green;
 - yellow, which includes a red frame that is re-marked, because it leaves with
   DEI set;
-- red, for a red frame dropped by its policer's ``red_drop``.
+- red, for a frame dropped by its policer's or its aggregate's ``red_drop``.
 
 Admission does not change the color or the count. A frame refused by admission
 is counted in its color here and also in ``ADMIT_DROPS``. Frames dropped by
@@ -895,6 +959,15 @@ member) and frames whose VLAN row is invalid are not counted per VLAN. They
 appear only in the port counters and in ``VLAN_INVALID_DROPS``.
 
 The update of a frame belongs to its admission cycle ``A``.
+
+Per-aggregate counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each aggregate has two counters, red bytes and red frames, in row
+``128 * port + terminal``. A frame that its aggregate turned red (rule 7 of
+Hierarchical policing) adds ``L`` to the bytes counter and one to the frames
+counter of its aggregate, whether it is then dropped or re-marked. Like a
+per-VLAN update, the update belongs to the frame's admission cycle ``A``.
 
 Per-ID grant counters
 ~~~~~~~~~~~~~~~~~~~~~
@@ -919,28 +992,29 @@ Reading and clearing
 ~~~~~~~~~~~~~~~~~~~~
 
 Software writes the row number to ``STAT_INDEX`` and then writes ``STAT_CMD``
-with the table in bit 0 (0 per-VLAN, 1 per-ID) and ``clear`` in bit 8. The
+with the table in bits 1:0 (0 per-VLAN, 1 per-ID, 2 per-aggregate) and
+``clear`` in bit 8. The
 command written in cycle ``W`` copies the whole row into ``STAT_DATA0`` to
 ``STAT_DATA11``. With ``clear`` set it also sets the row to zero, in the same
 operation, so no update falls between the copy and the clear. Counters appear
 as 32-bit halves, low half first:
 
-================ ====================== ======================
-register         per-VLAN row           per-ID row
-================ ====================== ======================
-``STAT_DATA0``   green bytes 31:0       granted words 31:0
-``STAT_DATA1``   green bytes 63:32      granted words 63:32
-``STAT_DATA2``   green frames 31:0      frames 31:0
-``STAT_DATA3``   green frames 63:32     frames 63:32
-``STAT_DATA4``   yellow bytes 31:0      0
-``STAT_DATA5``   yellow bytes 63:32     0
-``STAT_DATA6``   yellow frames 31:0     0
-``STAT_DATA7``   yellow frames 63:32    0
-``STAT_DATA8``   red bytes 31:0         0
-``STAT_DATA9``   red bytes 63:32        0
-``STAT_DATA10``  red frames 31:0        0
-``STAT_DATA11``  red frames 63:32       0
-================ ====================== ======================
+================ ====================== ====================== ======================
+register         per-VLAN row           per-ID row              per-aggregate row
+================ ====================== ====================== ======================
+``STAT_DATA0``   green bytes 31:0       granted words 31:0      red bytes 31:0
+``STAT_DATA1``   green bytes 63:32      granted words 63:32     red bytes 63:32
+``STAT_DATA2``   green frames 31:0      frames 31:0             red frames 31:0
+``STAT_DATA3``   green frames 63:32     frames 63:32            red frames 63:32
+``STAT_DATA4``   yellow bytes 31:0      0                       0
+``STAT_DATA5``   yellow bytes 63:32     0                       0
+``STAT_DATA6``   yellow frames 31:0     0                       0
+``STAT_DATA7``   yellow frames 63:32    0                       0
+``STAT_DATA8``   red bytes 31:0         0                       0
+``STAT_DATA9``   red bytes 63:32        0                       0
+``STAT_DATA10``  red frames 31:0        0                       0
+``STAT_DATA11``  red frames 63:32       0                       0
+================ ====================== ====================== ======================
 
 A command meets the updates of its own row by these rules, and a clear never
 loses an update:
@@ -948,22 +1022,26 @@ loses an update:
 - per-VLAN row: a frame with ``A <= W + 4`` is in the snapshot, and a clear
   removes it from the row. A frame with ``A >= W + 5`` is counted after the
   command, so after a clear the row holds exactly those frames.
+- per-aggregate row: as a per-VLAN row, a frame with ``A <= W + 4`` is in
+  the snapshot and removed by a clear, and a frame with ``A >= W + 5`` is
+  counted after the command.
 - per-ID row: a charge in cycle ``c <= W`` is in the snapshot and removed by a
   clear. A charge in cycle ``c >= W + 1`` is counted after the command.
 
 ``STATUS.stat_busy`` is set from cycle ``W + 1`` until the snapshot is
 complete. The data registers hold the new snapshot from the first cycle in
 which ``stat_busy`` reads as zero, and their value while it is set is
-undefined. A per-VLAN command ends by cycle ``W + 5``, so ``stat_busy`` reads
-as zero from ``W + 6`` at the latest. A per-ID command waits while its port
+undefined. A per-VLAN or per-aggregate command ends by cycle ``W + 5``, so
+``stat_busy`` reads as zero from ``W + 6`` at the latest. A per-ID command waits while its port
 charges other IDs, and ``stat_busy`` reads as zero from ``W + 517`` at the
 latest. A command written before ``STATUS.init_done`` waits until the
 counters are cleared.
 
 A write of ``STAT_CMD`` gets SLVERR and does nothing when its row is out of
-range: a per-VLAN row at or above 4,096, or a per-ID row whose port
-(``row / 512``) is at or above ``NUM_PORTS`` or whose index (``row mod 512``)
-is at or above ``ALLOCS_PER_PORT``. While ``stat_busy`` is set, writes to
+range or its table unknown: a per-VLAN row at or above 4,096, a per-ID row
+whose port (``row / 512``) is at or above ``NUM_PORTS`` or whose index
+(``row mod 512``) is at or above ``ALLOCS_PER_PORT``, a per-aggregate row at
+or above ``128 * NUM_PORTS``, or table 3. While ``stat_busy`` is set, writes to
 ``STAT_INDEX`` and ``STAT_CMD`` get SLVERR and change nothing. Counter
 commands and table commands are independent, and neither waits for the other.
 
@@ -1000,7 +1078,7 @@ address    name                   access  reset      fields
 ``0x0084`` ``ADMIT_DROPS``        RO      0          frames refused by admission
 ``0x0088`` ``RED_DROPS``          RO      0          red frames dropped
 ``0x0100`` ``STAT_INDEX``         RW      0          15:0 counter row
-``0x0104`` ``STAT_CMD``           command 0          0 table, 8 clear; a read returns the last command
+``0x0104`` ``STAT_CMD``           command 0          1:0 table, 8 clear; a read returns the last command
 ``0x0110`` ``STAT_DATA0``         RO      0          snapshot bits 31:0
 ``0x0114`` ``STAT_DATA1``         RO      0          snapshot bits 63:32
 ``0x0118`` ``STAT_DATA2``         RO      0          snapshot bits 95:64
@@ -1095,6 +1173,8 @@ number   table             rows                   access index
 10       group depth       32                     RO     group
 11       terminal          128 per port           RW     ``128 * port + terminal``
 12       policer state     ``NUM_POLICERS``       RO     policer
+13       aggregate config  128 per port           RW     ``128 * port + terminal``
+14       aggregate state   128 per port           RO     ``128 * port + terminal``
 ======== ================= ====================== ====== ==========================
 
 In builds with ``ALLOCS_PER_PORT`` below 512, profile and demand indices
@@ -1109,7 +1189,8 @@ membership
 
 VLAN
     11:0 policer, 19:12 queue, 24:20 group, 27:25 traffic class, 28
-    ``remark_dei``, 29 ``remark_pcp``, 30 valid. A write whose policer is at
+    ``remark_dei``, 29 ``remark_pcp``, 30 valid, 31 ``aggregate`` (police
+    the frame in its terminal's aggregate as well). A write whose policer is at
     or above ``NUM_POLICERS`` gets SLVERR on ``TBL_CMD`` and leaves the row
     unchanged, whether or not the row is valid. Like the other SLVERR cases
     of ``TBL_CMD``, it leaves ``STATUS.table_error`` as it was.
@@ -1118,6 +1199,11 @@ policer config
     34:0 CIR, 69:35 PIR (bytes per cycle, 32 fractional bits), 93:70 CBS,
     117:94 PBS (bytes), 118 ``red_drop``, 119 ``color_aware``, 120 ``fill``
     (acts on the write, reads as zero).
+
+aggregate config
+    the policer config layout, with bit 119 ``enable`` in place of
+    ``color_aware``: 34:0 CIR, 69:35 PIR, 93:70 CBS, 117:94 PBS, 118
+    ``red_drop``, 119 ``enable``, 120 ``fill``.
 
 queue admission
     3:0 ``green_alpha``, 7:4 ``yellow_alpha`` (the dynamic limit is
@@ -1158,7 +1244,7 @@ terminal
     write replayed as a command in cycle ``W`` clears it in cycle ``W + 1``; an
     outcome that reaches the row in that cycle lands on the cleared row.
 
-policer state
+policer state and aggregate state
     55:0 ``Tc``, 111:56 ``Tp``, 127:112 bits 15:0 of ``last``.
 
 Meeting requests

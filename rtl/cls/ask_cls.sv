@@ -221,9 +221,7 @@ module ask_cls
 
   // The classifier does not use these descriptor fields
   logic desc_fields_unused;
-  assign desc_fields_unused = ^{
-    lookup_desc_s1.terminal, lookup_desc_s1.alloc, lookup_desc_s1.pcp, lookup_desc_s1.last_cell
-  };
+  assign desc_fields_unused = ^{lookup_desc_s1.alloc, lookup_desc_s1.pcp, lookup_desc_s1.last_cell};
 
   // DECISION
   logic      drop_s1;
@@ -250,6 +248,8 @@ module ask_cls
     end
   end
 
+  assign op_s1.aggregate = vlan_row_s1.aggregate;
+  assign op_s1.agg = {lookup_desc_s1.port, lookup_desc_s1.terminal};
   assign op_s1.policer = vlan_row_s1.policer;
   assign op_s1.length = lookup_desc_s1.length;
   assign op_s1.dei = lookup_desc_s1.dei;

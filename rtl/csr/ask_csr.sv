@@ -550,7 +550,7 @@ module ask_csr
         stat_command <= {write_data[8], 7'd0, write_data[0]};
         stat_busy <= 1'b1;
         csr_stat_cmd <= '{
-            table_id: stat_table_e'(write_data[0]),
+            table_id: stat_table_e'({1'b0, write_data[0]}),
             clear: write_data[8],
             row: stat_index
         };

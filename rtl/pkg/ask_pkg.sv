@@ -18,6 +18,8 @@ package ask_pkg;
   localparam int unsigned AID_W = PORT_W + ALLOC_W;
   localparam int unsigned TERMS_PER_PORT = 128;
   localparam int unsigned TERM_W = 7;
+  localparam int unsigned AGG_W = PORT_W + TERM_W;  // aggregate index, port * 128 + terminal
+  localparam int unsigned MAX_AGGREGATES = MAX_PORTS * TERMS_PER_PORT;
   localparam int unsigned NUM_VLANS = 4096;
   localparam int unsigned VID_W = 12;
   localparam int unsigned MAX_POLICERS = 4096;
@@ -168,6 +170,7 @@ package ask_pkg;
 
   // VLAN TABLE ROW
   typedef struct packed {
+    logic aggregate;  // police the frame in its terminal's aggregate as well
     logic valid;
     logic remark_pcp;  // write class into outer PCP
     logic remark_dei;  // write color into outer DEI
@@ -179,6 +182,8 @@ package ask_pkg;
 
   // CLASSIFIER TO POLICER AND QUEUE MANAGER
   typedef struct packed {
+    logic aggregate;  // the VLAN row's aggregate bit
+    logic [AGG_W-1:0] agg;  // port * 128 + terminal
     logic [POL_W-1:0] policer;
     logic [LEN_W-1:0] length;
     logic dei;
@@ -200,14 +205,19 @@ package ask_pkg;
   } cls_desc_t;
 
   typedef struct packed {
-    color_e color;  // a re-marked red frame is red with drop clear
-    logic   drop;
+    logic agg_red;  // the aggregate turned the frame red from green or yellow
+    logic [AGG_W-1:0] agg;  // the frame's aggregate index, whether or not it was policed there
+    color_e color;  // final color; a re-marked red frame is red with drop clear
+    logic drop;
   } pol_result_t;
 
   // POLICER ROWS
+  // A VLAN policer row and an aggregate row have the same layout. In an
+  // aggregate row the color_aware bit is the aggregate's enable, because an
+  // aggregate is always color-aware.
   typedef struct packed {
     logic fill;  // set both buckets full instead of refilling, not stored
-    logic color_aware;
+    logic color_aware;  // enable, in an aggregate row
     logic red_drop;
     logic [BURST_W-1:0] pbs;
     logic [BURST_W-1:0] cbs;
@@ -465,7 +475,9 @@ package ask_pkg;
     TBL_QUEUE_DEPTH = 4'd9,
     TBL_GROUP_DEPTH = 4'd10,
     TBL_TERMINAL = 4'd11,
-    TBL_POL_STATE = 4'd12
+    TBL_POL_STATE = 4'd12,
+    TBL_AGG_CFG = 4'd13,
+    TBL_AGG_STATE = 4'd14
   } cfg_table_e;
 
   localparam int unsigned CFG_DATA_W = 128;
@@ -587,15 +599,16 @@ package ask_pkg;
   localparam int unsigned STAT_DATA_WORDS = 12;
   localparam int unsigned STAT_ROW_W = 16;
 
-  typedef enum logic {
-    STAT_VLAN  = 1'b0,
-    STAT_GRANT = 1'b1
+  typedef enum logic [1:0] {
+    STAT_VLAN  = 2'd0,
+    STAT_GRANT = 2'd1,
+    STAT_AGG   = 2'd2
   } stat_table_e;
 
   typedef struct packed {
     stat_table_e table_id;
     logic clear;
-    logic [STAT_ROW_W-1:0] row;  // VID, or 512 * port + index
+    logic [STAT_ROW_W-1:0] row;  // VID, 512 * port + index, or 128 * port + terminal
   } stat_cmd_t;
 
   // Bytes or granted words in the low half, frames in the high half.

@@ -83,6 +83,10 @@ module ask_pol
   assign phase_now = timer_pol_now[1:0];
   assign phase_odd = timer_pol_now[0];
 
+  // The aggregate lane is not built yet
+  logic op_agg_unused;
+  assign op_agg_unused = ^{cls_pol_op.aggregate, cls_pol_op.agg};
+
   logic now_high_unused;
   assign now_high_unused = ^timer_pol_now[NOW_W-1:2];
 
@@ -625,7 +629,9 @@ module ask_pol
 
   assign pol_qm_result_valid = op_valid_s[LAST_STAGE] && (op_tag_s[LAST_STAGE].kind == OP_FRAME);
   assign pol_qm_result.color = color_s8;
-  assign pol_qm_result.drop  = drop_s8;
+  assign pol_qm_result.drop = drop_s8;
+  assign pol_qm_result.agg_red = 1'b0;
+  assign pol_qm_result.agg = '0;
 
   // TABLE RESPONSE
   logic                  table_op_s7;

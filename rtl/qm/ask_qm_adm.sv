@@ -283,6 +283,10 @@ module ask_qm_adm
     end
   end
 
+  // Admission takes the final color and the drop; the aggregate fields are for the counters
+  logic pol_agg_unused;
+  assign pol_agg_unused = ^{pol_qm_result.agg_red, pol_qm_result.agg};
+
   always_ff @(posedge clk) begin
     if (frame_age_q[AGE_COLOR]) begin
       pol_drop_am1 <= pol_qm_result_valid && pol_qm_result.drop;

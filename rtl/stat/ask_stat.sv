@@ -42,6 +42,10 @@ module ask_stat
   assign waiting_push = cls_stat_desc_valid && !cls_stat_desc.drop;
 
   // A red frame that is not dropped leaves re-marked and counts as yellow.
+  // Aggregate counters are not built yet
+  logic pol_agg_unused;
+  assign pol_agg_unused = ^{pol_stat_result.agg_red, pol_stat_result.agg};
+
   assign counted_color = ((pol_stat_result.color == COLOR_RED) && !pol_stat_result.drop) ?
       COLOR_YELLOW : pol_stat_result.color;
 
