@@ -1,4 +1,4 @@
-// Per-VLAN and per-ID 64-bit counters with a snapshot and clear command.
+// Per-VLAN, per-ID and per-aggregate 64-bit counters with a snapshot and clear command.
 module ask_stat
   import ask_pkg::*;
 #(
@@ -31,21 +31,19 @@ module ask_stat
     logic [LEN_W-1:0] length;
   } waiting_frame_t;
 
-  waiting_frame_t waiting_q       [WAIT_SLOTS];
-  logic           waiting_push;
-  logic           waiting_write_q;
-  logic           waiting_read_q;
-  logic           update_am1;
-  stat_update_t   update_info_am1;
-  color_e         counted_color;
+  waiting_frame_t             waiting_q       [WAIT_SLOTS];
+  logic                       waiting_push;
+  logic                       waiting_write_q;
+  logic                       waiting_read_q;
+  logic                       update_am1;
+  stat_update_t               update_info_am1;
+  logic                       agg_update_am1;
+  logic           [AGG_W-1:0] agg_index_am1;
+  color_e                     counted_color;
 
   assign waiting_push = cls_stat_desc_valid && !cls_stat_desc.drop;
 
   // A red frame that is not dropped leaves re-marked and counts as yellow.
-  // Aggregate counters are not built yet
-  logic pol_agg_unused;
-  assign pol_agg_unused = ^{pol_stat_result.agg_red, pol_stat_result.agg};
-
   assign counted_color = ((pol_stat_result.color == COLOR_RED) && !pol_stat_result.drop) ?
       COLOR_YELLOW : pol_stat_result.color;
 
@@ -54,6 +52,7 @@ module ask_stat
       waiting_write_q <= 1'b0;
       waiting_read_q  <= 1'b0;
       update_am1      <= 1'b0;
+      agg_update_am1  <= 1'b0;
     end else begin
       if (waiting_push) begin
         waiting_write_q <= !waiting_write_q;
@@ -62,6 +61,7 @@ module ask_stat
         waiting_read_q <= !waiting_read_q;
       end
       update_am1 <= pol_stat_result_valid;
+      agg_update_am1 <= pol_stat_result_valid && pol_stat_result.agg_red;
     end
   end
 
@@ -75,6 +75,7 @@ module ask_stat
           color: counted_color,
           length: waiting_q[waiting_read_q].length
       };
+      agg_index_am1 <= pol_stat_result.agg;
     end
   end
 
@@ -157,7 +158,30 @@ module ask_stat
     end
   end
 
-  assign command_done = vlan_cmd_done || (|grant_cmd_done);
+  // PER-AGGREGATE COUNTERS
+  // The register block rejects a row at or above 128 * NUM_PORTS, so the row
+  // is not range-checked here.
+  logic       agg_cmd_done;
+  stat_pair_t agg_cmd_snapshot;
+  logic       agg_init_done;
+
+  ask_stat_agg #(
+      .NUM_AGGREGATES(TERMS_PER_PORT * NUM_PORTS)
+  ) u_agg (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .intake_agg_update_valid (agg_update_am1),
+      .intake_agg_update_index (agg_index_am1),
+      .intake_agg_update_length(update_info_am1.length),
+      .cmd_agg_valid           (command_active && (command_now.table_id == STAT_AGG)),
+      .cmd_agg_index           (command_now.row[AGG_W-1:0]),
+      .cmd_agg_clear           (command_now.clear),
+      .agg_cmd_done            (agg_cmd_done),
+      .agg_cmd_snapshot        (agg_cmd_snapshot),
+      .agg_init_done           (agg_init_done)
+  );
+
+  assign command_done = vlan_cmd_done || (|grant_cmd_done) || agg_cmd_done;
 
   // SNAPSHOT REGISTERS
   stat_pair_t [STAT_COLORS-1:0] snapshot_q;
@@ -169,11 +193,13 @@ module ask_stat
       snapshot_q <= vlan_cmd_snapshot;
     end else if (|grant_cmd_done) begin
       snapshot_q <= $bits(snapshot_q)'(grant_snapshot);
+    end else if (agg_cmd_done) begin
+      snapshot_q <= $bits(snapshot_q)'(agg_cmd_snapshot);
     end
   end
 
   assign stat_csr_data = snapshot_q;
   assign stat_csr_done = command_done;
-  assign stat_csr_init_done = vlan_init_done && (&grant_init_done);
+  assign stat_csr_init_done = vlan_init_done && (&grant_init_done) && agg_init_done;
 
 endmodule

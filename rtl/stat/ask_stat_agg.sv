@@ -1,0 +1,218 @@
+// Red byte and frame counters per aggregate, two aggregates to a RAM row.
+module ask_stat_agg
+  import ask_pkg::*;
+#(
+    parameter int unsigned NUM_AGGREGATES = MAX_AGGREGATES
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   intake_agg_update_valid,
+    input  logic       [AGG_W-1:0] intake_agg_update_index,
+    input  logic       [LEN_W-1:0] intake_agg_update_length,
+    input  logic                   cmd_agg_valid,
+    input  logic       [AGG_W-1:0] cmd_agg_index,
+    input  logic                   cmd_agg_clear,
+    output logic                   agg_cmd_done,
+    output stat_pair_t             agg_cmd_snapshot,
+    output logic                   agg_init_done
+);
+
+  // An even and an odd aggregate share a 256-bit row, so the full size fills
+  // one 256x256 macro.
+  localparam int unsigned RAM_ROWS = NUM_AGGREGATES / 2;
+  localparam int unsigned RAM_ROW_W = (RAM_ROWS > 1) ? $clog2(RAM_ROWS) : 1;
+  localparam int unsigned RAM_W = 2 * $bits(stat_pair_t);
+
+  typedef stat_pair_t [1:0] ram_row_t;
+
+  typedef struct packed {
+    logic [AGG_W-1:0] index;
+    logic [LEN_W-1:0] length;
+  } agg_update_t;
+
+  // The slots are those of the per-VLAN RAMs: update read in A - 1, command
+  // read in A, clear in A + 1 and update write in A + 2.
+  localparam logic [1:0] PHASE_COMMAND_READ = 2'd0;
+
+  function automatic logic [RAM_ROW_W-1:0] row_of(input logic [AGG_W-1:0] index);
+    return RAM_ROW_W'(index >> 1);
+  endfunction
+
+  // CYCLE PHASE
+  logic [1:0] phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + 2'd1;
+    end
+  end
+
+  // CLEAR AFTER RESET
+  logic                 init_active_q;
+  logic [RAM_ROW_W-1:0] init_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_row_q <= '0;
+    end else if (init_active_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == RAM_ROW_W'(RAM_ROWS - 1)) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign agg_init_done = !init_active_q;
+
+  // UPDATE PIPELINE
+  logic                        update_am1;
+  logic                        update_a0;
+  logic                        update_a1;
+  logic                        update_a2;
+  agg_update_t                 update_info_a0;
+  agg_update_t                 update_info_a1;
+  logic        [RAM_ROW_W-1:0] update_row_a2;
+  stat_pair_t                  pair_a1;
+  stat_pair_t                  other_a1;
+  logic                        meet_index_a1;
+  logic                        meet_row_clear_a1;
+  stat_pair_t                  sum_pair_a1;
+  ram_row_t                    new_row_a1;
+  ram_row_t                    new_row_a2;
+
+  assign update_am1 = intake_agg_update_valid && agg_init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_a0 <= 1'b0;
+      update_a1 <= 1'b0;
+      update_a2 <= 1'b0;
+    end else begin
+      update_a0 <= update_am1;
+      update_a1 <= update_a0;
+      update_a2 <= update_a1;
+    end
+  end
+
+  // COMMAND PIPELINE
+  logic             command_a0;
+  logic             command_a1;
+  logic [AGG_W-1:0] command_index_a1;
+  logic             command_clear_a1;
+
+  assign command_a0 = cmd_agg_valid && agg_init_done && (phase_q == PHASE_COMMAND_READ);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_a1 <= 1'b0;
+    end else begin
+      command_a1 <= command_a0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (command_a0) begin
+      command_index_a1 <= cmd_agg_index;
+      command_clear_a1 <= cmd_agg_clear;
+    end
+  end
+
+  // COUNTER RAM
+  logic                     ram_en;
+  logic                     ram_we;
+  logic     [RAM_ROW_W-1:0] ram_addr;
+  ram_row_t                 ram_wdata;
+  ram_row_t                 ram_rdata;
+  ram_row_t                 clear_row;
+  logic                     write_clear;
+
+  assign write_clear = command_a1 && command_clear_a1;
+
+  always_comb begin
+    clear_row = ram_rdata;
+    clear_row[command_index_a1[0]] = '0;
+  end
+
+  always_comb begin
+    ram_en    = init_active_q || update_am1 || command_a0 || write_clear || update_a2;
+    ram_we    = init_active_q || write_clear || update_a2;
+    ram_addr  = update_row_a2;
+    ram_wdata = new_row_a2;
+    if (init_active_q) begin
+      ram_addr  = init_row_q;
+      ram_wdata = '0;
+    end else if (update_am1) begin
+      ram_addr = row_of(intake_agg_update_index);
+    end else if (command_a0) begin
+      ram_addr = row_of(cmd_agg_index);
+    end else if (write_clear) begin
+      ram_addr  = row_of(command_index_a1);
+      ram_wdata = clear_row;
+    end
+  end
+
+  ask_ram_1p #(
+      .WIDTH(RAM_W),
+      .DEPTH(RAM_ROWS)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // STAGE A: ROW READ FOR THE UPDATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meet_index_a1 <= 1'b0;
+      meet_row_clear_a1 <= 1'b0;
+    end else begin
+      meet_index_a1 <= update_a0 && command_a0 && (cmd_agg_index == update_info_a0.index);
+      meet_row_clear_a1 <= update_a0 && command_a0 && cmd_agg_clear && (row_of(
+          cmd_agg_index
+      ) == row_of(
+          update_info_a0.index
+      ));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_am1) begin
+      update_info_a0 <= '{index: intake_agg_update_index, length: intake_agg_update_length};
+    end
+    if (update_a0) begin
+      update_info_a1 <= update_info_a0;
+      pair_a1 <= ram_rdata[update_info_a0.index[0]];
+      other_a1 <= ram_rdata[!update_info_a0.index[0]];
+    end
+  end
+
+  // STAGE A+1: SUM, CLEAR MERGE AND SNAPSHOT
+  // The clear of this window's command is written before the update, so the
+  // update row carries that clear, whichever half of the row it names.
+  assign sum_pair_a1 = '{
+          frames: stat_add(pair_a1.frames, STAT_INC_W'(1)),
+          amount: stat_add(pair_a1.amount, STAT_INC_W'(update_info_a1.length))
+      };
+
+  always_comb begin
+    new_row_a1[update_info_a1.index[0]]  = (meet_row_clear_a1 && meet_index_a1) ? '0 : sum_pair_a1;
+    new_row_a1[!update_info_a1.index[0]] = (meet_row_clear_a1 && !meet_index_a1) ? '0 : other_a1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_a1) begin
+      update_row_a2 <= row_of(update_info_a1.index);
+      new_row_a2 <= new_row_a1;
+    end
+  end
+
+  assign agg_cmd_snapshot = meet_index_a1 ? sum_pair_a1 : ram_rdata[command_index_a1[0]];
+  assign agg_cmd_done = command_a1;
+
+endmodule
