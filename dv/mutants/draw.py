@@ -55,6 +55,7 @@ TESTS = {
     "rtl/csr/ask_csr_ports.sv": "unit-csr",
     "rtl/csr/ask_csr_table.sv": "unit-csr-table-commands",
     "rtl/stat/ask_stat.sv": "unit-stat-random",
+    "rtl/stat/ask_stat_agg.sv": "unit-stat-agg-race",
     "rtl/stat/ask_stat_grant.sv": "unit-stat-grant",
     "rtl/stat/ask_stat_vlan.sv": "unit-stat-line-rate",
 }

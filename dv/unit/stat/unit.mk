@@ -1,5 +1,6 @@
 UNIT_TESTS += unit-stat-line-rate unit-stat-random unit-stat-grant unit-stat-reset \
-	unit-stat-carry unit-stat-random-init unit-stat-layout
+	unit-stat-carry unit-stat-random-init unit-stat-layout unit-stat-agg-line-rate \
+	unit-stat-agg-race unit-stat-agg-carry unit-stat-agg-random-init unit-stat-agg-layout
 STAT_BUILD := $(BUILD)/unit-stat
 STAT_LAYOUT_BUILD := $(BUILD)/unit-stat-layout
 STAT_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
@@ -40,3 +41,18 @@ unit-stat-random-init: $(STAT_BUILD)/Vtb
 
 unit-stat-layout: $(STAT_LAYOUT_BUILD)/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +test=random +seed=13
+
+unit-stat-agg-line-rate: $(STAT_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=agg_line_rate +seed=15
+
+unit-stat-agg-race: $(STAT_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=agg_race +seed=17
+
+unit-stat-agg-carry: $(STAT_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=agg_carry +seed=19
+
+unit-stat-agg-random-init: $(STAT_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=agg_line_rate +seed=21 $(call SIM_RANDOM_INIT,31)
+
+unit-stat-agg-layout: $(STAT_LAYOUT_BUILD)/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +test=agg_race +seed=23
