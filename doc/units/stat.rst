@@ -2,36 +2,36 @@ Statistics (ask_stat)
 =====================
 
 The statistics unit keeps six 64-bit counters per VID (bytes and frames in
-green, yellow and red) and two per allocation ID (granted words and frames
-with a grant). Every counter is a read-modify-write on a RAM row. Software
-reaches a row through the register block, which sends one command at a time
-to copy the row into the snapshot registers and, on request, to clear it in
-the same operation.
+green, yellow and red), two per aggregate (red bytes and red frames) and two
+per allocation ID (granted words and frames with a grant). Every counter is a
+read-modify-write on a RAM row. Software reaches a row through the register
+block, which sends one command at a time to copy the row into the snapshot
+registers and, on request, to clear it in the same operation.
 
 The unit taps three streams that already exist at the top level. The
 classifier's descriptor gives the VID, the length and the drop flag of every
-slot, the policer's result eight cycles later gives the color, and the
-timelines' charge streams give the grants of each selected map. Admission is
-not consulted, because a frame is counted in the color it leaves the policer
-with whether or not it is admitted.
+slot, the policer's result eight cycles later gives the final color, the
+aggregate index and ``agg_red``, and the timelines' charge streams give the
+grants of each selected map. Admission is not consulted, because a frame is
+counted in the color it leaves the policer with whether or not it is admitted.
 
 Ports
 -----
 
-============================================== === ===============================================
+============================================== === =============================================================
 port                                           dir use
-============================================== === ===============================================
+============================================== === =============================================================
 ``cls_stat_desc_valid``, ``cls_stat_desc``     in  classifier descriptor, in ``S + 2``
-``pol_stat_result_valid``, ``pol_stat_result`` in  color of a frame with a valid row, in ``A - 2``
+``pol_stat_result_valid``, ``pol_stat_result`` in  color and aggregate of a frame with a valid row, in ``A - 2``
 ``tl_stat_charge_valid``, ``tl_stat_charge``   in  charge stream of every port
 ``csr_stat_cmd_valid``, ``csr_stat_cmd``       in  one pulse per command, in ``W + 1``
 ``stat_csr_done``                              out one pulse when the command has its snapshot
 ``stat_csr_data``                              out the twelve snapshot words, from flops
 ``stat_csr_init_done``                         out every counter RAM cleared after reset
-============================================== === ===============================================
+============================================== === =============================================================
 
-The register block checks the row range and the busy rule, holds
-``STAT_INDEX`` and ``STATUS.stat_busy``, and reads ``STAT_DATA0`` to
+The register block checks the row range, the table number and the busy rule,
+holds ``STAT_INDEX`` and ``STATUS.stat_busy``, and reads ``STAT_DATA0`` to
 ``STAT_DATA11`` straight from ``stat_csr_data``. Its busy flag is set by the
 command write and cleared by ``stat_csr_done``, and the data flops load at
 that same edge, so a read that sees ``stat_busy`` low also sees the new
@@ -48,7 +48,9 @@ a valid row until its color arrives. Frames with an invalid row never get a
 color and are not pushed. The color pops the ring in ``A - 2`` and the update
 is registered for ``A - 1``. The policer reports red for both red actions and
 sets its drop flag only when the frame is dropped, so a red frame without the
-flag is counted as yellow.
+flag is counted as yellow. The aggregate index and ``agg_red`` are registered
+beside the update, and a frame with ``agg_red`` set is passed to the
+per-aggregate counters in the same cycle.
 
 Per-VLAN counters
 -----------------
@@ -97,6 +99,28 @@ every update with ``A <= R``, which for multiples of four is the same set as
 ``A <= W + 4``. The snapshot is complete in ``R + 1``, and ``stat_busy`` falls
 at that edge.
 
+Per-aggregate counters
+----------------------
+
+A frame that its aggregate turned red (``agg_red``) adds ``L`` to the red
+bytes and one to the red frames of aggregate ``agg``. The per-VLAN update of
+the same frame still counts its final color as above. The block
+(``ask_stat_agg``) is the per-VLAN datapath with a single RAM: a one-port RAM
+of ``64 * NUM_PORTS`` rows of 256 bits, two aggregates to a row (the even one
+in bits 127:0), bytes in the low 64 bits and frames in the high 64 bits. At
+the full size this fills one 256x256 macro.
+
+It uses the same four slots in the same phases (update read in ``A - 1``,
+command read in ``A``, clear in ``A + 1``, update write in ``A + 2``) and the
+same merge of a command with the update of its own window. Its phase counter
+is a copy of the VLAN one, and the checker asserts the two are equal. A
+table 2 command therefore holds every ``agg_red`` frame with ``A <= W + 4``,
+a clear removes them, and the command is done by ``W + 5``, as for a VID.
+
+The unit takes the row index from ``STAT_INDEX`` bits 8:0 without a range
+check, because the register block refuses a row at or above
+``128 * NUM_PORTS`` and table 3.
+
 Per-ID counters
 ---------------
 
@@ -138,12 +162,13 @@ rule for its callers to keep.
 Clear after reset
 -----------------
 
-The VLAN RAMs and the banks are cleared by walks that write one row per cycle
-from cycle 0: 2,048 cycles for the VLAN RAMs and ``ALLOCS_PER_PORT`` for the
-banks. Updates and charges are ignored during the walk, and a command that
-arrives waits for it. None can be lost, because frames are dropped as invalid
-VLAN and maps are empty until table commands run, and those wait for
-``init_done`` too.
+The VLAN RAMs, the aggregate RAM and the banks are cleared by walks that
+write one row per cycle from cycle 0: 2,048 cycles for the VLAN RAMs,
+``64 * NUM_PORTS`` for the aggregate RAM and ``ALLOCS_PER_PORT`` for the
+banks. ``stat_csr_init_done`` waits for all of them. Updates and charges are
+ignored during the walk, and a command that arrives waits for it. None can be
+lost, because frames are dropped as invalid VLAN and maps are empty until
+table commands run, and those wait for ``init_done`` too.
 
 RAMs
 ----
@@ -152,13 +177,17 @@ RAMs
 RAM             wrapper rows x bits count build  macros
 =============== ======= =========== ===== ====== =============================
 VLAN, per color 1p      2,048 x 256 3     both   8 ``fakeram7_256x256`` each
+aggregate       1p      256 x 256   1     full   1 ``fakeram7_256x256``
+aggregate       1p      64 x 256    1     layout 1 ``fakeram7_256x256``
 grant, per port 2p      512 x 128   4     full   8 ``fakeregfile_128x64`` each
 grant, per port 2p      256 x 128   1     layout 4 ``fakeregfile_128x64``
 =============== ======= =========== ===== ====== =============================
 
-The full build uses 24 256x256 macros and 32 register-file macros, and the
-layout build 24 and 4. The VLAN RAMs do not shrink at the layout size,
-because the VLAN table has 4,096 VIDs at both sizes.
+The full build uses 25 256x256 macros and 32 register-file macros, and the
+layout build 25 and 4. The VLAN RAMs do not shrink at the layout size,
+because the VLAN table has 4,096 VIDs at both sizes. At the layout size the
+aggregate RAM uses a quarter of its macro, which is still smaller than 16,384
+bits of flops.
 
 Timing
 ------
@@ -181,44 +210,71 @@ slack by the layout estimate       +358 ps
 ================================== ==========
 
 The worst path is the VLAN update's bytes add into the written row. The grant
-banks keep more than 900 ps. The port budgets of the constraints stand in for
-the neighbouring units here, so the figures of the whole block come from
-``make synth``.
+banks keep more than 900 ps. These figures were measured before the
+per-aggregate counters were added, and synthesis has not been run since. The
+aggregate add has the same structure as the VLAN add, from a registered half
+into the written row, so we expect a similar slack, but the unit's layout
+(``make pnr``) with its extra macro has not been run either. The port budgets
+of the constraints stand in for the neighbouring units here, so the figures of
+the whole block come from ``make synth``.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/stat``) drives ``ask_stat`` alone with a model
 written from the interface note. It applies frames at ``A`` and charges at
-their cycle, takes a VLAN snapshot after every frame with ``A <= W + 4`` and a
-per-ID snapshot after every charge up to ``W``, compares all twelve data words
-of every command, checks the busy bounds, and reads back every touched row at
-the end.
+their cycle, takes a VLAN or aggregate snapshot after every frame with
+``A <= W + 4`` and a per-ID snapshot after every charge up to ``W``, compares
+all twelve data words of every command, checks the busy bounds, and reads back
+every touched row at the end.
 
-============================ =============================================================
-test                         stimulus
-============================ =============================================================
-``unit-stat-line-rate``      one VID at line rate, every color in turn, with back-to-back
-                             reads and clears of that VID at every offset
-``unit-stat-random``         nine VIDs including both halves of three RAM rows, all four
-                             ports charging six IDs, repeats in consecutive cycles, random
-                             commands on both tables
-``unit-stat-grant``          charge streams on all ports, commands at every offset of their
-                             own ID's charges, and a 512-record stream with the command's
-                             ID charged while it waits
-``unit-stat-reset``          reset in mid-traffic, a clear in cycle 0 that waits for the
-                             walk, then traffic again
-``unit-stat-carry``          counters carried past 2^32: maximum frames on one VID at line
-                             rate for 1.9 million cycles, and the maximum charge on one
-                             ID per port in streams of 2, 3, 5 and 512, with reads racing
-``unit-stat-random-init``    the random test from a random initial state
-``unit-stat-layout``         the random test at the layout size (one port, 256 IDs)
-============================ =============================================================
+============================== ===============================================================
+test                           stimulus
+============================== ===============================================================
+``unit-stat-line-rate``        one VID at line rate, every color in turn, with back-to-back
+                               reads and clears of that VID at every offset
+``unit-stat-random``           nine VIDs including both halves of three RAM rows, six
+                               aggregates on three RAM rows (30% ``agg_red``), all four
+                               ports charging six IDs, repeats in consecutive cycles, random
+                               commands on all three tables, every aggregate read at the end
+``unit-stat-grant``            charge streams on all ports, commands at every offset of their
+                               own ID's charges, and a 512-record stream with the command's
+                               ID charged while it waits
+``unit-stat-reset``            reset in mid-traffic, a clear in cycle 0 that waits for the
+                               walk, then traffic again, aggregates included
+``unit-stat-carry``            counters carried past 2^32: maximum frames on one VID at line
+                               rate for 1.9 million cycles, and the maximum charge on one
+                               ID per port in streams of 2, 3, 5 and 512, with reads racing
+``unit-stat-random-init``      the random test from a random initial state
+``unit-stat-layout``           the random test at the layout size (one port, 256 IDs)
+``unit-stat-agg-line-rate``    a frame every four cycles, 75% with ``agg_red``, half on the
+                               six aggregates of the random test and half anywhere, random
+                               commands on both frame tables, every aggregate read at the end
+``unit-stat-agg-race``         a line-rate stream on both aggregates of one RAM row with
+                               clears of either at every offset, failing unless some clear
+                               meets a frame at ``A = W + 4`` and some at ``A = W + 5``
+``unit-stat-agg-carry``        red bytes of one aggregate carried past 2^32 by 9,600-byte
+                               frames at line rate for 1.9 million cycles, reads racing
+``unit-stat-agg-random-init``  the aggregate line-rate test from a random initial state
+``unit-stat-agg-layout``       the aggregate race at the layout size (128 aggregates)
+============================== ===============================================================
+
+Every frame carries an aggregate index, and frames without ``agg_red`` are
+read back too, so a count that ignored ``agg_red`` would show. The model
+makes a frame with ``agg_red`` red, as the note's rules do. The per-aggregate
+rows are not tested at the top level yet, because the register block's
+decode of table 2 and the policer's ``agg_red`` are built separately.
+``top-stats-vlan`` and ``top-stats-race`` were rerun with the new unit and
+pass.
 
 The checkers (``ask_stat_check`` and ``ask_stat_grant_check``) assert the ring
-bounds, the update phase, that every update and every issued op writes its
-row three cycles later, that every counted charge is issued or held, the
-command protocol and the busy bounds. Their cover points include a command
-meeting an update of the same VID in each color, a clear meeting the other VID
-of its row, a command arriving in each phase, a held charge, a blocked
-command, both forwarding paths and all four ports charging together.
+bounds, the update phase, that every update and every issued op writes its row
+three cycles later, that every counted charge is issued or held, the command
+protocol and the busy bounds. For table 2 they also assert the row range of
+commands and of ``agg_red`` results, the aggregate RAM's update slots, the
+four-cycle bound and that only the command's own table answers it. Their cover
+points include a command meeting an update of the same VID in each color, a
+clear meeting the other VID of its row, a command arriving in each phase, a
+held charge, a blocked command, both forwarding paths, all four ports charging
+together, and an aggregate command or clear meeting an update of its own
+aggregate or of the other aggregate of its row.
