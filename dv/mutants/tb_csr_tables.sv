@@ -14,7 +14,7 @@ module tb_csr_tables
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned TABLE_NUMBERS = 16;
-  localparam int unsigned KNOWN_TABLES = 13;
+  localparam int unsigned KNOWN_TABLES = 15;
   localparam int unsigned EDGES = 3;  // index 0, last row, first row past the end
   localparam int unsigned SETTLE_CYCLES = 12;
 
@@ -34,6 +34,8 @@ module tb_csr_tables
       10: return 32;
       11: return 128 * 4;
       12: return 4096;
+      13: return 128 * 4;
+      14: return 128 * 4;
       default: return 0;
     endcase
   endfunction
@@ -43,7 +45,7 @@ module tb_csr_tables
     case (number)
       TBL_MEMBER: return OWN_ING;
       TBL_VLAN: return OWN_CLS;
-      TBL_POL_CFG, TBL_POL_STATE: return OWN_POL;
+      TBL_POL_CFG, TBL_POL_STATE, TBL_AGG_CFG, TBL_AGG_STATE: return OWN_POL;
       TBL_QUEUE_ADM, TBL_GROUP_ADM, TBL_QUEUE_DEPTH, TBL_GROUP_DEPTH: return OWN_QM;
       TBL_QUEUE_SCH: return OWN_SCH;
       TBL_PROFILE, TBL_GROUP_SCALE: return OWN_MAP;
@@ -53,12 +55,12 @@ module tb_csr_tables
   endfunction
 
   function automatic logic table_read_only(input int unsigned number);
-    return (number == 8) || (number == 9) || (number == 10) || (number == 12);
+    return (number == 8) || (number == 9) || (number == 10) || (number == 12) || (number == 14);
   endfunction
 
   // Writes to these tables wait in the staged-write queue for a COMMIT, which never comes here.
   function automatic logic table_staged(input int unsigned number);
-    return (number == 2) || (number == 6) || (number == 7) || (number == 11);
+    return (number == 2) || (number == 6) || (number == 7) || (number == 11) || (number == 13);
   endfunction
 
   // DEVICE UNDER TEST

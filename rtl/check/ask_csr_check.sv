@@ -1,7 +1,9 @@
 // Assertions on the AXI4-Lite slave, the configuration bus and the commit replay of ask_csr.
 module ask_csr_check
   import ask_pkg::*;
-(
+#(
+    parameter int unsigned NUM_PORTS = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -23,26 +25,28 @@ module ask_csr_check
     input logic                      write_fire,
     input logic                      command_pending,
 
-    input logic                         timer_csr_frame_start,
-    input logic     [FRAME_CYCLE_W-1:0] timer_csr_frame_cycle,
-    input logic                         csr_all_pass_start,
-    input logic                         write_error,
-    input logic                         write_exempt,
-    input logic                         table_busy,
-    input logic                         commit_pending,
-    input logic     [              8:0] commit_rows,
-    input cfg_req_t                     commit_replay,
-    input logic                         replay_slot_end,
-    input logic                         replay_copy,
-    input logic                         replay_front_end,
-    input logic                         replay_back_run,
-    input logic     [              8:0] replay_front_rows,
-    input logic                         commit_write_hold,
-    input logic     [             15:0] write_addr,
-    input logic                         write_data_low,
-    input logic                         table_data_write,
-    input logic                         table_command_valid,
-    input logic                         commit_arm
+    input logic                          timer_csr_frame_start,
+    input logic      [FRAME_CYCLE_W-1:0] timer_csr_frame_cycle,
+    input logic                          csr_all_pass_start,
+    input logic                          write_error,
+    input logic                          write_exempt,
+    input logic                          table_busy,
+    input logic                          commit_pending,
+    input logic      [              8:0] commit_rows,
+    input cfg_req_t                      commit_replay,
+    input logic                          replay_slot_end,
+    input logic                          replay_copy,
+    input logic                          replay_front_end,
+    input logic                          replay_back_run,
+    input logic      [              8:0] replay_front_rows,
+    input logic                          commit_write_hold,
+    input logic      [             15:0] write_addr,
+    input logic                          write_data_low,
+    input logic                          table_data_write,
+    input logic                          table_command_valid,
+    input logic                          commit_arm,
+    input logic                          csr_stat_cmd_valid,
+    input stat_cmd_t                     csr_stat_cmd
 );
 
   localparam logic [FRAME_CYCLE_W-1:0] LAST_FRAME_CYCLE = FRAME_CYCLE_W'(FRAME_CYCLES - 1);
@@ -50,6 +54,7 @@ module ask_csr_check
   localparam logic [15:0] ADDR_TBL_DATA0 = 16'h0040;
   localparam logic [15:0] ADDR_TBL_DATA3 = 16'h004C;
   localparam logic [15:0] ADDR_TBL_CMD = 16'h0054;
+  localparam int unsigned AGGREGATES = TERMS_PER_PORT * NUM_PORTS;
 
   // PAST VALUES
   // The previous cycle's values are kept in local registers in place of $past and $stable, which
@@ -145,13 +150,50 @@ module ask_csr_check
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_copy |-> timer_csr_frame_cycle == LAST_FRAME_CYCLE);
 
-  // No write lands while a reciprocal is computed, and no policer row runs ahead of the pass.
+  // No write lands while a reciprocal is computed, and no policer or aggregate row runs ahead of
+  // the pass.
+  logic replay_beside_pass;
+  assign replay_beside_pass = commit_replay.table_id inside {TBL_POL_CFG, TBL_AGG_CFG};
+
   assert property (@(posedge clk) disable iff (!rst_n) commit_write_hold |-> !write_fire);
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_replay.valid && (commit_replay.table_id == TBL_POL_CFG) |-> replay_back_run ||
-      replay_front_end);
+      commit_replay.valid && replay_beside_pass |-> replay_back_run || replay_front_end);
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_replay.valid && (commit_replay.table_id != TBL_POL_CFG) |-> !replay_back_run);
+      commit_replay.valid && !replay_beside_pass |-> !replay_back_run);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_replay.valid |-> commit_replay.table_id inside {TBL_POL_CFG, TBL_PROFILE,
+                                                             TBL_GROUP_SCALE, TBL_TERMINAL,
+                                                             TBL_AGG_CFG});
+
+  // STAGED AND READ-ONLY TABLES ON THE BUS
+  // A write of a staged table reaches its owner only from the replay of an apply.
+  logic request_staged_write;
+  logic request_read_only_write;
+
+  assign request_staged_write = csr_all_cfg_req.valid && csr_all_cfg_req.write &&
+      (csr_all_cfg_req.table_id inside {TBL_POL_CFG, TBL_PROFILE, TBL_GROUP_SCALE, TBL_TERMINAL,
+                                        TBL_AGG_CFG});
+  assign request_read_only_write = csr_all_cfg_req.valid && csr_all_cfg_req.write &&
+      (csr_all_cfg_req.table_id inside {TBL_DEMAND, TBL_QUEUE_DEPTH, TBL_GROUP_DEPTH,
+                                        TBL_POL_STATE, TBL_AGG_STATE});
+
+  assert property (@(posedge clk) disable iff (!rst_n) request_staged_write |-> commit_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) !request_read_only_write);
+
+  // AGGREGATE ROWS IN RANGE
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_all_cfg_req.valid && (csr_all_cfg_req.table_id inside {TBL_AGG_CFG, TBL_AGG_STATE}) |->
+      32'(csr_all_cfg_req.index) < AGGREGATES);
+
+  // COUNTER COMMANDS
+  logic stat_clear_unused;
+  assign stat_clear_unused = csr_stat_cmd.clear;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_stat_cmd_valid |-> csr_stat_cmd.table_id inside {STAT_VLAN, STAT_GRANT, STAT_AGG});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_stat_cmd_valid && (csr_stat_cmd.table_id == STAT_AGG) |->
+      32'(csr_stat_cmd.row) < AGGREGATES);
 
   // The strobes decoded on their own agree with the write decode
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -210,6 +252,23 @@ module ask_csr_check
   cover_command_before_init :
   cover property (@(posedge clk) disable iff (!rst_n) command_pending && !command_pending_q);
 
+  logic replay_policer_q;  // the last replayed row was a policer row
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_policer_q <= 1'b0;
+    end else if (commit_replay.valid) begin
+      replay_policer_q <= commit_replay.table_id == TBL_POL_CFG;
+    end
+  end
+
+  cover_replay_aggregate_after_policer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_replay.valid && (commit_replay.table_id == TBL_AGG_CFG) && replay_policer_q);
+  cover_stat_aggregate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      csr_stat_cmd_valid && (csr_stat_cmd.table_id == STAT_AGG));
+
   cover_replay_scale_row :
   cover property (@(posedge clk) disable iff (!rst_n)
       commit_replay.valid && (commit_replay.table_id == TBL_GROUP_SCALE));
@@ -224,7 +283,9 @@ module ask_csr_check
 
 endmodule
 
-bind ask_csr ask_csr_check u_ask_csr_check (
+bind ask_csr ask_csr_check #(
+    .NUM_PORTS(NUM_PORTS)
+) u_ask_csr_check (
     .*,
     .write_data_low   (write_data[0]),
     .replay_slot_end  (u_commit.slot_end),

@@ -350,14 +350,24 @@ module ask_csr
       (write_global && (write_addr == ADDR_TBL_CMD) && command_staged && commit_full);
 
   // COUNTER COMMAND CHECKS
-  logic stat_command_grant;
+  logic [1:0] stat_command_table;
   logic stat_command_in_range;
   logic stat_busy_error;
 
-  assign stat_command_grant = write_data[0];
-  assign stat_command_in_range = stat_command_grant ?
-      ((32'(stat_index >> ALLOC_W) < NUM_PORTS) &&
-      (32'(stat_index[ALLOC_W-1:0]) < ALLOCS_PER_PORT)) : (32'(stat_index) < NUM_VLANS);
+  assign stat_command_table = write_data[1:0];
+
+  // Table 3 has no rows, so every command to it is refused.
+  always_comb begin
+    case (stat_command_table)
+      STAT_VLAN: stat_command_in_range = 32'(stat_index) < NUM_VLANS;
+      STAT_GRANT: begin
+        stat_command_in_range = (32'(stat_index >> ALLOC_W) < NUM_PORTS) &&
+            (32'(stat_index[ALLOC_W-1:0]) < ALLOCS_PER_PORT);
+      end
+      STAT_AGG:  stat_command_in_range = 32'(stat_index) < TERMS_PER_PORT * NUM_PORTS;
+      default:   stat_command_in_range = 1'b0;
+    endcase
+  end
   assign stat_busy_error = stat_busy && write_stat &&
       ((write_addr == ADDR_STAT_INDEX) || (write_addr == ADDR_STAT_CMD));
 
@@ -547,10 +557,10 @@ module ask_csr
       end
       csr_stat_cmd_valid <= stat_command_write;
       if (stat_command_write) begin
-        stat_command <= {write_data[8], 7'd0, write_data[0]};
+        stat_command <= {write_data[8], 6'd0, stat_command_table};
         stat_busy <= 1'b1;
         csr_stat_cmd <= '{
-            table_id: stat_table_e'({1'b0, write_data[0]}),
+            table_id: stat_table_e'(stat_command_table),
             clear: write_data[8],
             row: stat_index
         };

@@ -47,8 +47,9 @@ module ask_csr_commit
   } staged_row_t;
 
   // STAGING
-  // Rows the pass reads fill the queue from row 0 up and policer rows from row 255 down, so
-  // the replay can take them in two runs without a search.
+  // Rows the pass reads fill the queue from row 0 up, and policer and aggregate rows from row 255
+  // down. The replay then takes them in two runs without a search, and the second run keeps the
+  // staging order across both kinds of its rows.
   group_scale_row_t stage_scale_row;
   logic stage_policer;
   logic stage_divide;
@@ -56,7 +57,7 @@ module ask_csr_commit
   logic [QUEUE_COUNT_W-1:0] rows_back_q;
 
   assign stage_scale_row = csr_commit_stage.data[RECIPROCAL_LSB-1:0];
-  assign stage_policer = csr_commit_stage.table_id == TBL_POL_CFG;
+  assign stage_policer = csr_commit_stage.table_id inside {TBL_POL_CFG, TBL_AGG_CFG};
   assign stage_divide = csr_commit_stage.valid &&
       (csr_commit_stage.table_id == TBL_GROUP_SCALE) &&
       (stage_scale_row.upper > stage_scale_row.lower);
@@ -147,7 +148,7 @@ module ask_csr_commit
   // REPLAY CONTROL
   logic pending_q;
   logic replay_q;  // from W_0 to W_n
-  logic back_run_q;  // policer rows, from W_a
+  logic back_run_q;  // policer and aggregate rows, from W_a
   logic copy_q;  // cycle F - 1
   logic resume_q;  // cycle after W_a
   logic [SLOT_W-1:0] slot_left_q;

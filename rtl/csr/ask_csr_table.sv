@@ -50,7 +50,9 @@ module ask_csr_table
                                           input logic [CFG_INDEX_W-1:0] index);
     logic in_range;
     case (cfg_table_e'(table_number))
-      TBL_MEMBER, TBL_TERMINAL: in_range = 32'(index) < TERMS_PER_PORT * NUM_PORTS;
+      TBL_MEMBER, TBL_TERMINAL, TBL_AGG_CFG, TBL_AGG_STATE: begin
+        in_range = 32'(index) < TERMS_PER_PORT * NUM_PORTS;
+      end
       TBL_VLAN: in_range = 32'(index) < NUM_VLANS;
       TBL_POL_CFG, TBL_POL_STATE: in_range = 32'(index) < NUM_POLICERS;
       TBL_QUEUE_ADM, TBL_QUEUE_SCH, TBL_QUEUE_DEPTH: in_range = 32'(index) < NUM_QUEUES;
@@ -69,7 +71,7 @@ module ask_csr_table
     case (cfg_table_e'(table_number))
       TBL_MEMBER: owner = 3'(OWN_ING);
       TBL_VLAN: owner = 3'(OWN_CLS);
-      TBL_POL_CFG, TBL_POL_STATE: owner = 3'(OWN_POL);
+      TBL_POL_CFG, TBL_POL_STATE, TBL_AGG_CFG, TBL_AGG_STATE: owner = 3'(OWN_POL);
       TBL_QUEUE_ADM, TBL_GROUP_ADM, TBL_QUEUE_DEPTH, TBL_GROUP_DEPTH: owner = 3'(OWN_QM);
       TBL_QUEUE_SCH: owner = 3'(OWN_SCH);
       TBL_PROFILE, TBL_GROUP_SCALE: owner = 3'(OWN_MAP);
@@ -80,9 +82,10 @@ module ask_csr_table
     return owner;
   endfunction
 
-  assign command_known = (command_table <= TBL_POL_STATE);
+  assign command_known = (command_table <= TBL_AGG_STATE);
   assign command_read_only = cfg_table_e'(command_table) inside {TBL_DEMAND, TBL_QUEUE_DEPTH,
-                                                                 TBL_GROUP_DEPTH, TBL_POL_STATE};
+                                                                 TBL_GROUP_DEPTH, TBL_POL_STATE,
+                                                                 TBL_AGG_STATE};
   assign command_in_range = index_in_range(command_table, csr_table_index);
   assign command_owner = table_owner(command_table);
 
@@ -98,7 +101,7 @@ module ask_csr_table
   logic command_staged;
 
   assign command_staged = command_write && (cfg_table_e'(command_table) inside {TBL_POL_CFG,
-      TBL_PROFILE, TBL_GROUP_SCALE, TBL_TERMINAL});
+      TBL_PROFILE, TBL_GROUP_SCALE, TBL_TERMINAL, TBL_AGG_CFG});
   assign table_csr_staged = command_staged;
   assign table_csr_stage = '{
           valid: csr_table_command_valid && command_staged,

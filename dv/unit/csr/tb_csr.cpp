@@ -29,6 +29,8 @@ constexpr int kReqBits = 1 + 1 + 4 + 16 + 128;
 constexpr int kRspBits = 1 + 1 + 1 + 128;
 constexpr uint64_t kFrameCycles = 38880;
 constexpr int kQueueRows = 256;
+constexpr uint32_t kAggregates = 128 * kPorts;  // aggregate config and state rows
+constexpr uint32_t kTableAggCfg = 13, kTableAggState = 14;
 
 // Shadowed registers with their reset values and the bits they keep, from the register tables.
 struct ShadowInfo {
@@ -227,8 +229,8 @@ struct Bench {
   }
 
   static int owner_of(uint32_t table) {
-    static const int owners[13] = {0, 1, 2, 3, 3, 4, 6, 6, 5, 3, 3, 7, 2};
-    return table < 13 ? owners[table] : 0;
+    static const int owners[15] = {0, 1, 2, 3, 3, 4, 6, 6, 5, 3, 3, 7, 2, 2, 2};
+    return table < 15 ? owners[table] : 0;
   }
 
   // Frame timer stand-in, with cycles counted from reset.
@@ -314,8 +316,9 @@ struct Bench {
     ++cycle;
     drive_timer();
     if (req_valid()) {
-      if (owner_wait < 0) owner_wait = (policer_delay >= 0 && req_table() == 2) ? policer_delay
-                                                                             : owner_delay;
+      bool policer_row = req_table() == 2 || req_table() == kTableAggCfg;
+      if (owner_wait < 0) owner_wait = (policer_delay >= 0 && policer_row) ? policer_delay
+                                                                         : owner_delay;
       else if (owner_wait == 0) owner_wait = -1;
       else --owner_wait;
     } else {
@@ -473,7 +476,8 @@ void register_tests(Bench& bench) {
   bench.check(bench.write(kHandover, 38001) == 2, "HANDOVER_CYCLE above 38,000", 2, 0);
   bench.check(bench.write(kHandover, 38000) == 0, "HANDOVER_CYCLE at 38,000", 0, 0);
   bench.write(kHandover, 36000);
-  bench.check(bench.write(kCmd, 13) == 2, "unknown table", 2, 0);
+  bench.check(bench.write(kCmd, 15) == 2, "unknown table", 2, 0);
+  bench.check(bench.write(kCmd, 0x10F) == 2, "write to an unknown table", 2, 0);
   bench.write(kIndex, 4096);
   bench.check(bench.write(kCmd, 1) == 2, "VLAN index out of range", 2, 0);
   bench.check(bench.write(kCmd, 0x100 | 8) == 2, "write to the demand table", 2, 0);
@@ -697,14 +701,159 @@ void register_tests(Bench& bench) {
                 bench.read(kStatus) & 7);
   }
 
+  // Aggregate config and state reads go to the policer, at both index edges
+  {
+    struct Case {
+      uint32_t table;
+      uint32_t index;
+      std::array<uint32_t, 4> row;
+    };
+    const Case cases[] = {
+        {kTableAggCfg, 0, {0x00C0FFEE, 0x11111111, 0x22222222, 0x00800033}},
+        {kTableAggCfg, kAggregates - 1, {0xA5A5A5A5, 0x5A5A5A5A, 0x01234567, 0x00FEDCBA}},
+        {kTableAggState, 0, {0x76543210, 0xFEDCBA98, 0x13579BDF, 0x2468ACE0}},
+        {kTableAggState, kAggregates - 1, {0xDEADBEEF, 0x0BADF00D, 0x8BADF00D, 0xFACEFEED}},
+    };
+    for (const auto& test : cases) {
+      std::string what = "table " + std::to_string(test.table) + " row " + std::to_string(test.index);
+      bench.rows[((uint64_t)test.table << 16) | test.index] = test.row;
+      bench.write(kIndex, test.index);
+      size_t requests = bench.requests.size();
+      bench.check(bench.write(kCmd, test.table) == 0, what + " read command", 0, 2);
+      uint64_t written = bench.last_write_cycle;
+      for (int i = 0; i < 10; ++i) bench.step();
+      bool one = bench.requests.size() == requests + 1;
+      bench.check(one, what + ": one request", requests + 1, bench.requests.size());
+      if (one) {
+        const Request& request = bench.requests.back();
+        bench.check(request.cycle == written + 1 && !request.write && request.table == test.table &&
+                        request.index == test.index,
+                    what + ": read request in W + 1", (test.table << 16) | test.index,
+                    (request.table << 16) | request.index);
+      }
+      bench.check((bench.read(kStatus) & 7) == 1, what + ": answered by the policer", 1,
+                  bench.read(kStatus) & 7);
+      for (int w = 0; w < 4; ++w) {
+        uint32_t word = bench.read(kData0 + 4 * w);
+        bench.check(word == test.row[w], what + ": TBL_DATA" + std::to_string(w), test.row[w], word);
+      }
+      bench.check(bench.read(kCmd) == test.table, what + ": TBL_CMD read-back", test.table,
+                  bench.read(kCmd));
+    }
+
+    // Range and read-only errors reach no owner
+    size_t requests = bench.requests.size();
+    const uint32_t refused[][2] = {
+        {kTableAggCfg, kAggregates},          {0x100 | kTableAggCfg, kAggregates},
+        {kTableAggState, kAggregates},        {0x100 | kTableAggState, 0},
+        {0x100 | kTableAggState, kAggregates - 1}, {kTableAggCfg, 0xFFFF},
+    };
+    for (const auto& command : refused) {
+      bench.write(kIndex, command[1]);
+      bench.check(bench.write(kCmd, command[0]) == 2,
+                  "TBL_CMD " + std::to_string(command[0]) + " at row " + std::to_string(command[1]),
+                  2, 0);
+    }
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.check(bench.requests.size() == requests, "refused aggregate commands reach no owner",
+                requests, bench.requests.size());
+    bench.check(bench.read(kCommitStatus) == 0, "refused aggregate writes stage nothing", 0,
+                bench.read(kCommitStatus));
+
+    // An error answer from the policer on a state read, cleared by a staged aggregate write
+    bench.write(kIndex, 5);
+    bench.owner_error = true;
+    bench.check(bench.write(kCmd, kTableAggState) == 0, "aggregate state read", 0, 2);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.owner_error = false;
+    bench.check((bench.read(kStatus) & 7) == 5, "table_error after the policer's error", 5,
+                bench.read(kStatus) & 7);
+    bench.write(kIndex, kAggregates - 1);
+    bench.check(bench.write(kCmd, 0x100 | kTableAggCfg) == 0, "aggregate config write staged", 0,
+                2);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.check(bench.requests.size() == requests + 1, "a staged aggregate write stays off the bus",
+                requests + 1, bench.requests.size());
+    bench.check((bench.read(kStatus) & 7) == 1, "staging clears table_error, busy stays low", 1,
+                bench.read(kStatus) & 7);
+    bench.check(bench.read(kCommitStatus) == (1u << 16), "one aggregate row staged", 1u << 16,
+                bench.read(kCommitStatus));
+    bench.check(bench.read(kCmd) == (0x100 | kTableAggCfg), "TBL_CMD after a staged write",
+                0x100 | kTableAggCfg, bench.read(kCmd));
+  }
+
+  // A VLAN row with its aggregate bit goes out as written
+  {
+    const uint32_t row = 0x80000000u | 0x40000000u | (3u << 12) | 4095u;
+    bench.write(kData0, row);
+    bench.write(kIndex, 100);
+    size_t requests = bench.requests.size();
+    bench.check(bench.write(kCmd, 0x101) == 0, "VLAN write with bit 31 set", 0, 2);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bool one = bench.requests.size() == requests + 1;
+    bench.check(one, "VLAN write on the bus", requests + 1, bench.requests.size());
+    if (one) {
+      bench.check(bench.requests.back().data[0] == row, "VLAN row keeps bit 31", row,
+                  bench.requests.back().data[0]);
+    }
+    bench.write(kData0, 0);
+    bench.check(bench.write(kCmd, 1) == 0, "VLAN read back", 0, 2);
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.check(bench.read(kData0) == row, "VLAN row read with bit 31", row, bench.read(kData0));
+  }
+
+  // Counter commands of the per-aggregate table, and table 3
+  {
+    bench.stat_delay = 4;
+    struct Case {
+      uint32_t index;
+      uint32_t command;
+      bool okay;
+      uint32_t readback;  // STAT_CMD after the write
+    };
+    // The packed command is table in 18:17, clear in 16 and the row in 15:0.
+    const Case cases[] = {
+        {kAggregates - 1, 0x102, true, 0x102},
+        {0, 0x002, true, 0x002},
+        {kAggregates, 0x002, false, 0x002},
+        {0xFFFF, 0x102, false, 0x002},
+        {0, 0x003, false, 0x002},
+        {0, 0x103, false, 0x002},
+        {kAggregates - 1, 0x1FE, true, 0x102},
+        {4095, 0x0FC, true, 0x000},
+        {0, 0x0FF, false, 0x000},
+    };
+    for (const auto& test : cases) {
+      std::string what = "STAT_CMD " + std::to_string(test.command) + " at row " +
+                         std::to_string(test.index);
+      bench.write(kStatIndex, test.index);
+      int commands = bench.stat_commands;
+      uint32_t resp = bench.write(kStatCmd, test.command);
+      bench.check(resp == (test.okay ? 0u : 2u), what + ": response", test.okay ? 0 : 2, resp);
+      bench.check(bench.stat_commands == commands + (test.okay ? 1 : 0), what + ": commands issued",
+                  commands + (test.okay ? 1 : 0), bench.stat_commands);
+      if (test.okay) {
+        uint32_t want = ((test.readback & 3u) << 17) | ((test.readback >> 8) << 16) | test.index;
+        bench.check(bench.last_stat_command == want, what + ": packed command", want,
+                    bench.last_stat_command);
+      }
+      for (int i = 0; i < 10; ++i) bench.step();
+      bench.check((bench.read(kStatus) & 8) == 0, what + ": stat_busy low after", 0,
+                  bench.read(kStatus) & 8);
+      bench.check(bench.read(kStatCmd) == test.readback, what + ": STAT_CMD read-back",
+                  test.readback, bench.read(kStatCmd));
+    }
+    bench.stat_delay = -1;
+  }
 }
 
 // COMMIT TESTS
 // Expected cycles follow the interface note: a COMMIT written in W applies at the first frame
 // start F >= W + 3, the profile, group scaling and terminal rows go first in staging order and
-// then the policer rows, row k acts as a table command written in W_k with W_0 = F - 1 and slots
-// of 4 cycles, or 16 for a policer row, and the pass starts in W_a + 1 after the last row of the
-// first kind. The commit is pending up to W_n.
+// then the policer and aggregate rows together in staging order, row k acts as a table command
+// written in W_k with W_0 = F - 1 and slots of 4 cycles, or 16 for a policer or aggregate row,
+// and the pass starts in W_a + 1 after the last row of the first kind. The commit is pending up
+// to W_n.
 
 std::array<uint32_t, 4> replay_data(const StagedRow& row);
 
@@ -725,7 +874,7 @@ struct CommitBench {
 
   explicit CommitBench(Bench& b) : bench(b) {}
 
-  static bool beside_pass(uint32_t table) { return table == 2; }
+  static bool beside_pass(uint32_t table) { return table == 2 || table == kTableAggCfg; }
   static uint64_t slot(uint32_t table) { return beside_pass(table) ? 16 : 4; }
 
   uint32_t write_shadow(uint16_t address, uint32_t value) {
@@ -782,6 +931,25 @@ struct CommitBench {
       pass_after[c.frame] = c.pass;
     }
     return c;
+  }
+
+  // COMMIT_STATUS read back to back from now to past W_n: pending from W + 1 to W_n, and the row
+  // count falling by one in each W_k.
+  int check_status_through(const Commit& c) {
+    int reads = 0;
+    while (bench.cycle < c.end + 3) {
+      uint32_t value = commit_status();
+      uint64_t at = bench.last_read_cycle;
+      uint32_t fallen = 0;
+      for (uint64_t w : c.row_cycles) fallen += (w < at) ? 1 : 0;
+      uint32_t rows = (uint32_t)c.rows.size() - fallen;
+      uint32_t pending = (at >= c.written + 1 && at <= c.end) ? 1 : 0;
+      bench.check(value == ((rows << 16) | pending),
+                  "COMMIT_STATUS read in cycle " + std::to_string(at), (rows << 16) | pending,
+                  value);
+      ++reads;
+    }
+    return reads;
   }
 
   // Every replayed row on the bus in W_k + 1 with its own fields, and nothing else in between.
@@ -1110,6 +1278,8 @@ void commit_tests(Bench& bench) {
                 cb.commit_status());
     bench.check(bench.write(kCmd, 0x102) == 2, "staging into a full queue", 2, 0);
     bench.check(bench.write(kCmd, 0x10B) == 2, "terminal row into a full queue", 2, 0);
+    bench.check(bench.write(kCmd, 0x100 | kTableAggCfg) == 2, "aggregate row into a full queue",
+                2, 0);
     bench.check(cb.commit_status() == (256u << 16), "still 256 rows", 256u << 16,
                 cb.commit_status());
     bench.check(bench.write(kCmd, 0x001) == 0, "immediate command beside a full queue", 0, 2);
@@ -1164,6 +1334,74 @@ void commit_tests(Bench& bench) {
     bench.check(c.pass == c.frame, "policer rows alone: pass at F", c.frame, c.pass);
     bench.run_until(c.end + 5);
     cb.check_replay(c);
+  }
+
+  // Policer and aggregate rows replay together in staging order, after the rows the pass reads
+  {
+    cb.stage(kTableAggCfg, kAggregates - 1, row_data(500));
+    cb.stage(2, 40, row_data(501));
+    cb.stage(6, 20, row_data(502));
+    cb.stage(kTableAggCfg, 0, row_data(503));
+    cb.stage(11, 127, row_data(504));
+    cb.stage(kTableAggCfg, 300, row_data(505));
+    cb.stage(2, 41, row_data(506));
+    cb.stage(kTableAggCfg, 301, row_data(507));
+    bench.check(cb.commit_status() == (8u << 16), "eight mixed rows staged", 8u << 16,
+                cb.commit_status());
+
+    // A read of the aggregate config table is immediate and returns the active row.
+    bench.rows[((uint64_t)kTableAggCfg << 16) | 300] = {0x300A, 0x300B, 0x300C, 0x300D};
+    bench.write(kIndex, 300);
+    size_t requests = bench.requests.size();
+    bench.check(bench.write(kCmd, kTableAggCfg) == 0, "aggregate read while rows are staged", 0,
+                2);
+    uint64_t read_written = bench.last_write_cycle;
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.check(bench.requests.size() == requests + 1 &&
+                    bench.requests.back().cycle == read_written + 1 &&
+                    !bench.requests.back().write &&
+                    bench.requests.back().table == kTableAggCfg,
+                "aggregate read on the bus in W + 1", read_written + 1,
+                bench.requests.empty() ? 0 : bench.requests.back().cycle);
+    bench.check(bench.read(kData0) == 0x300A, "aggregate read returns the active row", 0x300A,
+                bench.read(kData0));
+    bench.write(kIndex, kAggregates);
+    bench.check(bench.write(kCmd, 0x100 | kTableAggCfg) == 2, "aggregate row past the last", 2, 0);
+    bench.check(cb.commit_status() == (8u << 16), "still eight rows", 8u << 16,
+                cb.commit_status());
+
+    bench.run_to_frame_cycle(kFrameCycles - 300);
+    Commit c = cb.commit();
+    bench.check(c.rows.size() == 8 && c.rows[2].table == kTableAggCfg && c.rows[3].table == 2,
+                "model order: profile, terminal, then policer and aggregate rows as staged", 8,
+                c.rows.size());
+    bench.check(c.pass == c.frame + 8 && c.end == c.frame - 1 + 8 + 16 * 6,
+                "two rows ahead of the pass and six policer and aggregate rows beside it",
+                c.frame - 1 + 8 + 16 * 6, c.end);
+    bench.check(bench.write(kIndex, 5) == 2, "TBL_INDEX while pending", 2, 0);
+    bench.check(bench.write(kCmd, 0x100 | kTableAggCfg) == 2, "aggregate write while pending", 2,
+                0);
+    bench.check(bench.write(kCmd, kTableAggState) == 2, "aggregate state read while pending", 2, 0);
+    int reads = cb.check_status_through(c);
+    bench.check(reads > 20, "COMMIT_STATUS read through the mixed replay", 20, reads);
+    cb.check_replay(c);
+    bench.check(bench.write(kIndex, 5) == 0, "TBL_INDEX after W_n", 0, 2);
+    bench.check(bench.write(kCmd, kTableAggState) == 0, "aggregate state read after W_n", 0, 2);
+    for (int i = 0; i < 10; ++i) bench.step();
+  }
+
+  // Aggregate rows alone leave the pass at F, and every W_k of them is 3 mod 4
+  {
+    for (uint32_t k = 0; k < 4; ++k) cb.stage(kTableAggCfg, 128 * k + 5, row_data(600 + k));
+    bench.run_to_frame_cycle(kFrameCycles - 80);
+    Commit c = cb.commit();
+    bench.check(c.pass == c.frame && c.end == c.frame - 1 + 64, "aggregate rows alone", c.frame,
+                c.pass);
+    bench.run_until(c.end + 5);
+    cb.check_replay(c);
+    for (uint64_t w : c.row_cycles) {
+      bench.check(w % 4 == 3, "aggregate row W_k is 3 mod 4", 3, w % 4);
+    }
   }
 
   cb.check_pass_starts();
