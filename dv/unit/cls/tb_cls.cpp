@@ -11,7 +11,7 @@
 #include "verilated.h"
 
 struct Row { uint32_t bits = 0; };
-struct Exp { uint64_t due; bool drop; uint32_t vid, port, len, dei, first, count, tag; };
+struct Exp { uint64_t due; bool drop; uint32_t vid, port, terminal, len, dei, first, count, tag; };
 struct Write { uint64_t visible_from; uint32_t vid, bits; };
 
 static void set_bits(uint32_t* w, int lsb, int width, uint64_t v) {
@@ -28,6 +28,7 @@ int main(int argc, char** argv) {
   const char* arg = ctx.commandArgsPlusMatch("policers=");
   if (arg && *arg) policers = (uint32_t)std::atoi(arg + 10);
   int refusals = 0, refusal_edges = 0;
+  int aggregate_ops[2] = {0, 0};  // ops checked with the VLAN row's aggregate bit clear and set
   Vask_cls top{&ctx};
   std::mt19937_64 rng(5);
   uint64_t cycle = 0; int checks = 0, fails = 0;
@@ -39,7 +40,7 @@ int main(int argc, char** argv) {
   int next_free[4] = {0,0,0,0};
   uint64_t port_next_e[4] = {0,0,0,0};
   // desc pulses scheduled: cycle -> per port
-  struct Pulse { uint64_t at; int port; uint32_t vid, len, dei, first, count, tag; };
+  struct Pulse { uint64_t at; int port; uint32_t vid, len, dei, first, count, tag, terminal; };
   std::deque<Pulse> pulses[4];
   // bus
   bool busy = false; bool refused = false; uint64_t raised = 0; bool wr = false; uint32_t idx = 0, data = 0; uint64_t idle_until = 0;
@@ -58,7 +59,7 @@ int main(int argc, char** argv) {
     for (int p = 0; p < 4; ++p) {
       if (cycle >= port_next_e[p] + 3 && cycle > 100) {
         uint64_t E = cycle - 3;
-        Pulse q{cycle, p, (uint32_t)(rng() % 16), 64 + (uint32_t)(rng() % 9000), (uint32_t)(rng() & 1), (uint32_t)(rng() % 8192), (uint32_t)(rng() % 256), (uint32_t)(rng() % 4)};
+        Pulse q{cycle, p, (uint32_t)(rng() % 16), 64 + (uint32_t)(rng() % 9000), (uint32_t)(rng() & 1), (uint32_t)(rng() % 8192), (uint32_t)(rng() % 256), (uint32_t)(rng() % 4), (uint32_t)(rng() % 128)};
         port_next_e[p] = E + 16 + (rng() % 3 == 0 ? rng() % 40 : 0);
         top.ing_cls_desc_valid |= 1u << p;
         int base = p * 84;
@@ -72,7 +73,7 @@ int main(int argc, char** argv) {
         set_bits(d, base + 51, 3, 5);
         set_bits(d, base + 54, 12, q.vid);
         set_bits(d, base + 66, 9, 77);
-        set_bits(d, base + 75, 7, 3);
+        set_bits(d, base + 75, 7, q.terminal);
         set_bits(d, base + 82, 2, p);
         uint64_t S = E + 4; while (S % 16 != (uint64_t)(4 * p)) ++S;
         // row as seen at S: apply writes visible by S
@@ -80,7 +81,7 @@ int main(int argc, char** argv) {
         for (auto& w : pending) if (w.visible_from <= S && w.vid == q.vid) row = w.bits;
         bool ready = init_seen && S >= init_cycle;
         bool drop = !ready || !((row >> 30) & 1);
-        exp.insert({S + 2, {S + 2, drop, q.vid, (uint32_t)p, q.len, q.dei, q.first, q.count, q.tag | (row << 2)}});
+        exp.insert({S + 2, {S + 2, drop, q.vid, (uint32_t)p, q.terminal, q.len, q.dei, q.first, q.count, q.tag | (row << 2)}});
       }
     }
     // retire pending writes
@@ -89,7 +90,7 @@ int main(int argc, char** argv) {
     uint32_t* r = top.csr_cls_cfg_req.data(); std::memset(r, 0, sizeof(uint32_t) * 5);
     if (!busy && init_seen && cycle >= idle_until && rng() % 4 == 0) {
       busy = true; raised = cycle; wr = rng() % 3 != 0; idx = (uint32_t)(rng() % 16); if (rng() % 20 == 0) idx = 4096 + rng() % 100;
-      data = (uint32_t)(rng() & 0x7fffffff);
+      data = (uint32_t)rng();
       // policer field: in range, on either side of the build's limit, or anywhere
       switch (rng() % 4) {
         case 0: data = (data & ~0xfffu) | (uint32_t)(rng() % policers); break;
@@ -127,7 +128,17 @@ int main(int argc, char** argv) {
         if (!e.drop) {
           if (q != ((row >> 12) & 0xff) || g != ((row >> 20) & 31) || tc != ((row >> 25) & 7) || rd != ((row >> 28) & 1) || rp != ((row >> 29) & 1)) fail("row fields", row, (q << 12));
           if (!top.cls_pol_op_valid) fail("op valid", 1, 0);
-          else { uint32_t op = top.cls_pol_op; uint32_t pol = op >> 15, l = (op >> 1) & 0x3fff, dei = op & 1; if (pol != (row & 0xfff) || l != e.len || dei != e.dei) fail("op", row & 0xfff, pol); }
+          else {
+            // pol_op_t MSB first: aggregate1 agg9 policer12 length14 dei1 = 37
+            uint64_t op = top.cls_pol_op;
+            uint32_t pol = (op >> 15) & 0xfff, l = (op >> 1) & 0x3fff, dei = op & 1;
+            uint32_t agg = (op >> 27) & 0x1ff, aggregate = (op >> 36) & 1;
+            if (pol != (row & 0xfff) || l != e.len || dei != e.dei) fail("op", row & 0xfff, pol);
+            // The aggregate is 128 * port + terminal whatever the row's aggregate bit.
+            if (aggregate != (row >> 31)) fail("op aggregate bit", row >> 31, aggregate);
+            if (agg != 128 * e.port + e.terminal) fail("op aggregate index", 128 * e.port + e.terminal, agg);
+            ++aggregate_ops[row >> 31];
+          }
           if (top.cls_csr_vlan_invalid) fail("invalid pulse", 0, 1);
         } else {
           if (top.cls_pol_op_valid) fail("op on drop", 0, 1);
@@ -141,6 +152,8 @@ int main(int argc, char** argv) {
   printf("policers %u: %d writes refused, %d naming exactly the first missing policer\n", policers, refusals,
          refusal_edges);
   if (policers < 4096 && (refusals == 0 || refusal_edges == 0)) fail("refused writes seen", 1, 0);
+  printf("ops checked: %d with the aggregate bit clear, %d with it set\n", aggregate_ops[0], aggregate_ops[1]);
+  if (aggregate_ops[0] == 0 || aggregate_ops[1] == 0) fail("ops with both aggregate bits", 1, 0);
   printf("classifier: %d checks, %d failures\n", checks, fails);
   top.final();
   return fails || !checks;
