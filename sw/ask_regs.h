@@ -99,8 +99,10 @@
 /* STAT_CMD */
 #define ASK_STAT_CMD_VLAN         0u
 #define ASK_STAT_CMD_GRANT        1u
+#define ASK_STAT_CMD_AGG          2u
 #define ASK_STAT_CMD_CLEAR        (1u << 8)
 #define ASK_STAT_GRANT_ROW(p, i)  (512u * (p) + (i))
+#define ASK_STAT_AGG_ROW(p, t)    (128u * (p) + (t))
 
 enum ask_table {
   ASK_TBL_MEMBER = 0,
@@ -115,13 +117,16 @@ enum ask_table {
   ASK_TBL_QUEUE_DEPTH = 9,
   ASK_TBL_GROUP_DEPTH = 10,
   ASK_TBL_TERMINAL = 11,
-  ASK_TBL_POL_STATE = 12
+  ASK_TBL_POL_STATE = 12,
+  ASK_TBL_AGG_CFG = 13,
+  ASK_TBL_AGG_STATE = 14
 };
 
 /* Table indices */
 #define ASK_MEMBER_INDEX(port, terminal)  (128u * (port) + (terminal))
 #define ASK_PROFILE_INDEX(port, alloc)    (512u * (port) + (alloc))
 #define ASK_TERMINAL_INDEX(port, terminal) (128u * (port) + (terminal))
+#define ASK_AGG_INDEX(port, terminal)     (128u * (port) + (terminal))
 
 /* VLAN row */
 #define ASK_VLAN_POLICER_SHIFT    0
@@ -131,6 +136,7 @@ enum ask_table {
 #define ASK_VLAN_REMARK_DEI       (1u << 28)
 #define ASK_VLAN_REMARK_PCP       (1u << 29)
 #define ASK_VLAN_VALID            (1u << 30)
+#define ASK_VLAN_AGGREGATE        (1u << 31)
 
 /* Policer configuration row, bit positions in the 128-bit row */
 #define ASK_POL_CIR_LSB           0
@@ -140,6 +146,9 @@ enum ask_table {
 #define ASK_POL_RED_DROP_BIT      118
 #define ASK_POL_COLOR_AWARE_BIT   119
 #define ASK_POL_FILL_BIT          120
+
+/* Aggregate configuration row, the policer layout with enable in place of color_aware */
+#define ASK_AGG_ENABLE_BIT        119
 
 /* Queue admission row */
 #define ASK_QADM_GREEN_ALPHA_LSB  0
