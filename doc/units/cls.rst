@@ -44,8 +44,11 @@ The descriptor sent to the queue manager takes queue, group, traffic class
 and both re-mark bits from the row, and VID, port, tag format, length, first
 cell and cell count from the ingress descriptor. A dropped frame carries zero
 in the row fields. The policer op carries the row's policer, the length and
-the frame's DEI. Since ``S`` is 0 mod 4, the op always lands on the policer's
-frame phase (2 mod 4).
+the frame's DEI. It also carries the row's ``aggregate`` bit (bit 31) and the
+frame's aggregate index ``agg = 128 * port + terminal``, built from the port and
+terminal of the ingress descriptor. The index is sent whether or not the bit is
+set, and the policer decides whether the aggregate is taken. Since ``S`` is 0
+mod 4, the op always lands on the policer's frame phase (2 mod 4).
 
 VLAN table
 ----------
@@ -53,8 +56,12 @@ VLAN table
 ======== ====== ======= ================ ======================================
 rows     width  wrapper macro            content
 ======== ====== ======= ================ ======================================
-4,096    31     1p      fakeram7_256x256 ``vlan_row_t``, one row per VID
+4,096    32     1p      fakeram7_2048x39 ``vlan_row_t``, one row per VID
 ======== ====== ======= ================ ======================================
+
+The wrapper builds the table from two of these macros, one for each half of
+the VIDs. Bit 31 (``aggregate``) fits in the 39-bit macro word, so the table
+needs no further macro for it.
 
 The RAM is one-port, so lookups and table commands take turns by cycle. Every
 slot cycle (``now mod 4 = 0``) is kept for lookups, whatever the number of
@@ -64,7 +71,7 @@ A request that appears in ``W + 1`` is served in the first cycle
 ``X >= W + 2`` with ``now mod 4 != 0``. A write lands in ``X`` and is seen by
 every lookup from the next slot cycle on, which gives the interface rule that
 a lookup at ``S >= W + 3`` sees the new row. A read returns the row in
-``rdata`` bits 30:0. The acknowledge is raised in ``X + 2``. An index at or
+``rdata`` bits 31:0. The acknowledge is raised in ``X + 2``. An index at or
 above 4,096 is answered with ``error`` and touches nothing.
 
 A write whose policer field is at or above the ``NUM_POLICERS`` parameter is
@@ -98,19 +105,23 @@ policer fields.
 Verification
 ------------
 
-The unit testbench (``dv/unit/cls``) drives descriptors on all four ports and
-random table reads and writes, and checks every decision, op and table
-response against a model of the row visibility rule. A quarter of the writes
-name a policer inside the build and a quarter name the last policer or the
-first one past it.
+The unit testbench (``dv/unit/cls``) drives descriptors on all four ports
+from random terminals and random table reads and writes, and checks every
+decision, op and table response against a model of the row visibility rule. A
+quarter of the writes name a policer inside the build and a quarter name the
+last policer or the first one past it. Every written row has a random bit 31,
+and the bench checks each op's ``aggregate`` bit against the row and its
+``agg`` against ``128 * port + terminal``. A run fails when it checks no op
+with the bit clear or none with it set.
 
-========================= ======================================== ========
-test                      build                                    checks
-========================= ======================================== ========
-``unit-cls``              ``NUM_POLICERS`` 4,096                   67,104
-``unit-cls-random-init``  the same from a random initial state     67,104
-``unit-cls-layout``       ``NUM_POLICERS`` 512, the layout size    67,104
-========================= ======================================== ========
+========================= ======================================== ======== =============
+test                      build                                    checks   ops, bit 0/1
+========================= ======================================== ======== =============
+``unit-cls``              ``NUM_POLICERS`` 4,096                   66,720   8,639 / 8,753
+``unit-cls-random-init``  the same from a random initial state     66,720   8,639 / 8,753
+``unit-cls-layout``       ``NUM_POLICERS`` 512, the layout size    66,720   8,484 / 8,999
+========================= ======================================== ======== =============
 
-All three pass. At the layout size 8,351 writes are refused, 1,880 of them
-naming policer 512 exactly.
+All three pass. At the layout size 8,435 writes are refused, 1,854 of them
+naming policer 512 exactly. The bench runs four ports only, so the layout
+build's single port is covered by the same index rule at port 0.

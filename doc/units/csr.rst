@@ -37,6 +37,45 @@ port                       dir   use
 ``csr_tl_drift_limit``     out   active drift limits, changed with ``csr_all_regs``
 ========================== ===== ==========================================================
 
+Table and counter decode
+------------------------
+
+``ask_csr_table`` checks a ``TBL_CMD`` against the table number, the index
+range and the access, and picks the owner whose answer it waits for. The
+aggregate tables belong to the policer, which holds the aggregates as a second
+lane beside the VLAN policers.
+
+======== ================= ============================ ====== ====== ========
+number   table             rows                         access staged owner
+======== ================= ============================ ====== ====== ========
+2        policer config    ``NUM_POLICERS``             RW     yes    policer
+12       policer state     ``NUM_POLICERS``             RO     no     policer
+13       aggregate config  ``128 * NUM_PORTS``          RW     yes    policer
+14       aggregate state   ``128 * NUM_PORTS``          RO     no     policer
+15       none
+======== ================= ============================ ====== ====== ========
+
+Table 15 is the only unknown number, and it gets SLVERR for a read and a
+write. A write of table 13 is staged like a policer row. A read of table 13 is
+immediate and returns the active row. The VLAN row check still looks only at
+the policer field, so bit 31 (``aggregate``) passes to the classifier as
+written.
+
+``STAT_CMD`` takes the counter table from bits 1:0 and sends it to the
+counters with the row and ``clear``. A read of ``STAT_CMD`` returns both table
+bits and ``clear`` of the last accepted command. A command gets SLVERR and
+nothing is sent when its row is out of range for its table:
+
+======= ============= ==========================================================
+table   counters      refused when
+======= ============= ==========================================================
+0       per-VLAN      row at or above 4,096
+1       per-ID        port (``row / 512``) at or above ``NUM_PORTS``, or index
+                      at or above ``ALLOCS_PER_PORT``
+2       per-aggregate row at or above ``128 * NUM_PORTS``
+3       none          always
+======= ============= ==========================================================
+
 Write checks
 ------------
 
@@ -73,8 +112,10 @@ Staged-write queue
 
 A row is the table number, the index and ``TBL_DATA0`` to ``TBL_DATA3``, 148
 bits, in a 256-row ``ask_ram_1p``. The queue is filled from both ends:
-profile, group scaling and terminal rows from row 0 upwards, policer rows
-from row 255 downwards, each in staging order. Both counts rise in the
+profile, group scaling and terminal rows from row 0 upwards, policer and
+aggregate config rows from row 255 downwards, each end in staging order. The
+two kinds of the far end share one run, so a mix of policer and aggregate rows
+is replayed in the order it was staged. Both counts rise in the
 staging cycle, and their sum is the row count of ``COMMIT_STATUS``, so the
 two ends never meet. The row itself reaches the RAM one cycle later from a
 push register, so that the RAM write does not hang on the write decode. The
@@ -110,21 +151,24 @@ Apply
 -----
 
 The rows that the pass reads (profile, group scaling, terminal) go first, in
-4-cycle slots, and the pass starts after them. Policer rows follow in
-16-cycle slots while the pass runs, because their owner needs a maintenance
-op and the pass never reads them.
+4-cycle slots, and the pass starts after them. Policer and aggregate rows
+follow in 16-cycle slots while the pass runs, because the policer applies
+each of them in a maintenance op of its lane and the pass never reads them.
 
 ============= ==============================================================
 cycle         action
 ============= ==============================================================
 ``W``         ``COMMIT`` with bit 0 accepted, pending from ``W + 1``
 ``F - 2``     pending seen in frame cycle 38,878, replay starts, the first
-              row read (row 0, or row 255 when only policer rows are staged)
+              row read (row 0, or row 255 when only policer and aggregate
+              rows are staged)
 ``F - 1``     shadows copied to the active registers, which the block uses
               from ``F``; this is also ``W_0``
 ``W_k``       row ``k`` goes into the request register, its count falls by
-              one and the slot counter loads 3, or 15 for a policer row
-``W_k + 3``   row ``k + 1`` read ahead (``W_k + 15`` after a policer row)
+              one and the slot counter loads 3, or 15 for a policer or
+              aggregate row
+``W_k + 3``   row ``k + 1`` read ahead (``W_k + 15`` after a policer or
+              aggregate row)
 ``W_a``       no profile, group scaling or terminal row left
 ``P``         pass start, ``W_a + 1 = F + 4a``
 ``W_n``       no row left, pending cleared
@@ -146,7 +190,7 @@ A replayed row picks its owner as a firmware command does, but sets neither
 sees after the apply whether any row was refused. Because writes are refused
 while pending and ``COMMIT`` is refused while a command is busy, the bus is
 idle in ``F - 1`` and nothing else meets a replayed row, including the policer
-rows of the pass's first 4,096 cycles. A reset clears the counts, the pending
+and aggregate rows of the pass's first 4,096 cycles. A reset clears the counts, the pending
 flag and the replay, and the RAM contents are dropped with the counts.
 
 Replay latency
@@ -166,7 +210,10 @@ policer configuration                    16     ``W_k + 13``
 
 Every ``W_k`` is 3 mod 4, because ``F`` is a multiple of 16 and both slots
 are multiples of 4, so a policer row always meets its maintenance op in
-``W_k + 5`` and is acknowledged 8 cycles later. The mapper and the timeline
+``W_k + 5`` and is acknowledged 8 cycles later. An aggregate row has the same
+slot and meets the aggregate maintenance op in the same cycle. Its ack has not
+been measured at the top level, because the policer in this tree does not yet
+answer tables 13 and 14. The mapper and the timeline
 ignore a request in its ack cycle and the one after, which the 4-cycle slot
 leaves free. A profile row waits for a cycle without a sweep. The sweep of
 the previous frame's pass has ended by ``F - 1`` unless that pass ran into
@@ -225,16 +272,29 @@ pending and the count falls by one with each, a queue depth of at most 256,
 the copy in frame cycle 38,879, that only the four exempt registers are
 written while pending, that the three strobes formed apart agree with the full
 write decode, that no write lands while a reciprocal is computed,
-and that policer rows come only after the other rows. It also asserts one
+and that policer and aggregate rows come only after the other rows. For the
+aggregate decode it asserts that only staged tables are replayed, that a
+write of a staged table is on the bus only while a commit is pending (so an
+aggregate row reaches the policer only from an apply), that no read-only table
+is ever written, that every aggregate request and every per-aggregate counter
+command has a row below ``128 * NUM_PORTS``, and that no counter command names
+table 3. It also asserts one
 pass start per frame, in ``F`` unless the apply replays profile, group
-scaling or terminal rows, and otherwise in the cycle after the last of them. Cover points count replayed group scaling rows, a full queue and
-passes started after a replay.
+scaling or terminal rows, and otherwise in the cycle after the last of them.
+Cover points count replayed group scaling rows, a full queue, passes started
+after a replay, an aggregate row replayed right after a policer row and
+per-aggregate counter commands.
 
 ================================= ==============================================================
 test                              what it covers
 ================================= ==============================================================
 ``unit-csr``                      register access, strobes, errors, event queues, counter and
-                                  table commands, with the active copy held at reset values
+                                  table commands, with the active copy held at reset values,
+                                  reads of tables 13 and 14 answered by the policer at both
+                                  index edges, their range and read-only errors, a staged
+                                  aggregate write that clears ``table_error``, a VLAN row with
+                                  bit 31 set, and ``STAT_CMD`` tables 2 and 3 at the row edges
+                                  with the read-back of both table bits
 ``unit-csr-commit``               shadows read back at once and the active copy compared every
                                   cycle, staged rows that clear ``table_error`` and stay off the
                                   bus, immediate read commands of staged tables, ``COMMIT`` with
@@ -252,9 +312,37 @@ test                              what it covers
                                   after ``F``), a full queue of 128 policer and 128 profile and
                                   terminal rows with writes refused up to ``W_n``, policer rows
                                   alone with the pass at ``F``, a reset in mid-replay and the
-                                  pass start of every frame
+                                  pass start of every frame. Eight mixed rows (two ahead of the
+                                  pass, then aggregate, policer, aggregate, aggregate, policer,
+                                  aggregate as staged) are replayed in that order with
+                                  ``COMMIT_STATUS`` read through the apply, and four aggregate
+                                  rows alone leave the pass at ``F`` with every ``W_k`` 3 mod
+                                  4. Aggregate rows are refused into a full queue, past the last
+                                  row and while pending, and a table 13 read is immediate
 ``unit-csr-random-init``           ``unit-csr`` from a random initial state
 ``unit-csr-commit-random-init``   ``unit-csr-commit`` from a random initial state
-``unit-csr-table-commands``       acceptance of every table number and index edge, with write
-                                  commands to staged tables accepted and kept off the bus
+``unit-csr-table-commands``       acceptance of every table number (0 to 15) and index edge, with
+                                  write commands to staged tables accepted and kept off the bus
 ================================= ==============================================================
+
+The owner and counter stand-ins in ``dv/unit/csr`` answer a policer or
+aggregate row in ``W_k + 13`` and every other request after a fixed delay. The
+expected order, cycles and row counts come from the bench's own model of the
+apply rules. Results of this tree:
+
+================================= ======== ========
+test                              checks   result
+================================= ======== ========
+``unit-csr``                      234      pass
+``unit-csr-random-init``          234      pass
+``unit-csr-commit``               2,230    pass
+``unit-csr-commit-random-init``   2,230    pass
+``unit-csr-table-commands``       672      pass
+================================= ======== ========
+
+At the top level ``top-commit-stage``, ``top-commit-policer`` and
+``top-stats-vlan`` pass. ``top-regs`` fails. It still expects table 13 to be
+unknown, and the policer of this tree does not answer a table 13 command, so
+``table_busy`` stays set and the checks after it fail as well. Its VLAN
+row checks also expect 31 bits, and those fail before this change too. No top-level test
+reads or writes an aggregate row or a per-aggregate counter yet.
