@@ -7,6 +7,7 @@ rtl/ing/ask_ing_member.sv
 rtl/ing/ask_ing.sv
 rtl/cls/ask_cls.sv
 rtl/pol/ask_pol_mul.sv
+rtl/pol/ask_pol_lane.sv
 rtl/pol/ask_pol.sv
 rtl/buf/ask_buf_arb.sv
 rtl/buf/ask_buf_fifo.sv

@@ -17,6 +17,7 @@ TESTS = {
     "rtl/ing/ask_ing_stage.sv": "unit-ing-back-to-back",
     "rtl/cls/ask_cls.sv": "unit-cls",
     "rtl/pol/ask_pol.sv": "unit-pol-random",
+    "rtl/pol/ask_pol_lane.sv": "unit-pol-random",
     "rtl/pol/ask_pol_mul.sv": "unit-pol-accuracy",
     "rtl/buf/ask_buf.sv": "unit-buf-traffic",
     "rtl/buf/ask_buf_alloc.sv": "unit-buf-traffic",

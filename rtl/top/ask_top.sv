@@ -302,7 +302,8 @@ module ask_top
 
   // POLICER
   ask_pol #(
-      .NUM_POLICERS(NUM_POLICERS)
+      .NUM_POLICERS  (NUM_POLICERS),
+      .NUM_AGGREGATES(TERMS_PER_PORT * NUM_PORTS)
   ) u_pol (
       .clk                (clk),
       .rst_n              (rst_n),

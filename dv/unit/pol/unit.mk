@@ -1,7 +1,7 @@
 UNIT_TESTS += unit-pol-accuracy unit-pol-hazard unit-pol-random unit-pol-clamp unit-pol-reset unit-pol-random-init
 POL_BUILD := $(BUILD)/unit-pol
-POL_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/pol/ask_pol_mul.sv rtl/pol/ask_pol.sv \
-	rtl/check/ask_pol_check.sv
+POL_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/pol/ask_pol_mul.sv rtl/pol/ask_pol_lane.sv \
+	rtl/pol/ask_pol.sv rtl/check/ask_pol_check.sv
 
 $(POL_BUILD)/Vtb: dv/unit/pol/tb_pol.cpp $(POL_SOURCES)
 	$(SIM_VERILATE) $(SIM_FLAGS) -Mdir $(POL_BUILD) -o Vtb --top-module ask_pol \
