@@ -16,6 +16,7 @@ namespace {
 using u128 = unsigned __int128;
 
 constexpr int kPolicers = 4096;
+constexpr int kAggregates = 512;
 constexpr int kFracBits = 32;
 constexpr int kBucketBits = 56;
 constexpr double kClockHz = 311.04e6;
@@ -26,6 +27,8 @@ constexpr uint32_t kElapsedMax = 1u << 31;
 constexpr uint32_t kTblPolCfg = 2;
 constexpr uint32_t kTblPolState = 12;
 constexpr uint32_t kTblVlan = 1;
+constexpr uint32_t kTblAggCfg = 13;
+constexpr uint32_t kTblAggState = 14;
 constexpr uint64_t kTwoMs = 622080;
 constexpr int kReqBits = 1 + 1 + 4 + 16 + 128;
 constexpr int kRspBits = 1 + 1 + 1 + 128;
@@ -41,7 +44,7 @@ struct CfgRow {
   uint32_t cbs = 0;
   uint32_t pbs = 0;
   bool red_drop = false;
-  bool color_aware = false;
+  bool color_aware = false;  // enable, in an aggregate row
   bool fill = false;
   double real_cir = -1.0;  // exact rate in bytes per cycle, for the ideal bucket
   double real_pir = -1.0;
@@ -80,9 +83,18 @@ struct Context {
   double ideal_pir = 0.0;
 };
 
-// Policing rules of the interface specification
+struct Outcome {
+  Color color;  // final color f
+  bool drop;
+  bool agg_red;
+  bool taken;
+  Color vlan_color;  // c1
+};
+
+// Policing and hierarchical policing rules of the interface specification
 struct Model {
   std::vector<Context> contexts = std::vector<Context>(kPolicers);
+  std::vector<Context> aggs = std::vector<Context>(kAggregates);
 
   static void refill(Context& c, uint32_t t) {
     uint32_t d = t - c.last;
@@ -94,30 +106,54 @@ struct Model {
     c.last = t;
   }
 
-  Color frame(int policer, uint32_t t, uint32_t length, bool dei, bool* drop) {
-    Context& c = contexts[policer];
-    refill(c, t);
+  static void debit(Context& c, Color color, uint32_t length) {
     u128 bytes = (u128)length << kFracBits;
-    Color color;
-    if (c.tp < bytes) {
-      color = kRed;
-    } else if ((c.cfg.color_aware && dei) || c.tc < bytes) {
-      color = kYellow;
-      c.tp -= bytes;
-      c.ideal_tp -= length;
-    } else {
-      color = kGreen;
-      c.tp -= bytes;
+    if (color == kRed) return;
+    c.tp -= bytes;
+    c.ideal_tp -= length;
+    if (color == kGreen) {
       c.tc -= bytes;
-      c.ideal_tp -= length;
       c.ideal_tc -= length;
     }
-    *drop = color == kRed && c.cfg.red_drop;
-    return color;
   }
 
-  void configure(int policer, uint32_t t, const CfgRow& row) {
-    Context& c = contexts[policer];
+  Outcome frame(int policer, bool aggregate, int agg, uint32_t t, uint32_t length, bool dei) {
+    Context& v = contexts[policer];
+    refill(v, t);
+    u128 bytes = (u128)length << kFracBits;
+    Color c1 = kGreen;
+    if (v.tp < bytes) {
+      c1 = kRed;
+    } else if ((v.cfg.color_aware && dei) || v.tc < bytes) {
+      c1 = kYellow;
+    }
+    Color entry = (c1 == kRed && !v.cfg.red_drop) ? kYellow : c1;
+    Context& a = aggs[agg];
+    bool taken = aggregate && a.cfg.color_aware;
+    Color c2 = entry;
+    if (taken) {
+      refill(a, t);
+      if (entry == kRed || a.tp < bytes) {
+        c2 = kRed;
+      } else if (entry == kYellow || a.tc < bytes) {
+        c2 = kYellow;
+      } else {
+        c2 = kGreen;
+      }
+      debit(a, c2, length);
+    }
+    Color f = c2 > c1 ? c2 : c1;
+    debit(v, f, length);
+    Outcome out;
+    out.color = f;
+    out.drop = (c1 == kRed && v.cfg.red_drop) || (taken && c2 == kRed && a.cfg.red_drop);
+    out.agg_red = taken && c2 == kRed && entry != kRed;
+    out.taken = taken;
+    out.vlan_color = c1;
+    return out;
+  }
+
+  static void configure(Context& c, uint32_t t, const CfgRow& row) {
     refill(c, t);
     c.cfg = row;
     c.cfg.fill = false;
@@ -151,7 +187,8 @@ struct Expect {
   uint64_t due;
   Color color;
   bool drop;
-  int policer;
+  bool agg_red;
+  int agg;
 };
 
 struct Worst {
@@ -194,11 +231,31 @@ struct Bench {
   int frame_policer = 0;
   uint32_t frame_length = 0;
   bool frame_dei = false;
+  bool frame_aggregate = false;
+  int frame_agg = 0;
 
-  // Distance to the previous op on the same context, in op slots
+  // Distance to the previous op on the same context, in op slots, per lane
   std::vector<uint32_t> last_op = std::vector<uint32_t>(kPolicers, 0);
   std::vector<bool> seen_op = std::vector<bool>(kPolicers, false);
   uint64_t age_hits[5] = {0, 0, 0, 0, 0};
+  std::vector<uint32_t> agg_last_op = std::vector<uint32_t>(kAggregates, 0);
+  std::vector<bool> agg_seen_op = std::vector<bool>(kAggregates, false);
+  uint64_t agg_age_hits[5] = {0, 0, 0, 0, 0};
+
+  // Decisions of the aggregate lane
+  int taken_count = 0;
+  int agg_red_count = 0;
+  int agg_drop_count = 0;  // dropped by the aggregate alone
+  int worsened_count[3] = {0, 0, 0};  // final color worse than c1, by final color
+
+  // Aggregate rows applied two cycles before and after a frame on the aggregate, by the
+  // direction of the PIR change (0 down, 1 up)
+  std::vector<uint32_t> agg_write_now = std::vector<uint32_t>(kAggregates, 0);
+  std::vector<int> agg_write_rise = std::vector<int>(kAggregates, -1);
+  std::vector<uint32_t> agg_frame_now = std::vector<uint32_t>(kAggregates, 0);
+  std::vector<bool> agg_frame_seen = std::vector<bool>(kAggregates, false);
+  uint64_t row_before_frame[2] = {0, 0};
+  uint64_t row_after_frame[2] = {0, 0};
 
   void check(bool ok, const char* what, const std::string& expected_text,
              const std::string& seen_text) {
@@ -229,9 +286,13 @@ struct Bench {
     return value;
   }
 
+  static bool agg_table(uint32_t table) { return table == kTblAggCfg || table == kTblAggState; }
+  static bool cfg_table(uint32_t table) { return table == kTblPolCfg || table == kTblAggCfg; }
+
   bool good_request(const Request& r) const {
-    if (r.index >= (uint32_t)kPolicers) return false;
-    return !(r.table == kTblPolState && r.write);
+    uint32_t rows = agg_table(r.table) ? kAggregates : kPolicers;
+    if (r.index >= rows) return false;
+    return !((r.table == kTblPolState || r.table == kTblAggState) && r.write);
   }
 
   void note_op(int policer, uint32_t t) {
@@ -241,6 +302,15 @@ struct Bench {
     }
     seen_op[policer] = true;
     last_op[policer] = t;
+  }
+
+  void note_agg_op(int agg, uint32_t t) {
+    if (agg_seen_op[agg]) {
+      uint32_t age = t - agg_last_op[agg];
+      if (age <= 8 && age % 2 == 0) ++agg_age_hits[age / 2];
+    }
+    agg_seen_op[agg] = true;
+    agg_last_op[agg] = t;
   }
 
   void drive() {
@@ -257,7 +327,7 @@ struct Bench {
     uint32_t* req = top.csr_pol_cfg_req.data();
     std::memset(req, 0, sizeof(uint32_t) * ((kReqBits + 31) / 32));
     if (bus_busy) {
-      u128 data = current.table == kTblPolCfg ? pack_cfg(current.row, true) : current.raw;
+      u128 data = cfg_table(current.table) ? pack_cfg(current.row, true) : current.raw;
       set_bits(req, 0, 64, (uint64_t)data);
       set_bits(req, 64, 64, (uint64_t)(data >> 64));
       set_bits(req, 128, 16, current.index);
@@ -266,7 +336,9 @@ struct Bench {
       set_bits(req, 149, 1, 1);
     }
     top.cls_pol_op_valid = frame_valid ? 1 : 0;
-    top.cls_pol_op = ((uint32_t)frame_policer << 15) | (frame_length << 1) | (frame_dei ? 1 : 0);
+    top.cls_pol_op = ((uint64_t)(frame_aggregate ? 1 : 0) << 36) | ((uint64_t)frame_agg << 27) |
+                     ((uint64_t)frame_policer << 15) | ((uint64_t)frame_length << 1) |
+                     (frame_dei ? 1 : 0);
   }
 
   // Reference events of this cycle, in cycle order
@@ -274,15 +346,28 @@ struct Bench {
     if (bus_busy && !applied && current.table != kTblVlan && !request_bad && now == apply_now) {
       applied = true;
       int p = (int)current.index;
-      note_op(p, now);
-      if (current.table == kTblPolCfg && current.write) {
-        model.configure(p, now, current.row);
-        compare_rdata = false;
-      } else if (current.table == kTblPolCfg) {
-        compare_rdata = true;
-        expect_rdata = pack_cfg(model.contexts[p].cfg, false);
+      bool agg = agg_table(current.table);
+      if (agg) {
+        note_agg_op(p, now);
       } else {
-        Context& c = model.contexts[p];
+        note_op(p, now);
+      }
+      Context& c = agg ? model.aggs[p] : model.contexts[p];
+      if (cfg_table(current.table) && current.write) {
+        if (agg) {
+          int rise = current.row.pir > c.cfg.pir ? 1 : 0;
+          if (current.row.pir != c.cfg.pir && agg_frame_seen[p] && now - agg_frame_now[p] == 2) {
+            ++row_after_frame[rise];
+          }
+          agg_write_now[p] = now;
+          agg_write_rise[p] = current.row.pir != c.cfg.pir ? rise : -1;
+        }
+        Model::configure(c, now, current.row);
+        compare_rdata = false;
+      } else if (cfg_table(current.table)) {
+        compare_rdata = true;
+        expect_rdata = pack_cfg(c.cfg, false);
+      } else {
         Model::refill(c, now);
         compare_rdata = true;
         expect_rdata = ((u128)(now & 0xFFFF) << 112) | (c.tp << kBucketBits) | c.tc;
@@ -292,10 +377,24 @@ struct Bench {
     }
     if (frame_valid) {
       note_op(frame_policer, now);
-      bool drop = false;
-      Color color = model.frame(frame_policer, now, frame_length, frame_dei, &drop);
-      expected.push_back({cycle + kResultLatency, color, drop, frame_policer});
-      ++color_count[color];
+      if (frame_aggregate) note_agg_op(frame_agg, now);
+      Outcome out = model.frame(frame_policer, frame_aggregate, frame_agg, now, frame_length,
+                                frame_dei);
+      expected.push_back({cycle + kResultLatency, out.color, out.drop, out.agg_red, frame_agg});
+      ++color_count[out.color];
+      if (out.taken) {
+        ++taken_count;
+        if (out.agg_red) ++agg_red_count;
+        if (out.drop && !(out.vlan_color == kRed && model.contexts[frame_policer].cfg.red_drop)) {
+          ++agg_drop_count;
+        }
+        if (out.color > out.vlan_color) ++worsened_count[out.color];
+        if (agg_write_rise[frame_agg] >= 0 && now - agg_write_now[frame_agg] == 2) {
+          ++row_before_frame[agg_write_rise[frame_agg]];
+        }
+        agg_frame_now[frame_agg] = now;
+        agg_frame_seen[frame_agg] = true;
+      }
     }
   }
 
@@ -303,6 +402,8 @@ struct Bench {
     bool valid = top.pol_qm_result_valid;
     Color color = (Color)((top.pol_qm_result >> 1) & 3);
     bool drop = top.pol_qm_result & 1;
+    int agg = (int)((top.pol_qm_result >> 3) & (kAggregates - 1));
+    bool agg_red = (top.pol_qm_result >> 12) & 1;
     bool due = !expected.empty() && expected.front().due == cycle;
     if (due) {
       Expect e = expected.front();
@@ -311,6 +412,8 @@ struct Bench {
       check(valid && color == e.color, "color", kColorName[e.color],
             kColorName[valid ? color : 3]);
       check(!valid || drop == e.drop, "drop", e.drop ? "1" : "0", drop ? "1" : "0");
+      check(!valid || agg_red == e.agg_red, "agg_red", e.agg_red ? "1" : "0", agg_red ? "1" : "0");
+      check(!valid || agg == e.agg, "aggregate index", std::to_string(e.agg), std::to_string(agg));
     } else if (valid) {
       check(false, "result valid", "0", "1");
     }
@@ -408,6 +511,9 @@ struct Bench {
     bus_busy = false;
     init_seen = false;
     seen_op.assign(kPolicers, false);
+    agg_seen_op.assign(kAggregates, false);
+    agg_frame_seen.assign(kAggregates, false);
+    agg_write_rise.assign(kAggregates, -1);
     frame_valid = false;
   }
 
@@ -417,11 +523,13 @@ struct Bench {
     check(init_seen, "init_done within 8,192 cycles", "1", "0");
   }
 
-  void frame(int policer, uint32_t length, bool dei) {
+  void frame(int policer, uint32_t length, bool dei, bool aggregate = false, int agg = 0) {
     frame_valid = true;
     frame_policer = policer;
     frame_length = length;
     frame_dei = dei;
+    frame_aggregate = aggregate;
+    frame_agg = agg;
   }
 
   bool frame_slot() const { return (now & 3u) == 2; }
@@ -450,6 +558,26 @@ struct Bench {
     Request r;
     r.table = kTblPolState;
     r.index = (uint32_t)policer;
+    queue.push_back(r);
+  }
+  void write_agg(int agg, const CfgRow& row) {
+    Request r;
+    r.table = kTblAggCfg;
+    r.write = true;
+    r.index = (uint32_t)agg;
+    r.row = row;
+    queue.push_back(r);
+  }
+  void read_agg_cfg(int agg) {
+    Request r;
+    r.table = kTblAggCfg;
+    r.index = (uint32_t)agg;
+    queue.push_back(r);
+  }
+  void read_agg_state(int agg) {
+    Request r;
+    r.table = kTblAggState;
+    r.index = (uint32_t)agg;
     queue.push_back(r);
   }
 
@@ -487,6 +615,15 @@ struct Bench {
     std::printf("ops on one context at distance 2, 4, 6, 8 cycles: %llu %llu %llu %llu\n",
                 (unsigned long long)age_hits[1], (unsigned long long)age_hits[2],
                 (unsigned long long)age_hits[3], (unsigned long long)age_hits[4]);
+    if (taken_count > 0) {
+      std::printf("aggregate: %d frames taken, %d turned red, %d dropped by it alone, "
+                  "%d made yellow and %d made red\n",
+                  taken_count, agg_red_count, agg_drop_count, worsened_count[kYellow],
+                  worsened_count[kRed]);
+      std::printf("aggregate ops at distance 2, 4, 6, 8 cycles: %llu %llu %llu %llu\n",
+                  (unsigned long long)agg_age_hits[1], (unsigned long long)agg_age_hits[2],
+                  (unsigned long long)agg_age_hits[3], (unsigned long long)agg_age_hits[4]);
+    }
     std::printf("%s: %d checks, %d failures\n", name, checks, failures);
     if (checks == 0) return 1;
     return failures == 0 ? 0 : 1;
@@ -760,6 +897,220 @@ int test_reset(Bench& b) {
   return b.finish("reset");
 }
 
+// AGGREGATE LANE: RANDOM FRAMES AND COMMANDS ON A FEW VLANS AND AGGREGATES
+int test_agg_random(Bench& b) {
+  const int vlans[] = {0, 1, 2, kPolicers - 1};
+  const int aggs[] = {0, 130, kAggregates - 1};
+  auto agg_row = [&]() {
+    CfgRow row = b.random_row();
+    row.color_aware = b.rng() % 5 != 0;
+    return row;
+  };
+  for (int v : vlans) b.write_cfg(v, b.random_row());
+  for (int a : aggs) b.write_agg(a, agg_row());
+  b.drain();
+  uint64_t start = b.cycle;
+  while (b.cycle - start < 300000) {
+    if (b.frame_slot() && b.rng() % 10 < 8) {
+      b.frame(vlans[b.rng() % 4], 64 + (uint32_t)(b.rng() % 9537), b.rng() & 1, b.rng() % 4 != 0,
+              aggs[b.rng() % 3]);
+    }
+    if (b.queue.empty() && !b.bus_busy && b.rng() % 6 == 0) {
+      int vlan = vlans[b.rng() % 4];
+      int agg = aggs[b.rng() % 3];
+      switch (b.rng() % 12) {
+        case 0: b.read_cfg(vlan); break;
+        case 1: b.read_state(vlan); break;
+        case 2: b.write_cfg(vlan, b.random_row()); break;
+        case 3: b.read_agg_cfg(agg); break;
+        case 4:
+        case 5: b.read_agg_state(agg); break;
+        case 6: {
+          Request other;
+          other.table = kTblVlan;
+          other.write = true;
+          other.index = (uint32_t)vlan;
+          b.queue.push_back(other);
+          break;
+        }
+        default: b.write_agg(agg, agg_row());
+      }
+    }
+    b.tick();
+  }
+  b.drain();
+
+  // Refused commands of the aggregate tables
+  Request bad;
+  bad.table = kTblAggState;
+  bad.write = true;
+  bad.index = aggs[1];
+  b.queue.push_back(bad);
+  bad.table = kTblAggCfg;
+  bad.index = kAggregates;
+  b.queue.push_back(bad);
+  bad.write = false;
+  bad.table = kTblAggState;
+  bad.index = 0xFFFF;
+  b.queue.push_back(bad);
+  b.drain();
+
+  b.check(b.agg_red_count > 0, "frames turned red by the aggregate", "some", "none");
+  b.check(b.agg_drop_count > 0, "frames dropped by the aggregate alone", "some", "none");
+  b.check(b.worsened_count[kYellow] > 0, "frames turned yellow by the aggregate", "some", "none");
+  return b.finish("agg-random");
+}
+
+// AGGREGATE ROWS NEXT TO FRAMES ON THE AGGREGATE
+// Frames fill every frame slot, so each aggregate row lands between two of them. The frames
+// alternate between two terminals' aggregates on the same VLANs.
+int test_agg_hazard(Bench& b) {
+  const int vlan_x = 7;
+  const int vlan_y = 8;
+  const int agg_near = 3;
+  const int agg_far = 131;
+  const uint64_t lows[] = {1ull << 28, 1ull << 30, 3ull << 31};
+  const uint64_t highs[] = {1ull << 33, 7ull << 32, kRateMax};
+
+  CfgRow wide;
+  wide.cir = 1ull << 34;
+  wide.pir = kRateMax;
+  wide.cbs = 20000;
+  wide.pbs = 40000;
+  wide.red_drop = false;
+  wide.fill = true;
+  b.write_cfg(vlan_x, wide);
+  CfgRow tight = wide;
+  tight.cir = 1ull << 31;
+  tight.pir = 1ull << 32;
+  tight.cbs = 4000;
+  tight.pbs = 8000;
+  tight.red_drop = true;
+  b.write_cfg(vlan_y, tight);
+  CfgRow row;
+  row.cir = lows[0];
+  row.pir = highs[0];
+  row.cbs = 3000;
+  row.pbs = 6000;
+  row.color_aware = true;
+  row.fill = true;
+  b.write_agg(agg_near, row);
+  b.write_agg(agg_far, row);
+  b.drain();
+
+  bool high = false;
+  for (int burst = 0; burst < 40; ++burst) {
+    uint64_t start = b.cycle;
+    while (b.cycle - start < 2000) {
+      if (b.frame_slot()) {
+        int agg = (b.rng() % 3 != 0) ? agg_near : agg_far;
+        b.frame((b.rng() & 1) ? vlan_x : vlan_y, 64 + (uint32_t)(b.rng() % 300), b.rng() & 1,
+                b.rng() % 8 != 0, agg);
+      }
+      if (b.queue.empty() && !b.bus_busy) {
+        CfgRow next = row;
+        high = !high;
+        next.cir = high ? highs[b.rng() % 3] : lows[b.rng() % 3];
+        next.pir = high ? highs[b.rng() % 3] : lows[b.rng() % 3];
+        next.cbs = 500 + (uint32_t)(b.rng() % 8000);
+        next.pbs = 500 + (uint32_t)(b.rng() % 8000);
+        next.color_aware = b.rng() % 6 != 0;
+        next.red_drop = (burst >> 1) & 1;
+        next.fill = b.rng() % 8 == 0;
+        b.write_agg((b.rng() % 4 != 0) ? agg_near : agg_far, next);
+        switch (b.rng() % 8) {
+          case 0: b.read_agg_state(agg_near); break;
+          case 1: b.read_agg_cfg(agg_near); break;
+          case 2: b.write_cfg(vlan_y, (b.rng() & 1) ? tight : wide); break;
+          default: break;
+        }
+      }
+      b.tick();
+    }
+    for (int i = 0; i < 1000; ++i) b.tick();
+  }
+  b.drain();
+
+  for (int age = 1; age <= 4; ++age) {
+    char text[32];
+    std::snprintf(text, sizeof text, "%llu", (unsigned long long)b.agg_age_hits[age]);
+    b.check(b.agg_age_hits[age] > 0, "aggregate ops at this distance", "some", text);
+  }
+  const char* direction[] = {"falling", "rising"};
+  for (int rise = 0; rise < 2; ++rise) {
+    std::printf("%s PIR: %llu rows two cycles after a frame, %llu two cycles before one\n",
+                direction[rise], (unsigned long long)b.row_after_frame[rise],
+                (unsigned long long)b.row_before_frame[rise]);
+    b.check(b.row_after_frame[rise] > 0, "row applied just after a frame", "some", "none");
+    b.check(b.row_before_frame[rise] > 0, "row applied just before a frame", "some", "none");
+  }
+  return b.finish("agg-hazard");
+}
+
+// AGGREGATE IDLE PAST THE TIME-STAMP RANGE
+int test_agg_clamp(Bench& b) {
+  const int vlan = 4;
+  const int agg = 77;
+  CfgRow open;
+  open.cir = kRateMax;
+  open.pir = kRateMax;
+  open.cbs = kBurstMax;
+  open.pbs = kBurstMax;
+  open.fill = true;
+  b.write_cfg(vlan, open);
+  CfgRow row;
+  row.cir = 1000;
+  row.pir = 3000;
+  row.cbs = 100000;
+  row.pbs = 100000;
+  row.color_aware = true;
+  b.write_agg(agg, row);
+  b.drain();
+
+  const uint32_t jumps[] = {3u << 30, 0xFFF00000u, 0u, 1u << 31, (1u << 31) + 4};
+  for (uint32_t jump : jumps) {
+    CfgRow empty = row;
+    empty.cbs = 0;
+    empty.pbs = 0;
+    b.write_agg(agg, empty);
+    b.write_agg(agg, row);
+    b.drain();
+    while (!b.frame_slot()) b.tick();
+    b.frame(vlan, 64, false, true, agg);
+    b.tick();
+    b.jump = jump;
+    b.tick();
+    for (int n = 0; n < 8;) {
+      if (b.frame_slot()) {
+        b.frame(vlan, 300, false, true, agg);
+        ++n;
+      }
+      b.tick();
+    }
+    b.read_agg_state(agg);
+    b.drain();
+  }
+
+  CfgRow wide = row;
+  wide.cbs = kBurstMax;
+  wide.pbs = kBurstMax;
+  for (int trial = 0; trial < 200; ++trial) {
+    wide.cir = b.rng() & kRateMax;
+    wide.pir = b.rng() & kRateMax;
+    CfgRow empty = wide;
+    empty.cbs = 0;
+    empty.pbs = 0;
+    b.write_agg(agg, empty);
+    b.write_agg(agg, wide);
+    b.drain();
+    b.jump = ((1u << 16) + (uint32_t)(b.rng() % ((1u << 20) - (1u << 16)))) & ~3u;
+    b.tick();
+    b.read_agg_state(agg);
+    b.drain();
+  }
+  return b.finish("agg-clamp");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -782,6 +1133,12 @@ int main(int argc, char** argv) {
     status = test_reset(bench);
   } else if (test == "random") {
     status = test_random(bench);
+  } else if (test == "agg-random") {
+    status = test_agg_random(bench);
+  } else if (test == "agg-hazard") {
+    status = test_agg_hazard(bench);
+  } else if (test == "agg-clamp") {
+    status = test_agg_clamp(bench);
   } else {
     std::printf("unknown test %s\n", test.c_str());
     status = 1;
