@@ -44,7 +44,7 @@ unit     instances job
 ======== ========= ==================================================================
 ask_ing  one/port  parse tags, membership, length and FCS status, cell assembly, events
 ask_cls  1         per-port frame slots, VLAN table lookup
-ask_pol  1         trTCM engine, lazy refill, forwarding, refresh walk
+ask_pol  1         trTCM engine, VLAN and aggregate lanes, forwarding, refresh walk
 ask_buf  1         two data banks, free lists, cell chains, reclaim, egress reader
 ask_qm   1         admission, per-queue frame lists, depths per queue and group
 ask_sch  1         strict priority over DRR, pacer, AXI4-Stream formatter, re-mark
@@ -89,8 +89,9 @@ end word. A bad frame that took cells is sent straight to reclaim.
 
 ``ask_cls`` gives each port a fixed frame slot every 16 cycles. The slot reads
 the VLAN row and issues one policer op two cycles later. ``ask_pol`` colours
-the frame eight cycles after that, and ``ask_qm`` admits or drops it at a fixed
-twelve cycles after the slot. Admitted frames join their queue's frame list.
+the frame in its VLAN policer and, in a second lane of the same pipeline, in
+its terminal's aggregate, eight cycles after that. ``ask_qm`` admits or drops
+it at a fixed twelve cycles after the slot. Admitted frames join their queue's frame list.
 ``ask_sch`` selects one frame ahead of the uplink, pops it from ``ask_qm``,
 asks ``ask_buf`` to read its cell chain and forms 128-bit beats, re-marking the
 outer tag on the way. Queue depths fall when the frame's first beat is
