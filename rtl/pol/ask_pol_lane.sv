@@ -3,8 +3,8 @@ module ask_pol_lane
   import ask_pkg::*;
 #(
     parameter int unsigned NUM_CONTEXTS = 4096,
-    parameter cfg_table_e CFG_TABLE = CFG_TABLE,
-    parameter cfg_table_e STATE_TABLE = STATE_TABLE,
+    parameter cfg_table_e CFG_TABLE = TBL_POL_CFG,
+    parameter cfg_table_e STATE_TABLE = TBL_POL_STATE,
     parameter int unsigned NOTE_W = 1,
     localparam int unsigned CTX_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
 ) (
