@@ -6,7 +6,7 @@ notice them. The faults are deliberate test bugs. They live only in
 ``dv/mutants/mutants.tsv`` and in copies under ``build/mutants/``, and the
 design itself never carries a switch for them.
 
-The table holds 47 live rows across the twelve units. Every row gives the
+The table holds 57 live rows across the twelve units. Every row gives the
 line, the old and new text and the test that should catch it. The table is
 committed before any mutant is run. A row leaves it only if its fault does
 not build or its line is gone, and later
@@ -16,7 +16,8 @@ their place. When the allocation classes, statistics, drift handling and the
 gap-free uplink were built, two more lines were gone (M21, M25), and a third
 draw added M35 to M44 from the lines that work had added or changed. The
 fourth draw added M45 to M54 from the lines changed by the fixes of the
-allocation review cases and the shorter apply.
+allocation review cases and the shorter apply. The fifth draw added M55 to
+M64 from the lines of hierarchical policing.
 
 Drawing the lines
 -----------------
@@ -92,6 +93,20 @@ were committed before their first run:
 
    dv/mutants/draw.py --seed 4 --changed-since 0924aa2 --control 5 --data 5
 
+The fifth draw took five control and five data rows from the lines changed
+since ``9005080``, the tree before hierarchical policing. Only the policer,
+the table decode of the register block and the statistics block had
+candidate lines, and the rows (M55 to M64) fall in ``ask_pol``,
+``ask_pol_lane``, ``ask_csr_table`` and ``ask_stat_agg``. Before the draw the
+default test of the two policer files became ``unit-pol-agg-random``, which
+runs both lanes and the colour decision, and that of ``ask_stat_agg`` became
+``unit-stat-agg-line-rate``, which reads back every aggregate row. The rows
+were committed before their first run:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --seed 5 --changed-since 9005080 --control 5 --data 5
+
 Fault operators
 ---------------
 
@@ -143,6 +158,10 @@ committed, seven rows were given another test that aims at the line:
 - M15 swaps the held join in the scheduler, which needs long random traffic
   (``unit-qmsch-random``).
 - M23 breaks the quiet-window mask (``unit-dba-quiet``).
+
+M62 was given ``unit-stat-agg-random-init`` for the same reason as M04 and
+M07, because it stops the clear of the aggregate counter RAM after its first
+row.
 
 M09 has since left the table. The four rows of the second draw keep the
 default test of their file, because each of those tests checks the signal the
