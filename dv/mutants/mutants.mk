@@ -26,7 +26,7 @@ $(MUTANT_ROWS): mutant-%:
 	$(MUTANT_TOOL) --timeout $(MUTANT_TIMEOUT) run $*
 
 # DIRECTED TESTS FOR SURVIVORS
-UNIT_TESTS += unit-csr-table-commands unit-tl-terminal-rows unit-ing-cell-banks
+UNIT_TESTS += unit-csr-table-commands unit-tl-terminal-rows unit-ing-cell-banks unit-stat-agg-rows
 MUTANT_TESTS_BUILD := $(MUTANT_BUILD)/tests
 MUTANT_TESTS_FLAGS := $(SIM_FLAGS) --prefix Vtb -o Vtb -CFLAGS -std=c++17
 MUTANT_CSR_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/csr/ask_csr_commit.sv \
@@ -35,6 +35,8 @@ MUTANT_CSR_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/csr/ask_csr_c
 MUTANT_TL_SOURCES := rtl/pkg/ask_pkg.sv rtl/tl/ask_tl_terminal.sv dv/mutants/tb_tl_terminal.sv
 MUTANT_ING_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ing/ask_ing_stage.sv \
 	rtl/ing/ask_ing_member.sv rtl/ing/ask_ing.sv rtl/check/ask_ing_check.sv dv/mutants/tb_ing_banks.sv
+MUTANT_STAT_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/stat/ask_stat_agg.sv \
+	dv/mutants/tb_stat_agg_rows.sv
 
 $(MUTANT_TESTS_BUILD)/csr/Vtb: $(MUTANT_CSR_SOURCES) dv/mutants/tb_main.cpp
 	mkdir -p $(@D)
@@ -51,6 +53,11 @@ $(MUTANT_TESTS_BUILD)/ing/Vtb: $(MUTANT_ING_SOURCES) dv/mutants/tb_main.cpp
 	$(SIM_VERILATE) $(MUTANT_TESTS_FLAGS) -Mdir $(@D) --top-module tb_ing_banks \
 		$(MUTANT_ING_SOURCES) dv/mutants/tb_main.cpp >$(@D).log 2>&1 || (cat $(@D).log; false)
 
+$(MUTANT_TESTS_BUILD)/stat/Vtb: $(MUTANT_STAT_SOURCES) dv/mutants/tb_main.cpp
+	mkdir -p $(@D)
+	$(SIM_VERILATE) $(MUTANT_TESTS_FLAGS) -Mdir $(@D) --top-module tb_stat_agg_rows \
+		$(MUTANT_STAT_SOURCES) dv/mutants/tb_main.cpp >$(@D).log 2>&1 || (cat $(@D).log; false)
+
 unit-csr-table-commands: $(MUTANT_TESTS_BUILD)/csr/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +cycles=20000
 
@@ -59,3 +66,7 @@ unit-tl-terminal-rows: $(MUTANT_TESTS_BUILD)/tl/Vtb
 
 unit-ing-cell-banks: $(MUTANT_TESTS_BUILD)/ing/Vtb
 	dv/run_test.sh $(RESULTS) $@ $< +cycles=100000
+
+# The clear walk after reset is seen only from a random initial state.
+unit-stat-agg-rows: $(MUTANT_TESTS_BUILD)/stat/Vtb
+	dv/run_test.sh $(RESULTS) $@ $< +cycles=40000 $(call SIM_RANDOM_INIT,37)
