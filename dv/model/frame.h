@@ -62,8 +62,14 @@ struct Frame {
   uint64_t select_cycle = 0;
   uint64_t first_beat_cycle = 0;  // U
   Verdict verdict = Verdict::Pending;
-  Color color = Color::Green;
+  Color color = Color::Green;  // final colour, after the aggregate
+  Color vlan_color = Color::Green;
+  Color aggregate_color = Color::Green;
   int policer = 0;
+  int aggregate = 0;  // 128 * port + terminal
+  bool aggregate_bit = false;
+  bool took_aggregate = false;
+  bool aggregate_red = false;
   int queue = 0;
   int group = 0;
   int traffic_class = 0;

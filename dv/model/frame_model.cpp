@@ -4,6 +4,12 @@
 
 namespace ask {
 
+namespace {
+
+constexpr int kAggregateConfigTable = 13;
+
+}  // namespace
+
 uint64_t frame_id_of(const std::vector<uint8_t>& bytes) {
   if (bytes.size() < kFrameIdOffset + 4) return 0;
   uint64_t id = 0;
@@ -17,6 +23,7 @@ FrameModel::FrameModel(const Sizes& sizes)
       membership_rows_(kTerminalsPerPort * sizes.num_ports),
       vlan_rows_(kNumVlans),
       policer_(sizes.num_policers),
+      aggregates_(kTerminalsPerPort * sizes.num_ports),
       admission_(sizes.num_cells) {
   reset();
 }
@@ -27,6 +34,7 @@ void FrameModel::reset() {
   for (Row& row : vlan_rows_) row = Row();
   pending_vlan_.clear();
   policer_.reset();
+  aggregates_.reset();
   admission_.reset();
   scheduler_.reset();
   events_.clear();
@@ -49,6 +57,9 @@ void FrameModel::write_table(int table, uint32_t index, const Row& row, uint64_t
       break;
     case kTablePolicerConfig:
       policer_.stage_config(int(index), row, write_cycle);
+      break;
+    case kAggregateConfigTable:
+      aggregates_.stage_config(int(index), row, write_cycle);
       break;
     case kTableQueueAdmission:
       admission_.set_queue_row(int(index), row);
@@ -178,14 +189,23 @@ void FrameModel::lookup(Frame* frame, uint64_t cycle) {
   frame->traffic_class = int(row.get(25, 3));
   frame->remark_dei = row.get(28, 1);
   frame->remark_pcp = row.get(29, 1);
+  frame->aggregate_bit = row.get(31, 1);
+  frame->aggregate = kTerminalsPerPort * frame->port + frame->terminal;
   if (frame->policer >= sizes_.num_policers) frame->policer %= sizes_.num_policers;
   schedule(frame->police_cycle, kPolice, frame);
 }
 
 void FrameModel::police(Frame* frame, uint64_t cycle) {
   bool dei = frame->tag.format != TagFormat::Untagged && frame->tag.dei;
-  frame->color = policer_.police(frame->policer, frame->length, dei, cycle);
-  if (frame->color == Color::Red && policer_.context(frame->policer).red_drop) {
+  LaneResult result = police_lanes(policer_, aggregates_, frame->policer, frame->aggregate,
+                                   frame->aggregate_bit, frame->length, dei, cycle);
+  frame->vlan_color = result.vlan;
+  frame->aggregate_color = result.aggregate;
+  frame->color = result.final;
+  frame->took_aggregate = result.took_aggregate;
+  frame->aggregate_red = result.aggregate_red;
+  if (result.aggregate_red) counters_.aggregate_red++;
+  if (result.drop) {
     frame->verdict = Verdict::RedDrop;
     counters_.red++;
     counters_.frames_decided++;
@@ -222,6 +242,7 @@ Frame* FrameModel::first_beat(uint64_t cycle) {
 
 void FrameModel::tick(uint64_t cycle) {
   policer_.run_config_ops(cycle);
+  aggregates_.run_config_ops(cycle);
 
   auto found = events_.find(cycle);
   if (found != events_.end()) {

@@ -29,6 +29,7 @@ struct FrameCounters {
   uint32_t vlan_invalid = 0;
   uint32_t admit = 0;
   uint32_t red = 0;
+  uint64_t aggregate_red = 0;  // frames its aggregate turned red
   uint64_t frames_ended = 0;
   uint64_t frames_decided = 0;  // admitted, refused or red-dropped
   uint64_t frames_admitted = 0;
@@ -69,6 +70,7 @@ class FrameModel {
   uint32_t irq_bits() const { return irq_bits_; }
   const AdmissionModel& admission() const { return admission_; }
   const PolicerModel& policer() const { return policer_; }
+  const PolicerModel& aggregates() const { return aggregates_; }
   Frame* frame_by_id(uint64_t id);
   const std::deque<Frame*>& selected() const { return selected_; }
   size_t frames_waiting() const;
@@ -105,6 +107,7 @@ class FrameModel {
   std::vector<Row> vlan_rows_;
   std::deque<PendingVlan> pending_vlan_;
   PolicerModel policer_;
+  PolicerModel aggregates_;
   AdmissionModel admission_;
   SchedulerModel scheduler_;
 

@@ -66,24 +66,70 @@ void PolicerModel::run_config_ops(uint64_t cycle) {
   }
 }
 
-Color PolicerModel::police(int policer, uint32_t length, bool dei, uint64_t cycle) {
+Color PolicerModel::mark(int policer, uint32_t length, bool dei, uint64_t cycle) {
   run_config_ops(cycle);
   PolicerContext& context = contexts_[policer];
   refill(context, cycle);
 
   u128 bytes = u128(length) << 32;
   if (context.tp < bytes) return Color::Red;
-  if (context.color_aware && dei) {
-    context.tp -= bytes;
-    return Color::Yellow;
-  }
-  if (context.tc < bytes) {
-    context.tp -= bytes;
-    return Color::Yellow;
-  }
-  context.tp -= bytes;
-  context.tc -= bytes;
+  if (context.color_aware && dei) return Color::Yellow;
+  if (context.tc < bytes) return Color::Yellow;
   return Color::Green;
+}
+
+Color PolicerModel::mark_aware(int context_index, uint32_t length, Color entry, uint64_t cycle) {
+  run_config_ops(cycle);
+  PolicerContext& context = contexts_[context_index];
+  refill(context, cycle);
+
+  u128 bytes = u128(length) << 32;
+  if (entry == Color::Red || context.tp < bytes) return Color::Red;
+  if (entry == Color::Yellow || context.tc < bytes) return Color::Yellow;
+  return Color::Green;
+}
+
+void PolicerModel::debit(int context_index, uint32_t length, Color color) {
+  PolicerContext& context = contexts_[context_index];
+  u128 bytes = u128(length) << 32;
+  if (color == Color::Red) return;
+  context.tp -= bytes;
+  if (color == Color::Green) context.tc -= bytes;
+}
+
+Color PolicerModel::police(int policer, uint32_t length, bool dei, uint64_t cycle) {
+  Color color = mark(policer, length, dei, cycle);
+  debit(policer, length, color);
+  return color;
+}
+
+Color worse(Color a, Color b) { return int(a) > int(b) ? a : b; }
+
+// BOTH LANES
+LaneResult police_lanes(PolicerModel& vlans, PolicerModel& aggregates, int policer,
+                        int aggregate, bool aggregate_bit, uint32_t length, bool dei,
+                        uint64_t cycle) {
+  LaneResult result;
+  result.vlan = vlans.mark(policer, length, dei, cycle);
+  bool vlan_drop = vlans.context(policer).red_drop;
+  result.entry = result.vlan == Color::Red && !vlan_drop ? Color::Yellow : result.vlan;
+
+  aggregates.run_config_ops(cycle);
+  result.took_aggregate = aggregate_bit && aggregates.context(aggregate).color_aware;
+  result.aggregate = result.entry;
+  if (result.took_aggregate) {
+    result.aggregate = aggregates.mark_aware(aggregate, length, result.entry, cycle);
+    aggregates.debit(aggregate, length, result.aggregate);
+  }
+  result.final = worse(result.vlan, result.aggregate);
+  vlans.debit(policer, length, result.final);
+
+  bool aggregate_drop = result.took_aggregate && result.aggregate == Color::Red &&
+                        aggregates.context(aggregate).red_drop;
+  result.drop = (result.vlan == Color::Red && vlan_drop) || aggregate_drop;
+  result.aggregate_red = result.took_aggregate && result.aggregate == Color::Red &&
+                         result.entry != Color::Red;
+  return result;
 }
 
 }  // namespace ask

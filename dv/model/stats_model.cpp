@@ -7,6 +7,7 @@ namespace ask {
 void StatsModel::reset() {
   vlans_.clear();
   ids_.clear();
+  aggregates_.clear();
 }
 
 VlanCounter StatsModel::bytes_counter(Color color) {
@@ -39,6 +40,12 @@ bool StatsModel::add_frame(const Frame& frame) {
   Counters& counters = vlans_[frame.vid];
   counters.updates.push_back({frame.admit_cycle, bytes, frame.length});
   counters.updates.push_back({frame.admit_cycle, bytes + 1, 1});
+
+  if (frame.aggregate_red) {
+    Counters& aggregate = aggregates_[frame.aggregate];
+    aggregate.updates.push_back({frame.admit_cycle, kAggregateRedBytes, frame.length});
+    aggregate.updates.push_back({frame.admit_cycle, kAggregateRedFrames, 1});
+  }
   return true;
 }
 
@@ -53,6 +60,10 @@ void StatsModel::clear_vlan(int vid, uint64_t cycle) { vlans_[vid].clears.push_b
 
 void StatsModel::clear_id(int port, int alloc, uint64_t cycle) {
   ids_[id_key(port, alloc)].clears.push_back(cycle);
+}
+
+void StatsModel::clear_aggregate(int aggregate, uint64_t cycle) {
+  aggregates_[aggregate].clears.push_back(cycle);
 }
 
 StatRow StatsModel::evaluate(const Counters& counters, uint64_t cycle) {
@@ -82,6 +93,11 @@ StatRow StatsModel::id_row(int port, int alloc, uint64_t cycle) const {
   return found == ids_.end() ? StatRow() : evaluate(found->second, cycle);
 }
 
+StatRow StatsModel::aggregate_row(int aggregate, uint64_t cycle) const {
+  auto found = aggregates_.find(aggregate);
+  return found == aggregates_.end() ? StatRow() : evaluate(found->second, cycle);
+}
+
 std::vector<uint64_t> StatsModel::update_cycles(const Counters& counters) {
   std::vector<uint64_t> cycles;
   for (const Update& update : counters.updates) cycles.push_back(update.cycle);
@@ -98,6 +114,11 @@ std::vector<uint64_t> StatsModel::vlan_update_cycles(int vid) const {
 std::vector<uint64_t> StatsModel::id_update_cycles(int port, int alloc) const {
   auto found = ids_.find(id_key(port, alloc));
   return found == ids_.end() ? std::vector<uint64_t>() : update_cycles(found->second);
+}
+
+std::vector<uint64_t> StatsModel::aggregate_update_cycles(int aggregate) const {
+  auto found = aggregates_.find(aggregate);
+  return found == aggregates_.end() ? std::vector<uint64_t>() : update_cycles(found->second);
 }
 
 }  // namespace ask

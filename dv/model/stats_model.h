@@ -26,6 +26,8 @@ enum VlanCounter {
 
 enum IdCounter { kGrantedWords, kGrantedFrames, kIdCounters };
 
+enum AggregateCounter { kAggregateRedBytes, kAggregateRedFrames, kAggregateCounters };
+
 struct StatRow {
   uint64_t value[kVlanCounters] = {0, 0, 0, 0, 0, 0};
 
@@ -38,27 +40,31 @@ struct StatRow {
   bool operator!=(const StatRow& other) const { return !(*this == other); }
 };
 
-// Per-VLAN and per-ID counters, kept as dated events so that a row can be
+// Per-VLAN, per-ID and per-aggregate counters, kept as dated events so that a row can be
 // evaluated as a snapshot at any cycle, clears included.
 class StatsModel {
  public:
   void reset();
 
   // UPDATES
-  // Counts a decided frame at its admission cycle, when the rules count it at all.
+  // Counts a decided frame at its admission cycle, when the rules count it at all,
+  // in its VID and, when the aggregate turned it red, in its aggregate.
   bool add_frame(const Frame& frame);
   void add_grant(int port, int alloc, uint32_t words, uint64_t cycle);
   // Every update in a cycle up to and including the one given is cleared.
   void clear_vlan(int vid, uint64_t cycle);
   void clear_id(int port, int alloc, uint64_t cycle);
+  void clear_aggregate(int aggregate, uint64_t cycle);
 
   // ROWS
   // The row with every update in a cycle up to and including the one given.
   StatRow vlan_row(int vid, uint64_t cycle) const;
   StatRow id_row(int port, int alloc, uint64_t cycle) const;
+  StatRow aggregate_row(int aggregate, uint64_t cycle) const;
   // Cycles in which a row changes, for tests that aim a command at an update.
   std::vector<uint64_t> vlan_update_cycles(int vid) const;
   std::vector<uint64_t> id_update_cycles(int port, int alloc) const;
+  std::vector<uint64_t> aggregate_update_cycles(int aggregate) const;
 
   static int id_key(int port, int alloc) { return port * 512 + alloc; }
   static VlanCounter bytes_counter(Color color);  // its frames counter follows it
@@ -79,6 +85,7 @@ class StatsModel {
 
   std::map<int, Counters> vlans_;
   std::map<int, Counters> ids_;
+  std::map<int, Counters> aggregates_;
 };
 
 }  // namespace ask
