@@ -17,4 +17,7 @@ int test_uplink_rate(Harness& harness);
 int test_reset(Harness& harness);
 int test_random(Harness& harness, int variant);
 
+// Runs the hierarchical policing test of that name and returns false when there is none.
+bool run_aggregate_test(const std::string& name, Harness& harness, int* status);
+
 }  // namespace ask
