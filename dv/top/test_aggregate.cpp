@@ -18,9 +18,9 @@ namespace {
 
 constexpr int kAggregateConfig = 13;
 constexpr int kAggregateState = 14;
-constexpr uint32_t kStatTableVlan = 0;
-constexpr uint32_t kStatTableAggregate = 2;
-constexpr uint32_t kStatTableUnknown = 3;
+constexpr uint32_t kStatVlan = 0;
+constexpr uint32_t kStatAggregate = 2;
+constexpr uint32_t kStatUnknown = 3;
 constexpr uint64_t kBytesPerCycle = uint64_t(1) << 32;
 constexpr double kClockHz = 311.04e6;
 
@@ -211,7 +211,7 @@ void check_stat_rows(Harness& harness, FrameLog& log, StatsModel& stats, bool cl
   log.count(stats);
   for (int vid : log.vids()) {
     uint64_t write_cycle = 0;
-    uint32_t response = window.command(kStatTableVlan, uint32_t(vid), clear, &write_cycle);
+    uint32_t response = window.command(kStatVlan, uint32_t(vid), clear, &write_cycle);
     harness.check(response == 0, "per-VLAN STAT_CMD for VID %d refused", vid);
     StatRow expected = stats.vlan_row(vid, write_cycle + kStatVlanLag);
     if (clear) stats.clear_vlan(vid, write_cycle + kStatVlanLag);
@@ -225,7 +225,7 @@ void check_stat_rows(Harness& harness, FrameLog& log, StatsModel& stats, bool cl
   for (int aggregate : log.aggregates()) {
     uint64_t write_cycle = 0;
     uint32_t response =
-        window.command(kStatTableAggregate, uint32_t(aggregate), clear, &write_cycle);
+        window.command(kStatAggregate, uint32_t(aggregate), clear, &write_cycle);
     harness.check(response == 0, "per-aggregate STAT_CMD for row %d refused", aggregate);
     StatRow expected = stats.aggregate_row(aggregate, write_cycle + kStatVlanLag);
     if (clear) stats.clear_aggregate(aggregate, write_cycle + kStatVlanLag);
@@ -363,7 +363,8 @@ void open_queues(Harness& harness, int queues) {
 
 std::string rate_text(double bytes, uint64_t cycles) {
   char text[40];
-  snprintf(text, sizeof(text), "%.1f Mb/s", cycles == 0 ? 0.0 : bytes * 8.0 * kClockHz / double(cycles) / 1e6);
+  double rate = cycles == 0 ? 0.0 : bytes * 8.0 * kClockHz / double(cycles);
+  snprintf(text, sizeof(text), "%.1f Mb/s", rate / 1e6);
   return text;
 }
 
@@ -423,12 +424,20 @@ int test_agg_h1(Harness& harness) {
                 "terminal %d sent %.0f bytes in %llu cycles, expected near the PIR's %.0f",
                 kTerminal, sent, (unsigned long long)window, allowed);
 
+  // VID A's red frames must have reached the aggregate as yellow
+  uint64_t remarked_in = 0;
+  for (uint64_t id : ids) {
+    Frame* frame = harness.model().frame_by_id(id);
+    remarked_in += frame != nullptr && frame->vid == kVidA && frame->vlan_color == Color::Red &&
+                   frame->took_aggregate;
+  }
   const FrameCounters& counters = harness.model().counters();
-  harness.check(counters.red > 0 && counters.aggregate_red > 0 && counters.colors[2] > 0,
-                "no aggregate drop, or no re-marked frame of VID %d got through", kVidA);
+  harness.check(counters.red > 0 && counters.aggregate_red > 0 && remarked_in > 0,
+                "no aggregate drop, or no red frame of VID %d entered the aggregate", kVidA);
   std::string note = std::to_string(out.size()) + " of " + std::to_string(ids.size()) +
                      " frames out at " + rate_text(sent, window) + ", worst run " +
                      std::to_string(int64_t(excess)) + " bytes within PIR * time + PBS, " +
+                     std::to_string(remarked_in) + " VLAN red frames in the aggregate, " +
                      color_note(harness);
   return harness.finish("agg_h1", note);
 }
@@ -530,10 +539,10 @@ int test_agg_h3(Harness& harness) {
   // Aggregates near the offered load give every colour, some dropping their red.
   for (int p = 0; p < harness.sizes().num_ports; p++) {
     for (int t = 0; t < kTerminals; t++) {
-      uint64_t cir = kBytesPerCycle / 4 + random() % kBytesPerCycle;
-      uint64_t pir = cir + kBytesPerCycle / 2 + random() % kBytesPerCycle;
+      uint64_t cir = kBytesPerCycle / 10 + random() % (kBytesPerCycle / 2);
+      uint64_t pir = cir + kBytesPerCycle / 5 + random() % (kBytesPerCycle / 2);
       harness.table_write(kAggregateConfig, uint32_t(aggregate_of(p, t)),
-                          aggregate_row(cir, pir, 20000, 40000, (p + t) % 3 == 0, t != 3, true));
+                          aggregate_row(cir, pir, 10000, 20000, (p + t) % 3 == 0, t != 3, true));
     }
   }
   harness.commit_and_wait();
@@ -551,7 +560,8 @@ int test_agg_h3(Harness& harness) {
       if (harness.framer(p).busy()) continue;
       for (int i = 0; i < 4; i++) {
         uint32_t length = random() % 4 == 0 ? 4000 + random() % 5601 : 64 + random() % 1500;
-        FrameSpec spec = tagged(kFirstVid + int(random() % kVids), length, int(random() % kTerminals));
+        int terminal = int(random() % kTerminals);
+        FrameSpec spec = tagged(kFirstVid + int(random() % kVids), length, terminal);
         spec.dei = random() % 4 == 0;
         log.send(p, spec);
       }
@@ -769,7 +779,8 @@ int test_agg_colors(Harness& harness) {
   for (int c = 0; c < kCases; c++) {
     harness.table_write(kTablePolicerConfig, uint32_t(c), plans[c].policer);
     harness.table_write(kAggregateConfig, uint32_t(aggregate_of(0, c)), plans[c].aggregate);
-    harness.table_write(kTableVlan, uint32_t(kFirstVid + c), aggregate_vlan_row(c, c, plans[c].bit));
+    harness.table_write(kTableVlan, uint32_t(kFirstVid + c),
+                        aggregate_vlan_row(c, c, plans[c].bit));
   }
   // Terminals of the other ports have open aggregates on the same VIDs.
   for (int p = 1; p < harness.sizes().num_ports; p++) {
@@ -821,14 +832,14 @@ int test_agg_colors(Harness& harness) {
   CounterWindow window(harness);
   uint64_t write_cycle = 0;
   uint32_t rows = uint32_t(kTerminalsPerPort * harness.sizes().num_ports);
-  uint32_t response = window.command(kStatTableAggregate, rows - 1, false, &write_cycle);
+  uint32_t response = window.command(kStatAggregate, rows - 1, false, &write_cycle);
   harness.check(response == 0, "per-aggregate row %u refused", rows - 1);
-  response = window.command(kStatTableAggregate, rows, false, &write_cycle);
+  response = window.command(kStatAggregate, rows, false, &write_cycle);
   harness.check(response != 0, "per-aggregate row %u accepted, beyond the build", rows);
-  response = window.command(kStatTableUnknown, 0, false, &write_cycle);
+  response = window.command(kStatUnknown, 0, false, &write_cycle);
   harness.check(response != 0, "STAT_CMD table 3 accepted");
   uint32_t last = window.read(kRegStatCommand);
-  harness.check((last & 0x3) == kStatTableAggregate,
+  harness.check((last & 0x3) == kStatAggregate,
                 "STAT_CMD reads 0x%x, expected the last accepted command", last);
 
   const FrameCounters& counters = harness.model().counters();
