@@ -381,7 +381,7 @@ int test_agg_h1(Harness& harness) {
   constexpr uint64_t kBurst = 3000;
   constexpr uint64_t kSpan = 1000000;
 
-  harness.set_watchdog(1600000);
+  harness.set_watchdog(2200000);
   harness.reset();
   open_terminals(harness, 8);
   open_queues(harness, 2);
@@ -406,6 +406,11 @@ int test_agg_h1(Harness& harness) {
                                  {kPort, kTerminal, kVidB, 500e6, 64, 600}};
   std::vector<uint64_t> ids = offer_load(harness, log, sources, kSpan);
   harness.wait_until([&] { return harness.traffic_idle(); }, kSpan + 20000, "the framers");
+
+  // VID A alone then turns most of its frames red, and the aggregate has room for them
+  std::vector<uint64_t> more = offer_load(harness, log, {sources[0]}, kSpan / 2);
+  ids.insert(ids.end(), more.begin(), more.end());
+  harness.wait_until([&] { return harness.traffic_idle(); }, kSpan / 2 + 20000, "the framers");
   harness.run(16);
   check_state(harness, true, aggregate);
   check_state(harness, false, kPolicerA);
@@ -432,8 +437,9 @@ int test_agg_h1(Harness& harness) {
                    frame->took_aggregate;
   }
   const FrameCounters& counters = harness.model().counters();
-  harness.check(counters.red > 0 && counters.aggregate_red > 0 && remarked_in > 0,
-                "no aggregate drop, or no red frame of VID %d entered the aggregate", kVidA);
+  harness.check(counters.red > 0 && counters.aggregate_red > 0 && remarked_in > 0 &&
+                    counters.colors[2] > 0,
+                "no aggregate drop, or no red frame of VID %d went through the aggregate", kVidA);
   std::string note = std::to_string(out.size()) + " of " + std::to_string(ids.size()) +
                      " frames out at " + rate_text(sent, window) + ", worst run " +
                      std::to_string(int64_t(excess)) + " bytes within PIR * time + PBS, " +
