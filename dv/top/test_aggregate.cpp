@@ -899,6 +899,7 @@ int test_agg_random(Harness& harness) {
   StatsModel stats;
   for (int round = 0; round < kRounds; round++) {
     harness.uplink().set_mode(round % 3 == 2 ? ReadyMode::Random : ReadyMode::Always);
+    harness.uplink().set_ready_percent(40);
     std::vector<Source> sources;
     for (int p = 0; p < ports; p++) {
       for (int t = 0; t < kTerminals; t++) {
