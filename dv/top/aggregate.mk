@@ -1,4 +1,4 @@
-AGGREGATE_TESTS := top-agg-h1 top-agg-h2 top-agg-h3 top-agg-h4 top-agg-colors top-agg-random
+AGGREGATE_TESTS := top-agg-h1 top-agg-h2 top-agg-h3 top-agg-yellow-flood top-agg-h4 top-agg-colors top-agg-random
 TOP_TESTS += $(AGGREGATE_TESTS)
 
 .PHONY: aggregate-test
@@ -14,6 +14,8 @@ top-agg-h2: $(TOP_BUILD)/Vtop
 	$(TOP_RUN) +test=agg_h2 +seed=1
 top-agg-h3: $(TOP_BUILD)/Vtop
 	$(TOP_RUN) +test=agg_h3 +seed=1
+top-agg-yellow-flood: $(TOP_BUILD)/Vtop
+	$(TOP_RUN) +test=agg_yellow_flood +seed=1
 top-agg-h4: $(TOP_BUILD)/Vtop
 	$(TOP_RUN) +test=agg_h4 +seed=1
 top-agg-colors: $(TOP_BUILD)/Vtop

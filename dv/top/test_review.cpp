@@ -15,6 +15,7 @@ namespace {
 
 constexpr uint32_t kWordsPerMinimumFrame = 16;
 constexpr uint32_t kReserveAtReset = 768;
+constexpr int kAggregateConfigTable = 13;
 
 std::vector<int> vid_range(int first, int count) {
   std::vector<int> vids;
@@ -48,7 +49,9 @@ void check_admit_drops(Harness& harness, const char* when) {
 }  // namespace
 
 // YELLOW FLOOD
-int test_yellow_flood(Harness& harness) {
+// With aggregates set, every frame also passes an open aggregate of its terminal, which
+// leaves every colour as it was.
+int yellow_flood(Harness& harness, bool aggregates) {
   constexpr int kYellowVid = 200;
   constexpr int kYellowQueues = 8;
   constexpr int kGreenQueue = 8;
@@ -80,6 +83,17 @@ int test_yellow_flood(Harness& harness) {
                                   true, true)
                     : policer_row(0, kRateUnlimited, 0, kBurstMax, false, false, true);
     harness.table_write(kTablePolicerConfig, uint32_t(i), row);
+  }
+  if (aggregates) {
+    for (int i = 0; i <= kGreenQueue; i++) {
+      Row row = vlan_row(i, i, i, i % 8, true, false);
+      harness.table_write(kTableVlan, uint32_t(kYellowVid + i), row.set(31, 1, 1));
+    }
+    for (int p = 0; p < ports; p++) {
+      harness.table_write(kAggregateConfigTable, uint32_t(kTerminalsPerPort * p + p),
+                          policer_row(kRateUnlimited, kRateUnlimited, kBurstMax, kBurstMax, true,
+                                      true, true));
+    }
   }
   harness.commit_and_wait();
   uint32_t reserve = harness.read(kRegReserveCells);
@@ -149,8 +163,11 @@ int test_yellow_flood(Harness& harness) {
            "%llu of %zu green out",
            color_note(harness).c_str(), (unsigned long long)*peak_cells, lowest,
            (unsigned long long)polls, (unsigned long long)green_out, green_ids.size());
-  return harness.finish("yellow_flood", note);
+  return harness.finish(aggregates ? "agg_yellow_flood" : "yellow_flood", note);
 }
+
+int test_yellow_flood(Harness& harness) { return yellow_flood(harness, false); }
+int test_agg_yellow_flood(Harness& harness) { return yellow_flood(harness, true); }
 
 // HEAD MEETS ADMIT
 int test_head_meets_admit(Harness& harness) {
@@ -452,6 +469,7 @@ bool run_review_test(const std::string& name, Harness& harness, int* status) {
   };
   static const Entry kTests[] = {
       {"yellow_flood", test_yellow_flood},
+      {"agg_yellow_flood", test_agg_yellow_flood},
       {"head_meets_admit", test_head_meets_admit},
       {"runt_flood", test_runt_flood},
       {"vlan_write_race", test_vlan_write_race},
