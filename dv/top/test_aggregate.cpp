@@ -868,7 +868,7 @@ int test_agg_random(Harness& harness) {
   int ports = harness.sizes().num_ports;
   open_terminals(harness, kTerminals);
   open_queues(harness, 4);
-  harness.table_write(kTableQueueAdmission, 3, queue_admission_row(6, 4, 8000, 3000));
+  harness.table_write(kTableQueueAdmission, 3, queue_admission_row(6, 4, 3000, 1500));
   std::mt19937& random = harness.random();
 
   auto random_rates = [&](bool aggregate) {
