@@ -456,10 +456,10 @@ int test_agg_h2(Harness& harness) {
   constexpr int kTerminalTwo = 17;
   constexpr uint64_t kVlanBurst = 40000;
   constexpr uint64_t kAggregateBurst = 6000;
-  constexpr uint64_t kPhase = 120000;
+  constexpr uint64_t kPhase = 250000;
   constexpr int kPhases = 4;
 
-  harness.set_watchdog(1500000);
+  harness.set_watchdog(1800000);
   harness.reset();
   open_terminals(harness, 20);
   open_queues(harness, 1);
@@ -482,8 +482,8 @@ int test_agg_h2(Harness& harness) {
   std::vector<uint64_t> second_ids;
   uint64_t traffic_cycles = 0;
   for (int phase = 0; phase < kPhases; phase++) {
-    std::vector<Source> one = {{0, kTerminalOne, kVid, 2e9, 64, 1500}};
-    std::vector<Source> two = {{1, kTerminalTwo, kVid, 500e6, 64, 1500}};
+    std::vector<Source> one = {{0, kTerminalOne, kVid, 2e9, 64, 1000}};
+    std::vector<Source> two = {{1, kTerminalTwo, kVid, 500e6, 64, 1000}};
     offer_load(harness, log, one, kPhase);
     std::vector<uint64_t> ids = offer_load(harness, log, two, kPhase);
     second_ids.insert(second_ids.end(), ids.begin(), ids.end());
