@@ -334,3 +334,62 @@ fixed after it. C13 stays, with its reason in the table.
        once or twice in every aligned run of ``2^j`` frames, and exactly
        once when ``a = 2^j``.
      - ``unit-dba-rotation``, ``top-grant-clip-rotation``
+
+Review of hierarchical policing
+-------------------------------
+
+The design review of hierarchical policing found the cases below. Each fix
+is a rule of the interface note, and each test checks it at the top level
+against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - Re-marked VLAN-red traffic went around the aggregate. Terminal T has
+       VID A (CIR = PIR = 100 Mb/s, red re-mark) and VID B (CIR = PIR =
+       1 Gb/s) in an aggregate of CIR = PIR = 200 Mb/s with red drop, and
+       sends 500 Mb/s on each, so T left the policer above the aggregate's
+       PIR.
+     - high
+     - A frame enters its aggregate with the entry colour ``e``, which is
+       yellow for a VLAN-red frame that is re-marked, so it spends the
+       aggregate's peak bucket or is dropped there.
+     - ``top-agg-h1`` (the case itself, every run of departures within
+       ``PBS + PIR * time``), PASS
+   * - H2
+     - A shared VLAN spent its tokens on frames that an aggregate dropped.
+       VID V (CIR = PIR = 1 Gb/s, drop) is shared by T1 on port 0 (aggregate
+       PIR 100 Mb/s, drop) and T2 on port 1 (aggregate PIR 1 Gb/s), and with
+       T1 at 2 Gb/s T2 lost part of its 500 Mb/s.
+     - high
+     - The policer is debited by the final colour ``f`` and the aggregate by
+       ``c2``, so a frame the aggregate drops costs the VLAN nothing.
+     - ``top-agg-h2`` (the case itself, every frame of T2 out, both lanes'
+       buckets read back after each phase), PASS
+   * - H3
+     - A serial aggregate stage lengthened the decision path beyond what the
+       admission reserve covers, so frames could be truncated while
+       admission still accepted.
+     - high
+     - The aggregates are a second lane of the policer pipeline in lockstep
+       with the VLAN lane, and admission stays at ``S + 12``.
+     - ``top-agg-h3`` (stalled uplink, admitted cells at the limit, no
+       truncation), ``top-agg-yellow-flood`` (the yellow flood with every
+       frame in an aggregate), PASS
+   * - H4
+     - An aggregate row applied in the maintenance slot just before or just
+       after a frame op on that aggregate, with frames of other ports'
+       terminals on the same VID in the neighbouring slots.
+     - medium
+     - A row is applied by the aggregate maintenance op at ``M``, and every
+       later op on the aggregate, a frame op at ``M + 2`` included, sees the
+       new row.
+     - ``top-agg-h4`` (ops at ``M - 2`` and ``M + 2`` for raised and
+       lowered rates), PASS

@@ -22,6 +22,8 @@ model can later be added beside it:
   join to the scheduler at ``S + 16``.
 * ``PolicerModel`` keeps each context in exact integer arithmetic (128-bit
   products) and applies configuration rows at their maintenance op ``M``.
+  The frame model holds two of them, the VLAN policers and the aggregates
+  (see Top-level verification of hierarchical policing).
 * ``AdmissionModel`` keeps green and yellow depths per queue and group and the
   admitted cell count, with releases applied four cycles after ``U``.
 * ``SchedulerModel`` keeps one list per level with deficits, and the frame
@@ -919,6 +921,150 @@ overhead reservation order    ``top-grant-classes`` port 2, ``unit-dba-share``  
 fill remainder                ``top-grant-classes`` port 3, ``unit-dba-share``          R10
 unmet non-assured first       ``top-grant-classes`` port 0, ``unit-dba-share``          S5
 ============================= ========================================================= ======
+
+Top-level verification of hierarchical policing
+================================================
+
+Every frame is coloured by its VLAN policer and, when the VLAN row's
+``aggregate`` bit is set and the aggregate is enabled, by the aggregate of its
+terminal (``128 * port + terminal``) in the same op at ``I``. The tests here
+check the decision rules, the debits of both lanes and the per-aggregate
+counters at the ports of ``ask_top``, with the model of the frame path
+extended as below.
+
+Model
+-----
+
+* ``FrameModel`` holds a second ``PolicerModel`` with ``128 * NUM_PORTS``
+  contexts for the aggregates. Aggregate config rows reach it from the
+  register model in their ``W_k`` and are applied at their own ``M``, where
+  bit 119 is read as ``enable``.
+* ``police_lanes`` in ``dv/model/policer.cpp`` refills both contexts to
+  ``I``, forms ``c1``, the entry colour ``e``, ``c2`` and the final colour
+  ``f``, debits the aggregate by ``c2`` and the policer by ``f``, and decides
+  the drop and whether the aggregate turned the frame red.
+* The frame keeps ``f`` as its colour and also records ``c1``, ``c2`` and
+  whether it took its aggregate. Admission, egress DEI and the per-VLAN
+  counters use ``f`` without further change.
+* ``StatsModel`` keeps the red bytes and frames of each aggregate at the
+  frame's ``A``, with the snapshot and clear rule of a per-VLAN row
+  (``A <= W + 4``).
+
+With every ``aggregate`` bit clear the model gives ``f = c1`` and the
+decisions of the earlier model. ``top-line-rate``, ``top-random-1``,
+``top-random-config-3``, ``top-stats-vlan``, ``top-stats-race``,
+``top-policer-rewrite``, ``top-commit-policer``, ``top-yellow-flood`` and
+``top-layout-random`` pass with it.
+
+Bucket checks read the policer state table (12) and the aggregate state
+table (14). The state op runs a few cycles after the command and refresh ops
+move ``last``, so the model is refilled to the latest cycle whose low 16 bits
+match the ``last`` that was read. The reads follow the traffic within a few
+dozen cycles, while the buckets are still below full.
+
+The rate check of ``top-agg-h1`` uses only the frames that left the uplink
+and their op cycle ``I``. For every run of such frames, from the ``j``-th to
+the ``k``-th in order of ``I``, the bytes must not exceed
+``PBS + PIR * (I_k - I_j)``, compared exactly in units of 2^-32 bytes.
+
+We read the interface note as follows where it leaves a choice:
+
+* A frame that does not take its aggregate leaves the aggregate's buckets
+  and ``last`` alone. The refill is the same whether it runs in one step or
+  several while the idle time stays below 2^31 cycles, so this cannot change
+  a later colour or a state read.
+* A frame dropped by its aggregate is counted per aggregate in its own
+  ``A = S + 12``, like a frame that is re-marked.
+* A refused ``STAT_CMD`` leaves the last accepted command in the register.
+
+Tests
+-----
+
+Every VLAN row in these tests sets ``remark_dei``, so a frame leaves with DEI
+clear exactly when its final colour is green. Each test ends with the checks
+of ``check_counters``, checks that every frame sent left the uplink exactly
+when the model admitted it, and compares the per-VLAN row of every VID and
+the per-aggregate row of every aggregate it used with the model. The targets
+are in ``dv/top/aggregate.mk`` and the tests in ``dv/top/test_aggregate.cpp``.
+
+========================== ================================================================ ===========================
+test                       what it checks                                                   covers
+========================== ================================================================ ===========================
+``top-agg-h1``             terminal 5 of port 0 with VID A (CIR = PIR = 100 Mb/s, red        H1
+                           re-mark) and VID B (CIR = PIR = 1 Gb/s) in an aggregate of
+                           CIR = PIR = 200 Mb/s with red drop, 500 Mb/s offered on each
+                           for 1,000,000 cycles, then VID A alone for 500,000 cycles; every
+                           run of departures within ``PBS + PIR * time``, at least 90% of
+                           the PIR used, VID A's red frames seen in the aggregate, both
+                           state rows
+``top-agg-h2``             VID 30 (CIR = PIR = 1 Gb/s, red drop) shared by terminal 9 of     H2
+                           port 0 (aggregate of 100 Mb/s, red drop, 2 Gb/s offered) and
+                           terminal 17 of port 1 (aggregate of 1 Gb/s, 500 Mb/s offered),
+                           four phases of 250,000 cycles; every frame of the second
+                           terminal out, the policer and both aggregate state rows after
+                           each phase
+``top-agg-h3``             frames of 64 to 9,600 bytes at line rate on four ports into a     H3
+                           stalled uplink until admission has refused 200 frames, with
+                           ``RESERVE_CELLS`` at reset and aggregates on 12 of 16
+                           terminals that give every colour and red drops;
+                           ``TRUNCATED_DROPS`` zero, admitted cells at the limit of
+                           ``NUM_CELLS - RESERVE_CELLS``, then every admitted frame out
+``top-agg-yellow-flood``   ``top-yellow-flood`` with every VID's ``aggregate`` bit set and   H3
+                           an open aggregate for every sending terminal
+``top-agg-h4``             16 commits of one aggregate row, raising and lowering its         H4
+                           rates in turn, with red drop and fill in some, placed after 0
+                           to 3 other aggregate rows; a frame of that terminal ends so that
+                           its op falls at ``M + 2``, or at ``M - 2`` when a terminal row
+                           staged first moves ``M`` by four cycles, and frames of other
+                           terminals on the other three ports share the VID in the
+                           neighbouring slots of 12 bursts; each ``W_k``, the op cycle and
+                           both state rows after every commit
+``top-agg-colors``         eight cases on port 0: a VLAN-green frame turned yellow, turned  rules 2 to 7, per-aggregate
+                           red and re-marked, and turned red and dropped; a disabled        counters
+                           aggregate; a clear ``aggregate`` bit; VLAN red re-marked inside
+                           an aggregate with peak tokens; VLAN red dropped (not counted
+                           per aggregate); VLAN red re-marked and dropped by the aggregate
+                           (counted); each frame's colour, drop and flag against the rule;
+                           every per-VLAN and per-aggregate row read with a clear, read
+                           again, and read after more traffic; rows at and beyond
+                           ``128 * NUM_PORTS`` and table 3
+``top-agg-random``         six rounds of 60,000 cycles on four ports, six terminals a       rules 1 to 7, commits
+                           port on 16 VIDs shared across terminals and ports, random        under traffic
+                           aggregates (one in five disabled), colour-aware and colour-blind
+                           policers, drop and re-mark, one queue with tight thresholds, a
+                           40% ready uplink in two rounds, and policer and aggregate rows
+                           committed in every round; every state row at the end
+========================== ================================================================ ===========================
+
+Status
+------
+
+The tests were run on the design with the aggregate lane, the aggregate
+tables and the per-aggregate counters, with the register model's aggregate
+tables. The layout build and other seeds were not run, apart from seeds 2 and
+3 of ``top-agg-random`` and ``top-agg-h4``, which also pass.
+
+========================== ======= ================================================================
+test                       result  note
+========================== ======= ================================================================
+``top-agg-h1``             PASS    588 of 1,534 frames out at 204.8 Mb/s over the window, no run
+                                   above ``PBS + PIR * time``, 169 VLAN red frames in the
+                                   aggregate, 946 red drops
+``top-agg-h2``             PASS    405 of 405 frames of the second terminal out at 505.4 Mb/s,
+                                   1,277 red drops by the first terminal's aggregate
+``top-agg-h3``             PASS    7,424 admitted cells at the peak, 209 refused, none truncated
+``top-agg-yellow-flood``   PASS    2,213 refused, 800 of 800 green frames out
+``top-agg-h4``             PASS    four ops each at ``M - 2`` and ``M + 2`` for a raise and for a
+                                   lowering
+``top-agg-colors``         PASS    80 frames turned red by their aggregate
+``top-agg-random``         PASS    4,934 out (1,592 green, 3,027 yellow, 315 re-marked red), 626
+                                   red drops, 30 turned red by their aggregate
+========================== ======= ================================================================
+
+We checked that ``top-agg-h4`` sees a row applied four cycles early or four
+cycles late. A copy of the model with either fault fails it with wrong DEI
+bits, wrong uplink order and wrong aggregate state.
+
 
 Unit testbench of the buffer with the queue manager
 ===================================================
