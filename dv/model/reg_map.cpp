@@ -28,7 +28,7 @@ const RegisterInfo kGlobal[] = {
     {kRegAdmitDrops, "ADMIT_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kRegRedDrops, "RED_DROPS", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kRegStatIndex, "STAT_INDEX", Access::ReadWrite, 0, 0xFFFF, 0, 0xFFFFFFFF, false},
-    {kRegStatCommand, "STAT_CMD", Access::Command, 0, 0x101, 0, 0xFFFFFFFF, false},
+    {kRegStatCommand, "STAT_CMD", Access::Command, 0, 0x103, 0, 0xFFFFFFFF, false},
     {kRegStatData0, "STAT_DATA0", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kRegStatData0 + 4, "STAT_DATA1", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
     {kRegStatData0 + 8, "STAT_DATA2", Access::ReadOnly, 0, 0xFFFFFFFF, 0, 0xFFFFFFFF, true},
@@ -70,7 +70,7 @@ const RegisterInfo kPort[] = {
 
 const TableInfo kTables[kTableCount] = {
     {"membership", true, 111},
-    {"VLAN", true, 31},
+    {"VLAN", true, 32},
     {"policer config", true, 120},
     {"queue admission", true, 50},
     {"group admission", true, 42},
@@ -82,6 +82,8 @@ const TableInfo kTables[kTableCount] = {
     {"group depth", false, 42},
     {"terminal", true, 28},
     {"policer state", false, 128},
+    {"aggregate config", true, 120},
+    {"aggregate state", false, 128},
 };
 
 }  // namespace
@@ -121,6 +123,8 @@ uint32_t table_rows(int table, const Sizes& sizes) {
   switch (table) {
     case kTableMembership:
     case kTableTerminal:
+    case kTableAggregateConfig:
+    case kTableAggregateState:
       return kTerminalsPerPort * sizes.num_ports;
     case kTableVlan:
       return kNumVlans;
@@ -168,21 +172,25 @@ bool commit_exempt(uint32_t address) {
 
 bool table_staged(int table) {
   return table == kTablePolicerConfig || table == kTableProfile || table == kTableGroupScaling ||
-         table == kTableTerminal;
+         table == kTableTerminal || table == kTableAggregateConfig;
+}
+
+bool table_replayed_late(int table) {
+  return table == kTablePolicerConfig || table == kTableAggregateConfig;
 }
 
 uint64_t staged_row_cycles(int table) {
-  return table == kTablePolicerConfig ? kPolicerRowCycles : kPassRowCycles;
+  return table_replayed_late(table) ? kPolicerRowCycles : kPassRowCycles;
 }
 
 ReplayPlan replay_plan(uint64_t frame_start, const std::vector<int>& tables) {
   ReplayPlan plan;
   for (size_t i = 0; i < tables.size(); i++) {
-    if (tables[i] != kTablePolicerConfig) plan.order.push_back(i);
+    if (!table_replayed_late(tables[i])) plan.order.push_back(i);
   }
   size_t pass_rows = plan.order.size();
   for (size_t i = 0; i < tables.size(); i++) {
-    if (tables[i] == kTablePolicerConfig) plan.order.push_back(i);
+    if (table_replayed_late(tables[i])) plan.order.push_back(i);
   }
   uint64_t cycle = frame_start - 1;
   for (size_t position : plan.order) {
@@ -202,6 +210,16 @@ uint64_t commit_frame_start(uint64_t commit_cycle) {
 bool stat_row_valid(bool per_id, uint32_t row, const Sizes& sizes) {
   if (!per_id) return row < kStatVlanRows;
   return row / 512 < uint32_t(sizes.num_ports) && row % 512 < uint32_t(sizes.allocs_per_port);
+}
+
+// Table 3 of STAT_CMD is unknown and refused like a row out of range.
+bool stat_command_valid(uint32_t command, uint32_t row, const Sizes& sizes) {
+  switch (command & kStatTableMask) {
+    case 0: return stat_row_valid(false, row, sizes);
+    case kStatTableId: return stat_row_valid(true, row, sizes);
+    case kStatTableAggregate: return row < uint32_t(kTerminalsPerPort * sizes.num_ports);
+    default: return false;
+  }
 }
 
 // The register block refuses a VLAN row naming a policer the build does not

@@ -49,9 +49,11 @@ constexpr uint32_t kStatusTableError = 1u << 2;
 constexpr uint32_t kStatusStatBusy = 1u << 3;
 constexpr uint32_t kTableWrite = 1u << 8;
 constexpr uint32_t kStatTableId = 1u << 0;
+constexpr uint32_t kStatTableAggregate = 2;
+constexpr uint32_t kStatTableMask = 0x3;
 constexpr uint32_t kStatClear = 1u << 8;
 constexpr uint32_t kStatVlanRows = 4096;
-constexpr uint64_t kStatVlanBusyCycles = 5;  // stat_busy reads zero from W + 6
+constexpr uint64_t kStatVlanBusyCycles = 5;  // stat_busy reads zero from W + 6, per aggregate too
 constexpr uint64_t kStatIdBusyCycles = 515;  // and from W + 516 per ID
 
 // COMMIT
@@ -62,7 +64,7 @@ constexpr uint32_t kCommitRowsMask = 0x1FFu << kCommitRowsShift;
 constexpr int kStagedQueueRows = 256;
 constexpr uint64_t kCommitLead = 3;         // F >= W + 3
 constexpr uint64_t kPassRowCycles = 4;      // replay slot of a profile, group scaling or terminal row
-constexpr uint64_t kPolicerRowCycles = 16;  // and of a policer configuration row
+constexpr uint64_t kPolicerRowCycles = 16;  // and of a policer or aggregate configuration row
 constexpr uint64_t kScalingStageHold = 33;  // write channels held after staging a scaling row
 
 constexpr uint32_t kIrqVlanInvalid = 1u << 16;
@@ -126,7 +128,9 @@ enum Table {
   kTableGroupDepth = 10,
   kTableTerminal = 11,
   kTablePolicerState = 12,
-  kTableCount = 13
+  kTableAggregateConfig = 13,
+  kTableAggregateState = 14,
+  kTableCount = 15
 };
 
 struct TableInfo {
@@ -150,11 +154,12 @@ bool table_index_valid(int table, uint32_t index, const Sizes& sizes);
 bool register_shadowed(uint32_t address, const Sizes& sizes);
 bool commit_exempt(uint32_t address);
 bool table_staged(int table);
+bool table_replayed_late(int table);  // replayed after the pass rows, in 16-cycle slots
 uint64_t staged_row_cycles(int table);
 uint64_t commit_frame_start(uint64_t commit_cycle);
 
 // Replay of an apply: the profile, group scaling and terminal rows in staging order, then the
-// policer rows in staging order.
+// policer and aggregate rows in staging order.
 struct ReplayPlan {
   std::vector<size_t> order;    // staging position of the row replayed k-th
   std::vector<uint64_t> cycles;  // W_k
@@ -174,6 +179,7 @@ RowVerdict table_row_verdict(int table, const Row& row, const Sizes& sizes);
 bool table_row_accepted(int table, const Row& row, const Sizes& sizes);
 uint32_t table_rows(int table, const Sizes& sizes);
 bool stat_row_valid(bool per_id, uint32_t row, const Sizes& sizes);
+bool stat_command_valid(uint32_t command, uint32_t row, const Sizes& sizes);
 Row table_read_mask(int table);
 
 }  // namespace ask

@@ -183,8 +183,8 @@ void RegisterModel::write_row(int table, uint32_t index, const Row& data, uint64
 }
 
 Response RegisterModel::stat_command(uint32_t command, uint64_t write_cycle) {
-  bool per_id = command & kStatTableId;
-  if (!stat_row_valid(per_id, shadow(kRegStatIndex), sizes_)) return Response::SlvErr;
+  if (!stat_command_valid(command, shadow(kRegStatIndex), sizes_)) return Response::SlvErr;
+  bool per_id = (command & kStatTableMask) == kStatTableId;
   values_[kRegStatCommand] = command;
 
   // A command written before init_done waits for the counters to clear.

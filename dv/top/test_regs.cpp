@@ -97,6 +97,7 @@ int test_regs(Harness& harness) {
   harness.check(first_read->data == kIdValue, "ID read in cycle 0 returned 0x%08x", first_read->data);
 
   Row early = vlan_row(7, 9, 3, 5, true, false);
+  early.set(31, 1, 1);
   for (int i = 0; i < 4; i++) harness.write(kRegTableData0 + 4 * i, early.word[i]);
   harness.write(kRegTableIndex, 77);
   uint32_t status = harness.read(kRegStatus);
@@ -150,7 +151,7 @@ int test_regs(Harness& harness) {
   harness.check(init_seen, "init_done never rose");
   harness.wait_table_idle();
   Row early_back = harness.table_read(kTableVlan, 77);
-  harness.check(early_back == early.masked(low_bits(31)),
+  harness.check(early_back == early.masked(table_read_mask(kTableVlan)),
                 "VLAN row written before init_done reads back 0x%08x", early_back.word[0]);
   harness.table_write(kTableVlan, 77, Row());
 
@@ -424,10 +425,13 @@ int test_regs(Harness& harness) {
 
   // COUNTER SNAPSHOTS
   // No frame has been counted, so every snapshot is zero.
+  uint32_t aggregates = uint32_t(kTerminalsPerPort * sizes.num_ports);
   std::vector<std::pair<uint32_t, uint32_t>> snapshots = {
       {0, 0}, {kStatVlanRows - 1, kStatClear}, {0, kStatTableId},
       {512u * uint32_t(sizes.num_ports - 1) + uint32_t(sizes.allocs_per_port - 1),
-       kStatTableId | kStatClear}};
+       kStatTableId | kStatClear},
+      {0, kStatTableAggregate}, {aggregates - 1, kStatTableAggregate | kStatClear},
+      {aggregates / 2 + 1, kStatTableAggregate}, {aggregates - 2, 0xFFFFFEFE}};
   for (const auto& snapshot : snapshots) {
     harness.write(kRegStatIndex, snapshot.first);
     harness.check(harness.write(kRegStatCommand, snapshot.second) == kOkay,
@@ -441,13 +445,22 @@ int test_regs(Harness& harness) {
       harness.check(value == 0, "STAT_DATA%d reads 0x%x for unused row %u", i, value,
                     snapshot.first);
     }
-    harness.check(harness.read(kRegStatCommand) == snapshot.second, "STAT_CMD lost 0x%x",
-                  snapshot.second);
+    uint32_t last_command = harness.read(kRegStatCommand);
+    harness.check(last_command == (snapshot.second & (kStatTableMask | kStatClear)),
+                  "STAT_CMD reads 0x%x after 0x%x", last_command, snapshot.second);
   }
   std::vector<std::pair<uint32_t, uint32_t>> bad_rows = {
       {kStatVlanRows, 0}, {0xFFFF, 0}, {0xFFFF, kStatTableId},
       {512u * uint32_t(sizes.num_ports), kStatTableId}};
   if (sizes.allocs_per_port < 512) bad_rows.push_back({uint32_t(sizes.allocs_per_port), kStatTableId});
+  for (uint32_t row : {aggregates, aggregates + 1, 0xFFFFu}) {
+    bad_rows.push_back({row, kStatTableAggregate});
+    bad_rows.push_back({row, kStatTableAggregate | kStatClear});
+  }
+  for (uint32_t row : {0u, 5u, aggregates - 1}) {
+    bad_rows.push_back({row, kStatTableMask});
+    bad_rows.push_back({row, kStatTableMask | kStatClear});
+  }
   for (const auto& bad_row : bad_rows) {
     uint32_t before = harness.read(kRegStatCommand);
     harness.write(kRegStatIndex, bad_row.first);
@@ -470,7 +483,7 @@ int test_regs(Harness& harness) {
                       "write to read-only table %d accepted", table);
         Row row = harness.table_read(table, index);
         Row expected;
-        if (table == kTablePolicerState) {
+        if (table == kTablePolicerState || table == kTableAggregateState) {
           row.set(112, 16, 0);  // refresh ops move last
         }
         harness.check(row == expected, "%s row %u reads 0x%08x%08x%08x%08x after reset", info.name,
@@ -489,7 +502,7 @@ int test_regs(Harness& harness) {
                       "%s row %u write refused", info.name, index);
         Row row = harness.table_read(table, index);
         if (written) expected = pattern.masked(table_read_mask(table));
-        if (table == kTablePolicerConfig) expected.set(120, 8, 0);
+        if (table == kTablePolicerConfig || table == kTableAggregateConfig) expected.set(120, 8, 0);
         harness.check(row == expected,
                       "%s row %u reads 0x%08x%08x%08x%08x, expected 0x%08x%08x%08x%08x", info.name,
                       index, row.word[3], row.word[2], row.word[1], row.word[0], expected.word[3],
@@ -505,11 +518,15 @@ int test_regs(Harness& harness) {
     }
     for (uint32_t index : bad) {
       harness.write(kRegTableIndex, index);
-      uint32_t command = uint32_t(table) | (info.writable ? kTableWrite : 0);
-      harness.check(harness.write(kRegTableCommand, command) == kSlvErr,
+      harness.check(harness.write(kRegTableCommand, uint32_t(table)) == kSlvErr,
+                    "%s read of index %u accepted", info.name, index);
+      if (!info.writable) continue;
+      harness.check(harness.write(kRegTableCommand, uint32_t(table) | kTableWrite) == kSlvErr,
                     "%s index %u accepted", info.name, index);
     }
   }
+  uint32_t queued = harness.read(kRegCommitStatus);
+  harness.check(queued == 0, "COMMIT_STATUS reads 0x%x after staging writes out of range", queued);
 
   // STAGED TABLES
   // A staged row waits in the queue, so table reads return the active row
@@ -588,6 +605,7 @@ int test_regs(Harness& harness) {
   char seen_text[40];
   char expected_text[40];
   Row kept = vlan_row(sizes.num_policers - 1, 17, 4, 2, true, false);
+  kept.set(31, 1, 1);
   harness.check(harness.table_write(kTableVlan, 300, kept) == kOkay,
                 "VLAN row naming policer %d refused", sizes.num_policers - 1);
   std::vector<uint32_t> beyond;
@@ -596,6 +614,7 @@ int test_regs(Harness& harness) {
     for (uint32_t policer : beyond) {
       Row refused = vlan_row(int(policer), 18, 5, 1, false, true);
       refused.set(30, 1, valid);
+      refused.set(31, 1, !valid);
       for (int i = 0; i < 4; i++) harness.write(kRegTableData0 + 4 * i, refused.word[i]);
       harness.write(kRegTableIndex, 300);
       uint32_t last_command = harness.read(kRegTableCommand);
