@@ -1,7 +1,7 @@
 COMMIT_TESTS := top-commit-stage top-commit-frame-edge top-commit-pending top-commit-queue-full
 COMMIT_TESTS += top-commit-busy top-commit-table-read top-commit-status-depth
 COMMIT_TESTS += top-commit-scaling-error top-commit-shadow-effect top-commit-reset
-COMMIT_TESTS += top-layout-commit
+COMMIT_TESTS += top-layout-commit top-commit-aggregate
 TOP_TESTS += $(COMMIT_TESTS)
 
 .PHONY: commit-test
@@ -33,3 +33,5 @@ top-commit-reset: $(TOP_BUILD)/Vtop
 	$(TOP_RUN) +test=commit_reset +seed=1 $(call SIM_RANDOM_INIT,6)
 top-layout-commit: $(TOP_LAYOUT_BUILD)/Vtop
 	$(TOP_RUN) +test=commit_queue_full +seed=2
+top-commit-aggregate: $(TOP_BUILD)/Vtop
+	$(TOP_RUN) +test=commit_aggregate +seed=1

@@ -64,10 +64,16 @@ Row policer_config(uint32_t seed) {
                      20000 + seed, seed & 1, (seed >> 1) & 1, false);
 }
 
+// An aggregate row has the policer layout with enable in place of color_aware.
+Row aggregate_config_row(uint32_t seed, bool enable) {
+  return policer_row(uint64_t(700 + seed) << 22, uint64_t(1900 + seed) << 22, 5000 + seed,
+                     12000 + seed, seed & 1, enable, (seed >> 1) & 1);
+}
+
 // What a read command returns for a row once it is in its table.
 Row stored(int table, const Row& row) {
   Row kept = row.masked(table_read_mask(table));
-  if (table == kTablePolicerConfig) kept.set(120, 8, 0);
+  if (table == kTablePolicerConfig || table == kTableAggregateConfig) kept.set(120, 8, 0);
   return kept;
 }
 
@@ -382,7 +388,11 @@ int test_queue_full(Harness& harness) {
   start(harness);
   std::vector<Staged> rows;
   for (uint32_t i = 0; i < uint32_t(kStagedQueueRows); i++) {
-    rows.push_back({kTablePolicerConfig, i, policer_config(100 + i)});
+    if (i % 3 == 1) {
+      rows.push_back({kTableAggregateConfig, i / 3, aggregate_config_row(i, i % 2 == 0)});
+    } else {
+      rows.push_back({kTablePolicerConfig, i, policer_config(100 + i)});
+    }
   }
   for (size_t i = 0; i < rows.size(); i++) {
     stage(harness, rows[i]);
@@ -403,6 +413,13 @@ int test_queue_full(Harness& harness) {
                 "staging write into a full queue accepted");
   harness.check(harness.read(kRegTableCommand) == (kTablePolicerConfig | kTableWrite),
                 "refused staging write changed TBL_CMD");
+  Row refused_aggregate = aggregate_config_row(3, true);
+  for (int i = 0; i < 4; i++) harness.write(kRegTableData0 + 4 * i, refused_aggregate.word[i]);
+  harness.write(kRegTableIndex, 100);
+  harness.check(harness.write(kRegTableCommand, kTableAggregateConfig | kTableWrite) == kSlvErr,
+                "aggregate row staged into a full queue");
+  harness.check(harness.read(kRegTableCommand) == (kTablePolicerConfig | kTableWrite),
+                "refused aggregate staging write changed TBL_CMD");
   status = harness.read(kRegCommitStatus);
   harness.check(status == commit_status(false, 256), "COMMIT_STATUS 0x%x after a refused row",
                 status);
@@ -419,7 +436,7 @@ int test_queue_full(Harness& harness) {
 
   uint64_t commit_cycle = harness.cycle() + 4;
   uint64_t frame_start = apply_frame_start(commit_cycle);
-  // Policer rows only, so the pass starts in F and the replay runs beside it.
+  // Policer and aggregate rows only, so the pass starts in F and the replay runs beside it.
   uint64_t pending_end = frame_start + 256 * kPolicerRowCycles;
   harness.check(commit_at(harness, commit_cycle) == kOkay, "COMMIT of 256 rows refused");
   check_status_at(harness, frame_start + 128 * kPolicerRowCycles, commit_status(true, 127),
@@ -429,6 +446,7 @@ int test_queue_full(Harness& harness) {
     check_row(harness, row.table, row.index, stored(row.table, row.row), "after the apply");
   }
   check_row(harness, kTableProfile, 1, Row(), "after its staging was refused");
+  check_row(harness, kTableAggregateConfig, 100, Row(), "after its staging was refused");
 
   // The emptied queue takes rows again.
   stage(harness, {kTableProfile, 1, refused});
@@ -499,11 +517,13 @@ int test_table_read(Harness& harness) {
   std::vector<Staged> first = {{kTablePolicerConfig, 7, policer_config(7)},
                                {kTableProfile, 5, quiet_profile_row(5)},
                                {kTableGroupScaling, 9, scaling_row(1000, 90000)},
-                               {kTableTerminal, 3, quiet_profile_row(1)}};
+                               {kTableTerminal, 3, quiet_profile_row(1)},
+                               {kTableAggregateConfig, 11, aggregate_config_row(1, true)}};
   std::vector<Staged> second = {{kTablePolicerConfig, 7, policer_config(8)},
                                 {kTableProfile, 5, quiet_profile_row(15)},
                                 {kTableGroupScaling, 9, scaling_row(5, 7)},
-                                {kTableTerminal, 3, quiet_profile_row(2)}};
+                                {kTableTerminal, 3, quiet_profile_row(2)},
+                                {kTableAggregateConfig, 11, aggregate_config_row(2, false)}};
   for (const Staged& row : first) stage(harness, row);
   harness.commit_and_wait();
   for (const Staged& row : first) {
@@ -514,8 +534,8 @@ int test_table_read(Harness& harness) {
   for (const Staged& row : second) stage(harness, row);
   harness.run(next_frame_start(harness.cycle()) + 200 - harness.cycle());
   uint32_t status = harness.read(kRegCommitStatus);
-  harness.check(status == commit_status(false, 4), "COMMIT_STATUS 0x%x across a frame start",
-                status);
+  harness.check(status == commit_status(false, uint32_t(second.size())),
+                "COMMIT_STATUS 0x%x across a frame start", status);
   for (const Staged& row : first) {
     check_row(harness, row.table, row.index, stored(row.table, row.row),
               "with a new row staged");
@@ -527,6 +547,8 @@ int test_table_read(Harness& harness) {
   harness.check(harness.commit() == kOkay, "COMMIT refused");
   harness.check(harness.write(kRegTableCommand, kTablePolicerConfig) == kSlvErr,
                 "read command accepted while pending");
+  harness.check(harness.write(kRegTableCommand, kTableAggregateConfig) == kSlvErr,
+                "aggregate config read command accepted while pending");
   Row data;
   for (int i = 0; i < 4; i++) data.word[i] = harness.read(kRegTableData0 + 4 * i);
   harness.check(data == last_read, "data registers changed by a refused read command");
@@ -542,9 +564,11 @@ int test_table_read(Harness& harness) {
 int test_status_depth(Harness& harness) {
   start(harness);
   std::vector<Staged> rows = {{kTableProfile, 1, quiet_profile_row(11)},
+                              {kTableAggregateConfig, 2, aggregate_config_row(4, true)},
                               {kTableGroupScaling, 3, scaling_row(20, 400)},
                               {kTablePolicerConfig, 5, policer_config(5)},
                               {kTableGroupScaling, 4, scaling_row(0, 0)},
+                              {kTableAggregateConfig, 6, aggregate_config_row(5, false)},
                               {kTableTerminal, 6, Row()},
                               {kTableProfile, 2, quiet_profile_row(12)}};
   for (size_t i = 0; i < rows.size(); i++) {
@@ -560,8 +584,8 @@ int test_status_depth(Harness& harness) {
   uint32_t commit_status_seen = 0;
   harness.check(commit_with_read(harness, commit_cycle, &commit_status_seen) == kOkay,
                 "COMMIT refused");
-  harness.check(commit_status_seen == commit_status(true, 6), "COMMIT_STATUS 0x%x in cycle W + 1",
-                commit_status_seen);
+  harness.check(commit_status_seen == commit_status(true, uint32_t(rows.size())),
+                "COMMIT_STATUS 0x%x in cycle W + 1", commit_status_seen);
 
   uint32_t n = uint32_t(rows.size());
   for (uint32_t k = 0; k < n; k++) {

@@ -507,7 +507,7 @@ bool run_commit_frame_test(const std::string& name, Harness& harness, int* statu
   } else if (name == "commit_uplink_rate") {
     *status = test_commit_uplink_rate(harness);
   } else {
-    return false;
+    return run_commit_aggregate_test(name, harness, status);
   }
   return true;
 }
