@@ -213,7 +213,11 @@ test                          what it checks                                    
                               empty drift and ranging queues, counter snapshots of unused
                               rows, counter rows out of range, a counter command and an
                               index write while ``stat_busy`` is set, shadow read-back across
-                              an apply, staged tables written in three applies
+                              an apply, staged tables written in three applies, the aggregate
+                              config and state tables (staged rows, read-only state, indices
+                              from ``128 * NUM_PORTS`` refused, table 15 unknown), the VLAN
+                              row's ``aggregate`` bit, per-aggregate counter rows and
+                              ``STAT_CMD`` table 3 refused
 ``top-regs-rinit``            the same from a random initial state                             control state is reset
 ``top-line-rate``             four ports of back-to-back 64-byte frames over 64 contexts,      line-rate target
                               every frame decided, measured decisions per second
@@ -247,7 +251,7 @@ test                          what it checks                                    
 ``top-random-config-3``       the same with VLAN rows rewritten and policer rows committed     R1, R4
                               in mid-traffic
 ``top-random-rinit-4``        the same from a random initial state                             R1
-``top-layout-regs``           the register test on the layout build                            layout build
+``top-layout-regs``           the register test on the layout build, with 128 aggregates       layout build
 ``top-layout-random``         a short random test on the layout build                          layout build
 ``top-yellow-flood``          64-byte yellow frames from four ports into eight queues (empty   S2, admission counts cells
                               committed buckets, or DEI on color-aware policers), yellow
@@ -1176,7 +1180,7 @@ shadows, and in each ``W_k`` it hands the replayed row to the frame model, the
 grant model and the drift model as a table write of that cycle. The replay
 follows the interface note: the profile, group scaling and terminal rows
 first in 4-cycle slots, so ``P = F + 4a`` for ``a`` such rows, then the
-policer rows in 16-cycle slots beside the pass, with the commit pending until
+policer and aggregate rows in 16-cycle slots beside the pass, with the commit pending until
 the end of the last slot. ``replay_plan`` in ``dv/model/reg_map.*`` gives
 these cycles to the model and to the tests. A response that the interface
 note fixes is compared exactly, and ``COMMIT_STATUS`` is compared in every
@@ -1207,11 +1211,13 @@ test                           what it checks                                   
 ``top-commit-pending``         every kind of write while pending refused, ``IRQ_STATUS``,       writes while pending
                                ``IRQ_ENABLE``, ``STAT_INDEX`` and ``STAT_CMD`` accepted with
                                their effect, a write accepted in ``P``
-``top-commit-queue-full``      256 rows accepted, the 257th refused, all 256 replayed           full queue
+``top-commit-queue-full``      256 policer and aggregate rows accepted, a profile and an        full queue
+                               aggregate row refused as the 257th, all 256 replayed
 ``top-commit-busy``            ``COMMIT`` while a table command is busy                         commit meeting a command
-``top-commit-table-read``      read commands of staged tables return the active row before      immediate reads
-                               the apply and the new row after it
-``top-commit-status-depth``    ``COMMIT_STATUS`` read in chosen cycles around every ``W_k``     queue depth
+``top-commit-table-read``      read commands of staged tables, aggregate config included,       immediate reads
+                               return the active row before the apply and the new row after it
+``top-commit-status-depth``    ``COMMIT_STATUS`` read in chosen cycles around every ``W_k``,    queue depth
+                               with aggregate rows among the staged rows
 ``top-commit-scaling-error``   group scaling rows with ``Up <= Lo`` replayed between good       replayed owner error
                                rows, ``table_error`` at the end of each slot, replay goes on
 ``top-commit-shadow-effect``   ``HANDOVER_CYCLE`` seen in each frame's first grant record,      shadow copy at ``F``
@@ -1220,6 +1226,16 @@ test                           what it checks                                   
                                cycle after reset, the queue empty and every register at its
                                reset value
 ``top-layout-commit``          the full queue on the layout build                               layout build
+``top-commit-aggregate``       three commits of profile, group scaling, terminal, policer and   aggregate rows through the
+                               aggregate rows in interleaved order, one aggregate written       commit
+                               twice in an apply and one apply with no pass row; the replay
+                               order and every ``W_k`` worked out from the slot rules,
+                               ``COMMIT_STATUS`` around every ``W_k``, the pending window
+                               from ``W + 1`` to ``W_n``, ``P`` seen as the rise of
+                               ``PASS_CYCLES``, a table 13 read refused while pending, and
+                               minimum frames of each port's aggregate on both sides of every
+                               row's ``M`` with colours, aggregate state and per-aggregate
+                               counters against the model
 ``top-commit-policer``         minimum frames for one policer context on all four ports in      R4 through the commit,
                                consecutive cycles across eight commits that raise and lower     marking and red action
                                its rates, switch colour-blind and colour-aware and drop and

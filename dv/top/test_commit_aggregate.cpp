@@ -133,6 +133,57 @@ Row data_registers(Harness& harness) {
   return row;
 }
 
+// The state row against the model's aggregate, found as the policer state
+// check finds a policer, because refresh ops move last.
+void check_aggregate_state(Harness& harness, uint32_t aggregate) {
+  Row row = harness.table_read(kTableAggregateState, aggregate);
+  uint64_t now = harness.cycle();
+  const PolicerModel& aggregates = harness.model().aggregates();
+  PolicerContext context = aggregates.context(int(aggregate));
+  uint64_t seen_last = row.get(112, 16);
+  uint64_t model_last = now - uint32_t(uint32_t(now) - context.last);
+  uint64_t at = model_last + ((seen_last - model_last) & 0xFFFF);
+  while (at + 0x10000 <= now) at += 0x10000;
+  PolicerContext expected = aggregates.refilled(int(aggregate), at);
+  uint64_t tc = row.get(0, 56);
+  uint64_t tp = row.get(56, 56);
+  harness.check(tc == uint64_t(expected.tc) && tp == uint64_t(expected.tp),
+                "aggregate %u state Tc 0x%llx Tp 0x%llx, expected Tc 0x%llx Tp 0x%llx at cycle %llu",
+                aggregate, (unsigned long long)tc, (unsigned long long)tp,
+                (unsigned long long)uint64_t(expected.tc), (unsigned long long)uint64_t(expected.tp),
+                (unsigned long long)at);
+}
+
+// Red bytes and frames of an aggregate row against the frames the model says it turned red.
+void check_aggregate_counters(Harness& harness, uint32_t aggregate,
+                              const std::vector<uint64_t>& ids) {
+  uint64_t bytes = 0;
+  uint64_t frames = 0;
+  for (uint64_t id : ids) {
+    const Frame* frame = harness.model().frame_by_id(id);
+    if (frame == nullptr || !frame->aggregate_red || uint32_t(frame->aggregate) != aggregate) {
+      continue;
+    }
+    bytes += frame->length;
+    frames++;
+  }
+  harness.write(kRegStatIndex, aggregate);
+  harness.check(harness.write(kRegStatCommand, kStatTableAggregate) == kOkay,
+                "counter command on aggregate %u refused", aggregate);
+  uint64_t written = harness.cycle();
+  bool busy = true;
+  while (busy && harness.cycle() < written + 100) busy = harness.read(kRegStatus) & kStatusStatBusy;
+  harness.check(!busy, "counter command on aggregate %u still busy", aggregate);
+  uint32_t words[4];
+  for (int i = 0; i < 4; i++) words[i] = harness.read(kRegStatData0 + 4 * uint32_t(i));
+  uint64_t seen_bytes = uint64_t(words[1]) << 32 | words[0];
+  uint64_t seen_frames = uint64_t(words[3]) << 32 | words[2];
+  harness.check(seen_bytes == bytes && seen_frames == frames,
+                "aggregate %u counts %llu red bytes in %llu frames, expected %llu in %llu",
+                aggregate, (unsigned long long)seen_bytes, (unsigned long long)seen_frames,
+                (unsigned long long)bytes, (unsigned long long)frames);
+}
+
 // One commit: the rows in staging order and whether a table 13 read is tried while pending.
 struct Plan {
   std::vector<Staged> rows;
@@ -363,6 +414,7 @@ int test_commit_aggregate(Harness& harness) {
       std::snprintf(what, sizeof(what), "commit %zu: aggregate config row %u", n, aggregate_of(p));
       check_row(harness, harness.table_read(kTableAggregateConfig, aggregate_of(p)),
                 stored(kTableAggregateConfig, active[p]), what);
+      check_aggregate_state(harness, aggregate_of(p));
     }
 
     // PASS START
@@ -379,6 +431,7 @@ int test_commit_aggregate(Harness& harness) {
                   (unsigned long long)(replay.pass_start - frame_start), replay.pass_rows);
   }
   check_counters(harness);
+  for (int p = 0; p < ports; p++) check_aggregate_counters(harness, aggregate_of(p), ids);
 
   // Every aggregate row must have met frames on both sides, and the rows
   // must have given every color and both red actions.
@@ -387,7 +440,7 @@ int test_commit_aggregate(Harness& harness) {
                 "frame ops fell on both sides of only %d of %d aggregate rows", straddled,
                 aggregate_rows);
   harness.check(counters.colors[0] > 0 && counters.colors[1] > 0 && counters.colors[2] > 0 &&
-                    counters.red > 0,
+                    counters.red > 0 && counters.aggregate_red > 0,
                 "the commits did not give green, yellow, re-marked red and red drops (%s)",
                 color_note(harness).c_str());
   char note[200];
