@@ -287,7 +287,7 @@ int test_commit_aggregate(Harness& harness) {
               "aggregate config row with a row staged");
 
     // COMMIT
-    uint64_t frame_start = frame_start_after(harness.cycle() + kCommitLeadCycles);
+    uint64_t frame_start = frame_start_after(harness.cycle() + kCommitLeadCycles + 20);
     uint64_t commit_cycle = frame_start - kCommitLeadCycles;
     Replay replay = expected_replay(frame_start, plan.rows);
     size_t first_replayed = replayed.size();
