@@ -1226,7 +1226,7 @@ test                           what it checks                                   
                                cycle after reset, the queue empty and every register at its
                                reset value
 ``top-layout-commit``          the full queue on the layout build                               layout build
-``top-commit-aggregate``       three commits of profile, group scaling, terminal, policer and   aggregate rows through the
+``top-commit-aggregate``       five commits of profile, group scaling, terminal, policer and    aggregate rows through the
                                aggregate rows in interleaved order, one aggregate written       commit
                                twice in an apply and one apply with no pass row; the replay
                                order and every ``W_k`` worked out from the slot rules,
@@ -1234,8 +1234,9 @@ test                           what it checks                                   
                                from ``W + 1`` to ``W_n``, ``P`` seen as the rise of
                                ``PASS_CYCLES``, a table 13 read refused while pending, and
                                minimum frames of each port's aggregate on both sides of every
-                               row's ``M`` with colours, aggregate state and per-aggregate
-                               counters against the model
+                               row's ``M``, with a frame op at ``M + 2`` and at ``M - 2`` on
+                               every port for a row that changes the colour; colours,
+                               aggregate state and per-aggregate counters against the model
 ``top-commit-policer``         minimum frames for one policer context on all four ports in      R4 through the commit,
                                consecutive cycles across eight commits that raise and lower     marking and red action
                                its rates, switch colour-blind and colour-aware and drop and

@@ -87,11 +87,18 @@ struct Marking {
 
 // A port offers up to 4 bytes per cycle to its aggregate. Every fourth frame is on the plain VID,
 // except near the M of a row for the port's aggregate.
+// The first three pass every frame green, and the tight ones never pass the
+// first frame after their M green, because they clamp CBS below 64 bytes (and
+// PBS too, to drop).
 const Marking kLoose = {8 * kBytesPerCycle, 16 * kBytesPerCycle, 4000, 8000, false, true, true};
-const Marking kMiddle = {2 * kBytesPerCycle, 4 * kBytesPerCycle, 300, 600, false, true, false};
-const Marking kTightDrop = {kBytesPerCycle / 4, kBytesPerCycle, 64, 200, true, true, false};
-const Marking kTightRemark = {kBytesPerCycle / 2, kBytesPerCycle, 100, 130, false, true, false};
+const Marking kMiddle = {5 * kBytesPerCycle, 6 * kBytesPerCycle, 300, 600, false, true, true};
 const Marking kDisabled = {kBytesPerCycle / 4, kBytesPerCycle / 2, 64, 64, true, false, false};
+const Marking kTightDrop = {kBytesPerCycle / 4, kBytesPerCycle, 32, 60, true, true, false};
+const Marking kTightRemark = {kBytesPerCycle / 2, 2 * kBytesPerCycle, 40, 400, false, true, false};
+
+bool green_first(const Marking& marking) {
+  return &marking == &kLoose || &marking == &kMiddle || &marking == &kDisabled;
+}
 
 int terminal_of(int port) { return 4 + port; }
 uint32_t aggregate_of(int port) { return uint32_t(kTerminalsPerPort * port + terminal_of(port)); }
@@ -184,10 +191,13 @@ void check_aggregate_counters(Harness& harness, uint32_t aggregate,
                 (unsigned long long)bytes, (unsigned long long)frames);
 }
 
-// One commit: the rows in staging order and whether a table 13 read is tried while pending.
+// One commit: the rows in staging order, whether each aggregate row must
+// change the colour of the next frame op, and whether a table 13 read is tried
+// while pending.
 struct Plan {
   std::vector<Staged> rows;
-  bool read_while_pending;
+  std::vector<bool> edges;
+  bool read_while_pending = false;
 };
 
 struct Replayed {
@@ -230,40 +240,81 @@ int test_commit_aggregate(Harness& harness) {
 
   // PLANS
   // Pass rows, policer rows and aggregate rows interleaved, one port's
-  // aggregate written twice in one apply, and a commit with no pass row.
-  auto aggregate = [&](int port, const Marking& marking) {
-    return Staged{kTableAggregateConfig, aggregate_of(port % ports), marking.row()};
-  };
+  // aggregate written twice in one apply, and a commit with no pass row. With
+  // a pass rows every aggregate M is 4 (a + 1) mod 16, so the five commits
+  // give every port a frame op at M + 2 and one at M - 2 for a row that
+  // changes the colour.
+  std::vector<const Marking*> marking_now(size_t(4), &kLoose);
   std::vector<Plan> plans;
-  plans.push_back({{{kTableProfile, 3, quiet_profile_row(3)},
-                    aggregate(0, kTightDrop),
-                    {kTablePolicerConfig, 1, idle_policer_row()},
-                    {kTableTerminal, 100, Row()},
-                    aggregate(1, kDisabled),
-                    {kTableGroupScaling, 2, scaling_row(0, 0)},
-                    aggregate(2, kTightRemark),
-                    {kTablePolicerConfig, 2, idle_policer_row()},
-                    {kTableProfile, 4, quiet_profile_row(4)},
-                    aggregate(3, kMiddle),
-                    aggregate(0, kLoose)},
-                   false});
-  plans.push_back({{aggregate(1, kTightRemark),
-                    {kTablePolicerConfig, 3, idle_policer_row()},
-                    aggregate(2, kDisabled),
-                    aggregate(0, kTightDrop),
-                    aggregate(3, kTightDrop)},
-                   true});
-  plans.push_back({{aggregate(2, kLoose),
-                    {kTableTerminal, 101, Row()},
-                    aggregate(3, kTightRemark),
-                    {kTableProfile, 5, quiet_profile_row(5)},
-                    {kTableGroupScaling, 3, scaling_row(0, 0)},
-                    aggregate(1, kMiddle),
-                    aggregate(0, kMiddle)},
-                   false});
+  auto profile = [](uint32_t index) {
+    return Staged{kTableProfile, index, quiet_profile_row(index)};
+  };
+  auto policer = [](uint32_t index) {
+    return Staged{kTablePolicerConfig, index, idle_policer_row()};
+  };
+  auto terminal = [](uint32_t index) { return Staged{kTableTerminal, index, Row()}; };
+  auto scaling = [](uint32_t index) {
+    return Staged{kTableGroupScaling, index, scaling_row(0, 0)};
+  };
+  auto add_aggregate = [&](int port, const Marking& marking) {
+    const Marking*& now = marking_now[size_t(port)];
+    plans.back().edges.push_back(green_first(*now) != green_first(marking));
+    plans.back().rows.push_back({kTableAggregateConfig, aggregate_of(port % ports), marking.row()});
+    now = &marking;
+  };
+  auto add_other = [&](const Staged& row) {
+    plans.back().edges.push_back(false);
+    plans.back().rows.push_back(row);
+  };
+
+  plans.emplace_back();
+  add_other(profile(3));
+  add_aggregate(0, kTightDrop);
+  add_other(policer(1));
+  add_other(terminal(100));
+  add_aggregate(1, kTightRemark);
+  add_other(scaling(2));
+  add_aggregate(2, kTightRemark);
+  add_other(policer(2));
+  add_other(profile(4));
+  add_aggregate(3, kMiddle);
+  add_aggregate(0, kLoose);
+
+  plans.emplace_back();
+  plans.back().read_while_pending = true;
+  add_aggregate(1, kDisabled);
+  add_other(policer(3));
+  add_aggregate(2, kDisabled);
+  add_aggregate(0, kTightDrop);
+  add_aggregate(3, kTightDrop);
+
+  plans.emplace_back();
+  add_aggregate(2, kTightRemark);
+  add_other(terminal(101));
+  add_aggregate(3, kLoose);
+  add_other(profile(5));
+  add_aggregate(1, kMiddle);
+  add_aggregate(0, kMiddle);
+
+  plans.emplace_back();
+  add_other(scaling(3));
+  add_aggregate(2, kLoose);
+  add_aggregate(1, kTightDrop);
+  add_other(policer(4));
+
+  plans.emplace_back();
+  add_aggregate(0, kTightRemark);
+  add_other(profile(6));
+  add_aggregate(3, kTightDrop);
+  add_other(terminal(102));
+  add_other(profile(7));
+  add_other(policer(5));
+  add_aggregate(1, kDisabled);
 
   int straddled = 0;
   int aggregate_rows = 0;
+  int edge_rows = 0;  // rows that change the colour class
+  int edges = 0;
   std::vector<uint64_t> ids;
   for (size_t n = 0; n < plans.size(); n++) {
     const Plan& plan = plans[n];
@@ -325,11 +376,16 @@ int test_commit_aggregate(Harness& harness) {
     // TRAFFIC
     // Minimum frames back to back on every port, so each aggregate has a
     // frame op in the 16 cycles on either side of every row's M.
-    std::vector<std::pair<uint32_t, uint64_t>> ops;  // aggregate and M
+    struct AggregateOp {
+      uint32_t index;
+      uint64_t cycle;  // M
+      bool edge;
+    };
+    std::vector<AggregateOp> ops;
     for (size_t k = 0; k < replay.order.size(); k++) {
       const Staged& row = plan.rows[replay.order[k]];
       if (row.table != kTableAggregateConfig) continue;
-      ops.push_back({row.index, maintenance_cycle(replay.cycles[k])});
+      ops.push_back({row.index, maintenance_cycle(replay.cycles[k]), plan.edges[replay.order[k]]});
     }
     uint64_t first_end = frame_start - kMargin;
     uint64_t last_end = replay.pending_end + kMargin;
@@ -339,8 +395,10 @@ int test_commit_aggregate(Harness& harness) {
       for (uint64_t end = first_end; end <= last_end; end += 16) {
         for (int p = 0; p < ports; p++) {
           bool plain = (count + uint64_t(p)) % 4 == 3;
-          for (const auto& [index, op] : ops) {
-            if (index == aggregate_of(p) && end + 64 > op && end < op + 64) plain = false;
+          for (const AggregateOp& op : ops) {
+            if (op.index == aggregate_of(p) && end + 64 > op.cycle && end < op.cycle + 64) {
+              plain = false;
+            }
           }
           FrameSpec spec = tagged(plain ? kPlainVid : kVid, 64, terminal_of(p));
           spec.pcp = int(random() % 8);
@@ -386,23 +444,36 @@ int test_commit_aggregate(Harness& harness) {
                     (unsigned long long)replay.cycles[k]);
     }
 
-    // Frame ops of the row's aggregate on both sides of its M.
-    for (const auto& [index, op] : ops) {
+    harness.wait_until([&] { return harness.traffic_idle(); }, 3 * kFrameCycles, "the framers");
+    drain(harness, 60000);
+
+    // Frame ops of the row's aggregate within 16 cycles on both sides of its
+    // M. A row that changes the colour class must show it in the model on the
+    // ops next to M, or a design that applies it a slot early or late could pass.
+    for (const AggregateOp& op : ops) {
       aggregate_rows++;
-      bool before = false;
-      bool after = false;
+      const Frame* before = nullptr;
+      const Frame* after = nullptr;
       for (uint64_t id : ids) {
         const Frame* frame = harness.model().frame_by_id(id);
         if (frame == nullptr || frame->police_cycle == 0 || frame->vid != kVid) continue;
-        if (aggregate_of(frame->port) != index) continue;
-        before = before || (frame->police_cycle + 16 > op && frame->police_cycle < op);
-        after = after || (frame->police_cycle > op && frame->police_cycle < op + 16);
+        if (uint32_t(aggregate_of(frame->port)) != op.index) continue;
+        uint64_t at = frame->police_cycle;
+        if (at + 16 > op.cycle && at < op.cycle) before = frame;
+        if (at > op.cycle && at < op.cycle + 16) after = frame;
       }
-      straddled += before && after;
+      if (before == nullptr || after == nullptr) continue;
+      straddled++;
+      if (!op.edge) continue;
+      edge_rows++;
+      bool changed = before->color != after->color || (before->verdict == Verdict::RedDrop) !=
+                                                          (after->verdict == Verdict::RedDrop);
+      edges += changed;
+      harness.check(changed, "commit %zu: aggregate %u row at M = %llu gives %s on both sides "
+                    "(ops %llu and %llu)", n, op.index, (unsigned long long)op.cycle,
+                    color_name(after->color), (unsigned long long)before->police_cycle,
+                    (unsigned long long)after->police_cycle);
     }
-
-    harness.wait_until([&] { return harness.traffic_idle(); }, 3 * kFrameCycles, "the framers");
-    drain(harness, 60000);
     for (const Staged& row : plan.rows) {
       if (row.table != kTableAggregateConfig) continue;
       for (int p = 0; p < ports; p++) {
@@ -444,8 +515,9 @@ int test_commit_aggregate(Harness& harness) {
                 "the commits did not give green, yellow, re-marked red and red drops (%s)",
                 color_note(harness).c_str());
   char note[200];
-  std::snprintf(note, sizeof(note), "%zu commits, %d aggregate rows straddled, %s", plans.size(),
-                straddled, color_note(harness).c_str());
+  std::snprintf(note, sizeof(note), "%zu commits, %d of %d aggregate rows straddled, %d of %d "
+                "colour edges at M, %s", plans.size(), straddled, aggregate_rows, edges,
+                edge_rows, color_note(harness).c_str());
   return harness.finish("commit_aggregate", note);
 }
 
