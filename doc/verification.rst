@@ -1226,9 +1226,10 @@ test                           what it checks                                   
                                cycle after reset, the queue empty and every register at its
                                reset value
 ``top-layout-commit``          the full queue on the layout build                               layout build
-``top-commit-aggregate``       five commits of profile, group scaling, terminal, policer and    aggregate rows through the
+``top-commit-aggregate``       seven commits of profile, group scaling, terminal, policer and   aggregate rows through the
                                aggregate rows in interleaved order, one aggregate written       commit
-                               twice in an apply and one apply with no pass row; the replay
+                               twice in an apply, one apply with no pass row and ``COMMIT``
+                               written in ``F - 3`` and in ``F - 2``; the replay
                                order and every ``W_k`` worked out from the slot rules,
                                ``COMMIT_STATUS`` around every ``W_k``, the pending window
                                from ``W + 1`` to ``W_n``, ``P`` seen as the rise of
@@ -1303,6 +1304,16 @@ full ``Tp`` (``0x16dd00000000``), which the design gives and the model agrees
 with at that cycle, but the check compared it with the model refilled only
 to cycle 596,276. The search now ends at the cycle after the read, and the
 test passes (``make top-layout-modes-random-1``, 4,477 checks).
+
+With the aggregate tables, lane and counters merged, ``top-regs``,
+``top-regs-rinit``, ``top-layout-regs``, ``top-layout-commit``,
+``top-commit-queue-full``, ``top-commit-table-read``,
+``top-commit-status-depth``, ``top-commit-aggregate``, ``top-commit-policer``
+and ``top-commit-uplink-rate`` were run and passed. The other commit tests
+were not run again, because neither they nor the model parts they use changed.
+Moving the model's aggregate rows 4 cycles earlier or later (one maintenance
+slot) made ``top-commit-aggregate`` fail on the colours of the frames next to
+``M``.
 
 While the grant tests were moved to the commit, the grant model
 was found to take delimiter reports presented in the outcome's own cycle

@@ -192,12 +192,15 @@ void check_aggregate_counters(Harness& harness, uint32_t aggregate,
 }
 
 // One commit: the rows in staging order, whether each aggregate row must
-// change the colour of the next frame op, and whether a table 13 read is tried
-// while pending.
+// change the colour of the next frame op, whether a table 13 read is tried
+// while pending, and when COMMIT is written.
+enum class Timing { Early, ThreeBefore, TwoBefore };
+
 struct Plan {
   std::vector<Staged> rows;
   std::vector<bool> edges;
   bool read_while_pending = false;
+  Timing timing = Timing::Early;  // COMMIT 2,500 cycles before F, in F - 3 or in F - 2
 };
 
 struct Replayed {
@@ -311,6 +314,21 @@ int test_commit_aggregate(Harness& harness) {
   add_other(policer(5));
   add_aggregate(1, kDisabled);
 
+  plans.emplace_back();
+  plans.back().timing = Timing::ThreeBefore;
+  add_other(profile(8));
+  add_aggregate(2, kTightDrop);
+  add_aggregate(3, kMiddle);
+  add_other(terminal(103));
+
+  plans.emplace_back();
+  plans.back().timing = Timing::TwoBefore;
+  add_aggregate(3, kTightRemark);
+  add_other(scaling(4));
+  add_aggregate(2, kLoose);
+  add_other(policer(6));
+  add_aggregate(0, kDisabled);
+
   int straddled = 0;
   int aggregate_rows = 0;
   int edge_rows = 0;  // rows that change the colour class
@@ -337,41 +355,16 @@ int test_commit_aggregate(Harness& harness) {
     check_row(harness, probe_row, stored(kTableAggregateConfig, active[0]),
               "aggregate config row with a row staged");
 
-    // COMMIT
+    // COMMIT TIMING
     uint64_t frame_start = frame_start_after(harness.cycle() + kCommitLeadCycles + 20);
     uint64_t commit_cycle = frame_start - kCommitLeadCycles;
+    if (plan.timing == Timing::ThreeBefore) commit_cycle = frame_start - 3;
+    if (plan.timing == Timing::TwoBefore) {
+      commit_cycle = frame_start - 2;
+      frame_start += kFrameCycles;
+    }
     Replay replay = expected_replay(frame_start, plan.rows);
     size_t first_replayed = replayed.size();
-    uint32_t pass_before = harness.read_at(commit_cycle - 8, kRegPassCycles);
-    while (harness.cycle() < commit_cycle) harness.step();
-    auto commit = harness.axil().post_write(kRegCommit, kCommitArm);
-    harness.step();
-    auto after_commit = harness.axil().post_read(kRegCommitStatus);
-    harness.wait_until([&] { return commit->done && after_commit->done; }, 200,
-                       "COMMIT and its status");
-    harness.check(commit->write_cycle == commit_cycle && commit->response == kOkay,
-                  "commit %zu: COMMIT in cycle %llu answered %u, wanted OKAY in %llu", n,
-                  (unsigned long long)commit->write_cycle, commit->response,
-                  (unsigned long long)commit_cycle);
-    harness.check(after_commit->read_cycle == commit_cycle + 1 &&
-                      after_commit->data == commit_status(true, uint32_t(plan.rows.size())),
-                  "commit %zu: COMMIT_STATUS 0x%08x in cycle %llu, expected pending with %zu "
-                  "rows in W + 1", n, after_commit->data,
-                  (unsigned long long)after_commit->read_cycle, plan.rows.size());
-    harness.check(harness.registers().armed_pass_start() == replay.pass_start &&
-                      harness.registers().armed_pending_end() == replay.pending_end,
-                  "commit %zu: the register model plans P %llu and W_n + 1 %llu, expected %llu "
-                  "and %llu", n, (unsigned long long)harness.registers().armed_pass_start(),
-                  (unsigned long long)harness.registers().armed_pending_end(),
-                  (unsigned long long)replay.pass_start, (unsigned long long)replay.pending_end);
-
-    // A read command while pending is refused and leaves the data registers.
-    if (plan.read_while_pending) {
-      harness.check(harness.write(kRegTableCommand, kTableAggregateConfig) == kSlvErr,
-                    "commit %zu: aggregate config read command accepted while pending", n);
-      check_row(harness, data_registers(harness), stored(kTableAggregateConfig, active[0]),
-                "data registers after a read command refused while pending");
-    }
 
     // TRAFFIC
     // Minimum frames back to back on every port, so each aggregate has a
@@ -408,15 +401,58 @@ int test_commit_aggregate(Harness& harness) {
       }
     }
 
+    // COMMIT
+    uint32_t pass_before = harness.read_at(commit_cycle - 8, kRegPassCycles);
+    while (harness.cycle() < commit_cycle) harness.step();
+    auto commit = harness.axil().post_write(kRegCommit, kCommitArm);
+    harness.step();
+    auto after_commit = harness.axil().post_read(kRegCommitStatus);
+    harness.wait_until([&] { return commit->done && after_commit->done; }, 200,
+                       "COMMIT and its status");
+    harness.check(commit->write_cycle == commit_cycle && commit->response == kOkay,
+                  "commit %zu: COMMIT in cycle %llu answered %u, wanted OKAY in %llu", n,
+                  (unsigned long long)commit->write_cycle, commit->response,
+                  (unsigned long long)commit_cycle);
+    harness.check(after_commit->read_cycle == commit_cycle + 1 &&
+                      after_commit->data == commit_status(true, uint32_t(plan.rows.size())),
+                  "commit %zu: COMMIT_STATUS 0x%08x in cycle %llu, expected pending with %zu "
+                  "rows in W + 1", n, after_commit->data,
+                  (unsigned long long)after_commit->read_cycle, plan.rows.size());
+    harness.check(harness.registers().armed_pass_start() == replay.pass_start &&
+                      harness.registers().armed_pending_end() == replay.pending_end,
+                  "commit %zu: the register model plans P %llu and W_n + 1 %llu, expected %llu "
+                  "and %llu", n, (unsigned long long)harness.registers().armed_pass_start(),
+                  (unsigned long long)harness.registers().armed_pending_end(),
+                  (unsigned long long)replay.pass_start, (unsigned long long)replay.pending_end);
+
+    // A COMMIT in F - 2 waits a whole frame with every row in the queue.
+    if (plan.timing == Timing::TwoBefore) {
+      uint64_t missed = frame_start - kFrameCycles;
+      status = harness.read_at(missed + 1, kRegCommitStatus);
+      harness.check(status == commit_status(true, uint32_t(plan.rows.size())),
+                    "commit %zu: COMMIT_STATUS 0x%08x in F + 1 of the frame a COMMIT in F - 2 "
+                    "misses", n, status);
+    }
+
+    // A read command while pending is refused and leaves the data registers.
+    if (plan.read_while_pending) {
+      harness.check(harness.write(kRegTableCommand, kTableAggregateConfig) == kSlvErr,
+                    "commit %zu: aggregate config read command accepted while pending", n);
+      check_row(harness, data_registers(harness), stored(kTableAggregateConfig, active[0]),
+                "data registers after a read command refused while pending");
+    }
+
     // DEPTH AT EVERY W_k
     uint32_t rows = uint32_t(plan.rows.size());
     for (uint32_t k = 0; k < rows; k++) {
       char where[40];
       std::snprintf(where, sizeof(where), "W_%u - 1", k);
-      status = harness.read_at(replay.cycles[k] - 1, kRegCommitStatus);
-      harness.check(status == commit_status(true, rows - k),
-                    "commit %zu: COMMIT_STATUS 0x%08x in %s, expected 0x%08x", n, status, where,
-                    commit_status(true, rows - k));
+      if (replay.cycles[k] - 1 > commit_cycle + 1) {
+        status = harness.read_at(replay.cycles[k] - 1, kRegCommitStatus);
+        harness.check(status == commit_status(true, rows - k),
+                      "commit %zu: COMMIT_STATUS 0x%08x in %s, expected 0x%08x", n, status, where,
+                      commit_status(true, rows - k));
+      }
       std::snprintf(where, sizeof(where), "W_%u + 1", k);
       status = harness.read_at(replay.cycles[k] + 1, kRegCommitStatus);
       harness.check(status == commit_status(true, rows - k - 1),
