@@ -1306,12 +1306,11 @@ to cycle 596,276. The search now ends at the cycle after the read, and the
 test passes (``make top-layout-modes-random-1``, 4,477 checks).
 
 With the aggregate tables, lane and counters merged, ``top-regs``,
-``top-regs-rinit``, ``top-layout-regs``, ``top-layout-commit``,
-``top-commit-queue-full``, ``top-commit-table-read``,
-``top-commit-status-depth``, ``top-commit-aggregate``, ``top-commit-policer``
-and ``top-commit-uplink-rate`` were run and passed. The other commit tests
-were not run again, because neither they nor the model parts they use changed.
-Moving the model's aggregate rows 4 cycles earlier or later (one maintenance
+``top-regs-rinit``, ``top-layout-regs``, every test of ``make commit-test``
+(``top-commit-aggregate`` among them), ``top-commit-policer`` and
+``top-commit-uplink-rate`` were run and passed. The other tests of the
+commit table (``top-commit-rate``, ``top-commit-pass-start``,
+``top-commit-apply-worst`` and the random mode tests) were not run. Moving the model's aggregate rows 4 cycles earlier or later (one maintenance
 slot) made ``top-commit-aggregate`` fail on the colours of the frames next to
 ``M``.
 
