@@ -85,11 +85,10 @@ struct Marking {
   Row row() const { return policer_row(cir, pir, cbs, pbs, red_drop, enable, fill); }
 };
 
-// A port offers up to 4 bytes per cycle to its aggregate. Every fourth frame is on the plain VID,
-// except near the M of a row for the port's aggregate.
-// The first three pass every frame green, and the tight ones never pass the
-// first frame after their M green, because they clamp CBS below 64 bytes (and
-// PBS too, to drop).
+// A port offers up to 4 bytes per cycle to its aggregate, less the frames on
+// the plain VID. The first three markings pass every frame green. The tight
+// ones clamp CBS below 64 bytes (and PBS too, to drop), so the first frame
+// after their M is never green.
 const Marking kLoose = {8 * kBytesPerCycle, 16 * kBytesPerCycle, 4000, 8000, false, true, true};
 const Marking kMiddle = {5 * kBytesPerCycle, 6 * kBytesPerCycle, 300, 600, false, true, true};
 const Marking kDisabled = {kBytesPerCycle / 4, kBytesPerCycle / 2, 64, 64, true, false, false};
