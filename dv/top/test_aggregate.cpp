@@ -71,7 +71,6 @@ class CounterWindow {
  public:
   explicit CounterWindow(Harness& harness) : harness_(harness) {}
 
-  // Returns the response of STAT_CMD and, when it was accepted, waits for stat_busy to fall.
   uint32_t command(uint32_t table, uint32_t row, bool clear, uint64_t* write_cycle) {
     write(kRegStatIndex, row);
     auto command = post(kRegStatCommand, table | (clear ? kStatClear : 0));
@@ -121,7 +120,6 @@ class CounterWindow {
     return write;
   }
 
-  // A per-VLAN or per-aggregate command ends by W + 5.
   void wait_idle(uint64_t write_cycle) {
     for (int i = 0; i < 400; i++) {
       bool busy = read(kRegStatus) & kStatusStatBusy;
@@ -144,7 +142,6 @@ const char* kVlanNames[kVlanCounters] = {"green bytes",  "green frames", "yellow
                                          "yellow frames", "red bytes",    "red frames"};
 const char* kAggregateNames[kAggregateCounters] = {"red bytes", "red frames"};
 
-// Frames sent by a test, so that the counters can be rebuilt from the model's verdicts.
 class FrameLog {
  public:
   explicit FrameLog(Harness& harness) : harness_(harness) {}
@@ -166,7 +163,6 @@ class FrameLog {
   const std::set<int>& vids() const { return vids_; }
   const std::set<int>& aggregates() const { return aggregates_; }
 
-  // Adds every decided frame not yet counted to the statistics model.
   void count(StatsModel& stats) {
     for (; counted_ < ids_.size(); counted_++) {
       Frame* frame = harness_.model().frame_by_id(ids_[counted_]);
@@ -183,7 +179,6 @@ class FrameLog {
   size_t counted_ = 0;
 };
 
-// Every frame sent must be known to the model, decided, and have left exactly when admitted.
 void check_outcomes(Harness& harness, const FrameLog& log) {
   uint64_t wrong = 0;
   for (uint64_t id : log.ids()) {
@@ -205,7 +200,6 @@ void check_outcomes(Harness& harness, const FrameLog& log) {
                 (unsigned long long)wrong);
 }
 
-// Reads every VLAN and aggregate row the log touched and compares it with the model.
 void check_stat_rows(Harness& harness, FrameLog& log, StatsModel& stats, bool clear) {
   CounterWindow window(harness);
   log.count(stats);
@@ -238,7 +232,6 @@ void check_stat_rows(Harness& harness, FrameLog& log, StatsModel& stats, bool cl
   }
 }
 
-// Ends the test's traffic with every frame, counter and interrupt bit against the model.
 void check_everything(Harness& harness, FrameLog& log, StatsModel& stats) {
   drain(harness);
   check_counters(harness);
@@ -247,7 +240,6 @@ void check_everything(Harness& harness, FrameLog& log, StatsModel& stats) {
 }
 
 // OFFERED LOAD
-// A source offers a rate on one VID from one terminal, with lengths drawn in a range.
 struct Source {
   int port;
   int terminal;
@@ -264,8 +256,7 @@ struct Offer {
   uint32_t length;
 };
 
-// Queues every frame of the sources over a span of cycles. Frames that find their port busy
-// wait for it, so a port never carries more than its line rate.
+// A frame that finds its port busy waits for it, so no port runs above its line rate.
 std::vector<uint64_t> offer_load(Harness& harness, FrameLog& log,
                                  const std::vector<Source>& sources, uint64_t cycles) {
   std::mt19937& random = harness.random();
@@ -299,7 +290,6 @@ std::vector<uint64_t> offer_load(Harness& harness, FrameLog& log,
   return ids;
 }
 
-// Bytes that left the uplink for the frames named, in the order of their policer ops.
 struct Departure {
   uint64_t police_cycle;
   uint32_t length;
@@ -317,7 +307,7 @@ std::vector<Departure> departures(Harness& harness, const std::vector<uint64_t>&
   return out;
 }
 
-// The largest excess, in bytes, of any run of departures over rate * span + burst.
+// Worst run above rate * span + burst, in bytes
 double worst_excess(const std::vector<Departure>& out, uint64_t rate, uint64_t burst) {
   using i128 = __int128;
   i128 best = -(i128(1) << 100);
@@ -429,7 +419,7 @@ int test_agg_h1(Harness& harness) {
                 "terminal %d sent %.0f bytes in %llu cycles, expected near the PIR's %.0f",
                 kTerminal, sent, (unsigned long long)window, allowed);
 
-  // VID A's red frames must have reached the aggregate as yellow
+  // VLAN red inside the aggregate
   uint64_t remarked_in = 0;
   for (uint64_t id : ids) {
     Frame* frame = harness.model().frame_by_id(id);
@@ -542,7 +532,7 @@ int test_agg_h3(Harness& harness) {
     harness.table_write(kTableVlan, uint32_t(kFirstVid + v), aggregate_vlan_row(v, v, v != 7));
   }
 
-  // Aggregates near the offered load give every colour, some dropping their red.
+  // Aggregates below the offered load
   for (int p = 0; p < harness.sizes().num_ports; p++) {
     for (int t = 0; t < kTerminals; t++) {
       uint64_t cir = kBytesPerCycle / 10 + random() % (kBytesPerCycle / 2);
@@ -744,7 +734,6 @@ int test_agg_h4(Harness& harness) {
 
 // COLOURS AND PER-AGGREGATE COUNTERS
 int test_agg_colors(Harness& harness) {
-  // Aggregates by terminal on port 0, VLAN policers by VID.
   enum Case {
     kTurnedYellow,    // green VLAN, aggregate without committed tokens
     kTurnedRemarked,  // green VLAN, empty aggregate that re-marks
@@ -812,7 +801,7 @@ int test_agg_colors(Harness& harness) {
   };
   send_cases(kFramesPerCase);
 
-  // Each case decided as the rules give it
+  // Expected decision per case
   Color final[kCases] = {Color::Yellow, Color::Red,   Color::Red,   Color::Green,
                          Color::Green,  Color::Red,   Color::Red,   Color::Red};
   bool drop[kCases] = {false, false, true, false, false, false, true, true};
@@ -912,7 +901,7 @@ int test_agg_random(Harness& harness) {
     }
     offer_load(harness, log, sources, kRoundCycles);
 
-    // Rows rewritten by a commit while the round's frames flow
+    // Rows committed under traffic
     int rewrites = 1 + int(random() % 6);
     for (int i = 0; i < rewrites; i++) {
       if (random() % 3 == 0) {
