@@ -4,12 +4,6 @@
 
 namespace ask {
 
-namespace {
-
-constexpr int kAggregateConfigTable = 13;
-
-}  // namespace
-
 uint64_t frame_id_of(const std::vector<uint8_t>& bytes) {
   if (bytes.size() < kFrameIdOffset + 4) return 0;
   uint64_t id = 0;
@@ -58,7 +52,7 @@ void FrameModel::write_table(int table, uint32_t index, const Row& row, uint64_t
     case kTablePolicerConfig:
       policer_.stage_config(int(index), row, write_cycle);
       break;
-    case kAggregateConfigTable:
+    case kTableAggregateConfig:
       aggregates_.stage_config(int(index), row, write_cycle);
       break;
     case kTableQueueAdmission:

@@ -16,10 +16,7 @@ namespace ask {
 
 namespace {
 
-constexpr int kAggregateConfig = 13;
-constexpr int kAggregateState = 14;
 constexpr uint32_t kStatVlan = 0;
-constexpr uint32_t kStatAggregate = 2;
 constexpr uint32_t kStatUnknown = 3;
 constexpr uint64_t kBytesPerCycle = uint64_t(1) << 32;
 constexpr double kClockHz = 311.04e6;
@@ -47,7 +44,7 @@ int aggregate_of(int port, int terminal) { return kTerminalsPerPort * port + ter
 bool check_state(Harness& harness, bool aggregate_lane, int index) {
   const PolicerModel& lane =
       aggregate_lane ? harness.model().aggregates() : harness.model().policer();
-  Row row = harness.table_read(aggregate_lane ? kAggregateState : kTablePolicerState,
+  Row row = harness.table_read(aggregate_lane ? kTableAggregateState : kTablePolicerState,
                                uint32_t(index));
   uint64_t now = harness.cycle();
   uint64_t seen_last = row.get(112, 16);
@@ -219,7 +216,7 @@ void check_stat_rows(Harness& harness, FrameLog& log, StatsModel& stats, bool cl
   for (int aggregate : log.aggregates()) {
     uint64_t write_cycle = 0;
     uint32_t response =
-        window.command(kStatAggregate, uint32_t(aggregate), clear, &write_cycle);
+        window.command(kStatTableAggregate, uint32_t(aggregate), clear, &write_cycle);
     harness.check(response == 0, "per-aggregate STAT_CMD for row %d refused", aggregate);
     StatRow expected = stats.aggregate_row(aggregate, write_cycle + kStatVlanLag);
     if (clear) stats.clear_aggregate(aggregate, write_cycle + kStatVlanLag);
@@ -383,7 +380,7 @@ int test_agg_h1(Harness& harness) {
   harness.table_write(kTablePolicerConfig, kPolicerB,
                       policer_row(rate_of(1e9), rate_of(1e9), kBurst, kBurst, false, false,
                                   true));
-  harness.table_write(kAggregateConfig, uint32_t(aggregate),
+  harness.table_write(kTableAggregateConfig, uint32_t(aggregate),
                       aggregate_row(aggregate_rate, aggregate_rate, kBurst, kBurst, true, true,
                                     true));
   harness.table_write(kTableVlan, kVidA, aggregate_vlan_row(kPolicerA, 0, true));
@@ -458,10 +455,10 @@ int test_agg_h2(Harness& harness) {
   harness.table_write(kTablePolicerConfig, kPolicer,
                       policer_row(rate_of(1e9), rate_of(1e9), kVlanBurst, kVlanBurst, true, false,
                                   true));
-  harness.table_write(kAggregateConfig, uint32_t(first),
+  harness.table_write(kTableAggregateConfig, uint32_t(first),
                       aggregate_row(rate_of(100e6), rate_of(100e6), kAggregateBurst,
                                     kAggregateBurst, true, true, true));
-  harness.table_write(kAggregateConfig, uint32_t(second),
+  harness.table_write(kTableAggregateConfig, uint32_t(second),
                       aggregate_row(rate_of(1e9), rate_of(1e9), kAggregateBurst, kAggregateBurst,
                                     true, true, true));
   harness.table_write(kTableVlan, kVid, aggregate_vlan_row(kPolicer, 0, true));
@@ -537,7 +534,7 @@ int test_agg_h3(Harness& harness) {
     for (int t = 0; t < kTerminals; t++) {
       uint64_t cir = kBytesPerCycle / 10 + random() % (kBytesPerCycle / 2);
       uint64_t pir = cir + kBytesPerCycle / 5 + random() % (kBytesPerCycle / 2);
-      harness.table_write(kAggregateConfig, uint32_t(aggregate_of(p, t)),
+      harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(p, t)),
                           aggregate_row(cir, pir, 10000, 20000, (p + t) % 3 == 0, t != 3, true));
     }
   }
@@ -623,7 +620,7 @@ int test_agg_h4(Harness& harness) {
   for (int p = 0; p < ports; p++) {
     for (int t = 0; t < 8; t++) {
       const Rates& rates = p == kPort && t == kTerminal ? low : high;
-      harness.table_write(kAggregateConfig, uint32_t(aggregate_of(p, t)),
+      harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(p, t)),
                           aggregate_row(rates.cir, rates.pir, rates.cbs, rates.pbs, false, true,
                                         true));
     }
@@ -633,7 +630,7 @@ int test_agg_h4(Harness& harness) {
   std::vector<uint64_t> replays;
   harness.registers().add_row_listener(
       [&replays, target](int table, uint32_t index, const Row&, uint64_t write_cycle) {
-        if (table == kAggregateConfig && int(index) == target) replays.push_back(write_cycle);
+        if (table == kTableAggregateConfig && int(index) == target) replays.push_back(write_cycle);
       });
 
   std::mt19937& random = harness.random();
@@ -652,13 +649,13 @@ int test_agg_h4(Harness& harness) {
     if (!after) harness.table_write(kTableTerminal, uint32_t(aggregate_of(ports - 1, 127)), Row());
     int lead = int(random() % 4);
     for (int i = 0; i < lead; i++) {
-      harness.table_write(kAggregateConfig, uint32_t(aggregate_of(ports - 1, kIdleFirst + i)),
+      harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(ports - 1, kIdleFirst + i)),
                           aggregate_row(high.cir, high.pir, high.cbs, high.pbs, false, true,
                                         false));
     }
     bool red_drop = round % 3 == 1;
     bool fill = raise && round % 4 == 0;
-    harness.table_write(kAggregateConfig, uint32_t(target),
+    harness.table_write(kTableAggregateConfig, uint32_t(target),
                         aggregate_row(rates.cir, rates.pir, rates.cbs, rates.pbs, red_drop, true,
                                       fill));
 
@@ -773,14 +770,14 @@ int test_agg_colors(Harness& harness) {
                         {red_drop, empty_drop, true},     {red_remark, empty_drop, true}};
   for (int c = 0; c < kCases; c++) {
     harness.table_write(kTablePolicerConfig, uint32_t(c), plans[c].policer);
-    harness.table_write(kAggregateConfig, uint32_t(aggregate_of(0, c)), plans[c].aggregate);
+    harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(0, c)), plans[c].aggregate);
     harness.table_write(kTableVlan, uint32_t(kFirstVid + c),
                         aggregate_vlan_row(c, c, plans[c].bit));
   }
   // Terminals of the other ports have open aggregates on the same VIDs.
   for (int p = 1; p < harness.sizes().num_ports; p++) {
     for (int c = 0; c < kCases; c++) {
-      harness.table_write(kAggregateConfig, uint32_t(aggregate_of(p, c)), open_aggregate);
+      harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(p, c)), open_aggregate);
     }
   }
   harness.commit_and_wait();
@@ -827,14 +824,14 @@ int test_agg_colors(Harness& harness) {
   CounterWindow window(harness);
   uint64_t write_cycle = 0;
   uint32_t rows = uint32_t(kTerminalsPerPort * harness.sizes().num_ports);
-  uint32_t response = window.command(kStatAggregate, rows - 1, false, &write_cycle);
+  uint32_t response = window.command(kStatTableAggregate, rows - 1, false, &write_cycle);
   harness.check(response == 0, "per-aggregate row %u refused", rows - 1);
-  response = window.command(kStatAggregate, rows, false, &write_cycle);
+  response = window.command(kStatTableAggregate, rows, false, &write_cycle);
   harness.check(response != 0, "per-aggregate row %u accepted, beyond the build", rows);
   response = window.command(kStatUnknown, 0, false, &write_cycle);
   harness.check(response != 0, "STAT_CMD table 3 accepted");
   uint32_t last = window.read(kRegStatCommand);
-  harness.check((last & 0x3) == kStatAggregate,
+  harness.check((last & 0x3) == kStatTableAggregate,
                 "STAT_CMD reads 0x%x, expected the last accepted command", last);
 
   const FrameCounters& counters = harness.model().counters();
@@ -879,7 +876,7 @@ int test_agg_random(Harness& harness) {
   }
   for (int p = 0; p < ports; p++) {
     for (int t = 0; t < kTerminals; t++) {
-      harness.table_write(kAggregateConfig, uint32_t(aggregate_of(p, t)), random_rates(true));
+      harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(p, t)), random_rates(true));
     }
   }
   harness.commit_and_wait();
@@ -908,7 +905,7 @@ int test_agg_random(Harness& harness) {
         harness.table_write(kTablePolicerConfig, random() % kPolicers, random_rates(false));
       } else {
         int aggregate = aggregate_of(int(random() % uint32_t(ports)), int(random() % kTerminals));
-        harness.table_write(kAggregateConfig, uint32_t(aggregate), random_rates(true));
+        harness.table_write(kTableAggregateConfig, uint32_t(aggregate), random_rates(true));
       }
     }
     harness.commit_and_wait();

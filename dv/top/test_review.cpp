@@ -15,7 +15,6 @@ namespace {
 
 constexpr uint32_t kWordsPerMinimumFrame = 16;
 constexpr uint32_t kReserveAtReset = 768;
-constexpr int kAggregateConfigTable = 13;
 
 std::vector<int> vid_range(int first, int count) {
   std::vector<int> vids;
@@ -90,7 +89,7 @@ int yellow_flood(Harness& harness, bool aggregates) {
       harness.table_write(kTableVlan, uint32_t(kYellowVid + i), row.set(31, 1, 1));
     }
     for (int p = 0; p < ports; p++) {
-      harness.table_write(kAggregateConfigTable, uint32_t(kTerminalsPerPort * p + p),
+      harness.table_write(kTableAggregateConfig, uint32_t(kTerminalsPerPort * p + p),
                           policer_row(kRateUnlimited, kRateUnlimited, kBurstMax, kBurstMax, true,
                                       true, true));
     }
