@@ -31,6 +31,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/delim.mk
 -include dv/top/commit.mk
 -include dv/top/modes.mk
+-include dv/top/aggregate_targets.mk
 -include dv/coverage/coverage.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk

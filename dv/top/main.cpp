@@ -80,7 +80,8 @@ int main(int argc, char** argv) {
                !ask::run_delim_test(test, harness, &status) &&
                !ask::run_commit_test(test, harness, &status) &&
                !ask::run_commit_frame_test(test, harness, &status) &&
-               !ask::run_modes_test(test, harness, &status)) {
+               !ask::run_modes_test(test, harness, &status) &&
+               !ask::run_aggregate_target_test(test, harness, &status)) {
       printf("unknown test '%s'\n", test.c_str());
       return 2;
     }

@@ -17,4 +17,7 @@ int test_uplink_rate(Harness& harness);
 int test_reset(Harness& harness);
 int test_random(Harness& harness, int variant);
 
+// Runs the aggregate lane's line-rate, accuracy, commit or reset test, false when there is none.
+bool run_aggregate_target_test(const std::string& name, Harness& harness, int* status);
+
 }  // namespace ask
