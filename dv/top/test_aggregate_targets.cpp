@@ -784,6 +784,18 @@ int test_agg_reset(Harness& harness) {
       harness.check(write->write_cycle == 0 && write->response == 0,
                     "write in cycle 0 after reset completed in %llu with bresp %u",
                     (unsigned long long)write->write_cycle, write->response);
+
+      // A state read issued before init_done waits for the clear.
+      uint64_t issued = harness.cycle();
+      harness.check(harness.write(kRegTableCommand, uint32_t(kAggStateTable)) == 0,
+                    "aggregate state read before init_done refused");
+      harness.wait_table_idle(12000);
+      Row early;
+      for (int i = 0; i < 4; i++) early.word[i] = harness.read(kRegTableData0 + 4 * uint32_t(i));
+      harness.check(early.get(0, 112) == 0,
+                    "aggregate %d state read from cycle %llu shows buckets 0x%08x%08x%08x%08x",
+                    aggregates.back(), (unsigned long long)issued, early.word[3], early.word[2],
+                    early.word[1], early.word[0]);
     }
     harness.wait_init_done();
 
@@ -810,11 +822,23 @@ int test_agg_reset(Harness& harness) {
     check_counter_rows(harness, empty, {}, aggregates);
 
     // CONFIGURATION
-    OpenSetup setup;
-    setup.vids = vids;
-    setup.queues = 2;
-    setup.remark_dei = true;
-    open_setup(harness, setup);
+    // Written here rather than by open_setup, whose wait for init_done ends at cycle 12,000.
+    for (int p = 0; p < ports; p++) {
+      for (int t = 0; t < 4; t++) {
+        harness.table_write(kTableMembership, uint32_t(kTerminalsPerPort * p + t),
+                            membership_row(0, 4095, vids.front(), 0));
+      }
+    }
+    for (int q = 0; q < 2; q++) {
+      harness.table_write(kTableQueueAdmission, uint32_t(q),
+                          queue_admission_row(15, 15, kThresholdMax, kThresholdMax));
+      harness.table_write(kTableQueueScheduling, uint32_t(q), scheduling_row(9600, 0));
+      harness.table_write(kTableGroupAdmission, uint32_t(q),
+                          group_admission_row(kThresholdMax, kThresholdMax));
+    }
+    harness.table_write(kTablePolicerConfig, 0,
+                        policer_row(kRateUnlimited, kRateUnlimited, kBurstMax, kBurstMax, false,
+                                    false, true));
     for (size_t i = 0; i < vids.size(); i++) {
       harness.table_write(kTableVlan, uint32_t(vids[i]), vlan_with_aggregate(0, int(i) % 2, i != 3));
     }
@@ -855,8 +879,7 @@ int test_agg_reset(Harness& harness) {
     }
   }
   char note[120];
-  snprintf(note, sizeof(note), "%llu frames out after the last reset, ",
-           (unsigned long long)harness.uplink().frames_out());
+  snprintf(note, sizeof(note), "%zu frames after the last reset, ", ids.size());
   return harness.finish("agg_reset", note + color_note(harness));
 }
 
