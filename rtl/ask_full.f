@@ -7,6 +7,7 @@ rtl/ing/ask_ing_member.sv
 rtl/ing/ask_ing.sv
 rtl/cls/ask_cls.sv
 rtl/pol/ask_pol_mul.sv
+rtl/pol/ask_pol_lane.sv
 rtl/pol/ask_pol.sv
 rtl/buf/ask_buf_arb.sv
 rtl/buf/ask_buf_fifo.sv
@@ -41,6 +42,7 @@ rtl/tl/ask_tl_delim.sv
 rtl/tl/ask_tl_terminal.sv
 rtl/tl/ask_tl.sv
 rtl/stat/ask_stat_vlan.sv
+rtl/stat/ask_stat_agg.sv
 rtl/stat/ask_stat_grant.sv
 rtl/stat/ask_stat.sv
 rtl/csr/ask_csr_commit.sv

@@ -17,6 +17,7 @@ TESTS = {
     "rtl/ing/ask_ing_stage.sv": "unit-ing-back-to-back",
     "rtl/cls/ask_cls.sv": "unit-cls",
     "rtl/pol/ask_pol.sv": "unit-pol-random",
+    "rtl/pol/ask_pol_lane.sv": "unit-pol-random",
     "rtl/pol/ask_pol_mul.sv": "unit-pol-accuracy",
     "rtl/buf/ask_buf.sv": "unit-buf-traffic",
     "rtl/buf/ask_buf_alloc.sv": "unit-buf-traffic",
@@ -55,6 +56,7 @@ TESTS = {
     "rtl/csr/ask_csr_ports.sv": "unit-csr",
     "rtl/csr/ask_csr_table.sv": "unit-csr-table-commands",
     "rtl/stat/ask_stat.sv": "unit-stat-random",
+    "rtl/stat/ask_stat_agg.sv": "unit-stat-agg-race",
     "rtl/stat/ask_stat_grant.sv": "unit-stat-grant",
     "rtl/stat/ask_stat_vlan.sv": "unit-stat-line-rate",
 }
