@@ -5,6 +5,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -20,10 +21,7 @@ namespace {
 constexpr uint64_t kBytesPerCycle = uint64_t(1) << 32;
 constexpr uint64_t kTwoMs = 622080;  // cycles
 constexpr double kClockHz = 311.04e6;
-constexpr int kAggConfigTable = 13;
-constexpr int kAggStateTable = 14;
 constexpr uint32_t kStatVlanTable = 0;
-constexpr uint32_t kStatAggTable = 2;
 constexpr uint64_t kCommitLead = 3000;  // cycles before a frame start for a COMMIT
 
 int aggregate_of(int port, int terminal) { return kTerminalsPerPort * port + terminal; }
@@ -31,7 +29,9 @@ int aggregate_of(int port, int terminal) { return kTerminalsPerPort * port + ter
 int aggregate_count(Harness& harness) { return kTerminalsPerPort * harness.sizes().num_ports; }
 
 uint64_t rate_field(double bits_per_second) {
-  return uint64_t(std::floor(std::ldexp(bits_per_second / 8.0 / kClockHz, 32)));
+  uint64_t field = uint64_t(std::floor(std::ldexp(bits_per_second / 8.0 / kClockHz, 32)));
+  if (field >> 35) throw std::runtime_error("rate beyond the 35-bit rate field");
+  return field;
 }
 
 uint64_t bytes_per_cycle(double bytes) { return uint64_t(std::llround(bytes * double(kBytesPerCycle))); }
@@ -105,7 +105,7 @@ StateRead read_state(Harness& harness, int table, int index, uint32_t model_last
 
 void check_aggregate_state(Harness& harness, int aggregate) {
   const PolicerContext& context = harness.model().aggregates().context(aggregate);
-  StateRead state = read_state(harness, kAggStateTable, aggregate, context.last);
+  StateRead state = read_state(harness, kTableAggregateState, aggregate, context.last);
   PolicerContext expected = harness.model().aggregates().refilled(aggregate, state.at);
   harness.check(state.tc == uint64_t(expected.tc) && state.tp == uint64_t(expected.tp),
                 "aggregate %d state Tc 0x%llx Tp 0x%llx, expected Tc 0x%llx Tp 0x%llx at cycle %llu",
@@ -211,7 +211,7 @@ void check_counter_rows(Harness& harness, const Tally& tally, const std::vector<
   for (int aggregate : aggregates) {
     auto found = tally.aggregates.find(aggregate);
     const auto& expected = found == tally.aggregates.end() ? zero : found->second;
-    auto seen = window.row(kStatAggTable, uint32_t(aggregate));
+    auto seen = window.row(kStatTableAggregate, uint32_t(aggregate));
     for (int i = 0; i < 6; i++) {
       harness.check(seen[size_t(i)] == expected[size_t(i)],
                     "aggregate %d counter %d expected %llu, seen %llu", aggregate, i,
@@ -377,10 +377,10 @@ int test_agg_line_rate(Harness& harness, bool many) {
   }
   if (many) {
     for (int i = 0; i < policers; i++) {
-      double committed = 0.1 + 0.05 * double(random() % 9);
+      double committed = 0.05 + 0.025 * double(random() % 9);
       harness.table_write(kTablePolicerConfig, uint32_t(i),
                           policer_row(bytes_per_cycle(committed), bytes_per_cycle(2 * committed),
-                                      2048, 4096, i % 3 == 0, false, true));
+                                      1024, 2048, i % 3 == 0, false, true));
     }
   } else {
     harness.table_write(kTablePolicerConfig, 0,
@@ -396,11 +396,12 @@ int test_agg_line_rate(Harness& harness, bool many) {
   for (int p = 0; p < ports; p++) {
     for (int t = 0; t < terminals; t++) {
       int terminal = many ? t : one_terminal;
-      double committed = many ? 0.08 + 0.02 * double(random() % 8) : 2.5;
+      double committed = many ? 0.04 + 0.02 * double(random() % 8) : 2.5;
+      uint64_t burst = many ? 1000 : 3000;
       bool drop = many ? random() % 2 == 0 : p % 2 == 0;
-      harness.table_write(kAggConfigTable, uint32_t(aggregate_of(p, terminal)),
+      harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(p, terminal)),
                           aggregate_row(bytes_per_cycle(committed), bytes_per_cycle(1.4 * committed),
-                                        3000, 6000, drop, true, true));
+                                        burst, 2 * burst, drop, true, true));
       aggregates.push_back(aggregate_of(p, terminal));
     }
   }
@@ -450,7 +451,8 @@ int test_agg_accuracy(Harness& harness) {
   int ports = harness.sizes().num_ports;
   std::mt19937& random = harness.random();
 
-  // Each rate is a CIR and a PIR in both lanes. Up to 100 Mb/s the buckets start full and are
+  // Each rate is a CIR and a PIR in both lanes, with the other rate 1.5 times apart, because a
+  // PIR of 20 Gb/s would not fit its field. Up to 100 Mb/s the buckets start full and are
   // debited faster than they refill, while faster ones start empty. Neither can reach its size
   // of 16,000,000 bytes in 2 ms, so no clamp hides an error.
   const double rates[] = {64e3, 1e6, 10e6, 100e6, 1e9, 10e9};
@@ -484,10 +486,10 @@ int test_agg_accuracy(Harness& harness) {
       pair.policer = first_policer + index;
       pair.aggregate = aggregate_of(pair.port, pair.terminal);
       double rate = rates[r];
-      pair.vlan_cir = kind == 0 ? rate : rate / 2;
-      pair.vlan_pir = kind == 0 ? 2 * rate : rate;
-      pair.agg_cir = kind == 0 ? rate / 2 : rate;
-      pair.agg_pir = kind == 0 ? rate : 2 * rate;
+      pair.vlan_cir = kind == 0 ? rate : rate / 1.5;
+      pair.vlan_pir = kind == 0 ? 1.5 * rate : rate;
+      pair.agg_cir = kind == 0 ? rate / 1.5 : rate;
+      pair.agg_pir = kind == 0 ? rate : 1.5 * rate;
       pair.fill = rate <= 100e6;
       pair.vlan_drop = kind == 1;
       pair.agg_drop = kind == 0;
@@ -516,7 +518,7 @@ int test_agg_accuracy(Harness& harness) {
                         policer_row(rate_field(pair.vlan_cir), rate_field(pair.vlan_pir), size,
                                     size, pair.vlan_drop, false, pair.fill));
     vlan_position[i] = uint64_t(position++);
-    harness.table_write(kAggConfigTable, uint32_t(pair.aggregate),
+    harness.table_write(kTableAggregateConfig, uint32_t(pair.aggregate),
                         aggregate_row(rate_field(pair.agg_cir), rate_field(pair.agg_pir), size, size,
                                       pair.agg_drop, true, pair.fill));
     agg_position[i] = uint64_t(position++);
@@ -596,7 +598,7 @@ int test_agg_accuracy(Harness& harness) {
       int index = lane == 0 ? pair.policer : pair.aggregate;
       const PolicerContext& context = lane == 0 ? harness.model().policer().context(index)
                                                 : harness.model().aggregates().context(index);
-      StateRead state = read_state(harness, lane == 0 ? kTablePolicerState : kAggStateTable, index,
+      StateRead state = read_state(harness, lane == 0 ? kTablePolicerState : kTableAggregateState, index,
                                    context.last);
       PolicerContext exact = lane == 0 ? harness.model().policer().refilled(index, state.at)
                                        : harness.model().aggregates().refilled(index, state.at);
@@ -686,7 +688,7 @@ int test_agg_commit_enable(Harness& harness) {
       {0xF, 1.2, false}, {0xF, 0.3, false}, {0x0, 0.3, false}, {0xF, 0.6, false}};
   auto stage = [&](const Step& step) {
     for (int p = 0; p < ports; p++) {
-      harness.table_write(kAggConfigTable, uint32_t(aggregate_of(p, terminal)),
+      harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(p, terminal)),
                           aggregate_row(bytes_per_cycle(step.committed),
                                         bytes_per_cycle(2 * step.committed), 4000, 8000, p % 2 == 0,
                                         (step.enabled >> p) & 1, step.fill));
@@ -753,8 +755,14 @@ int test_agg_commit_enable(Harness& harness) {
   check_undecided(harness, tally);
   check_counter_rows(harness, tally, setup.vids, aggregates);
 
+  uint64_t took = 0;
+  for (uint64_t id : ids) {
+    const Frame* frame = harness.model().frame_by_id(id);
+    if (frame != nullptr && frame->took_aggregate) took++;
+  }
   char note[200];
-  snprintf(note, sizeof(note), "%zu applies, %zu frames, ", steps.size() - 1, ids.size());
+  snprintf(note, sizeof(note), "%zu applies, %zu frames, %llu through an aggregate, ",
+           steps.size() - 1, ids.size(), (unsigned long long)took);
   return harness.finish("agg_commit_enable", note + color_note(harness));
 }
 
@@ -787,7 +795,7 @@ int test_agg_reset(Harness& harness) {
 
       // A state read issued before init_done waits for the clear.
       uint64_t issued = harness.cycle();
-      harness.check(harness.write(kRegTableCommand, uint32_t(kAggStateTable)) == 0,
+      harness.check(harness.write(kRegTableCommand, uint32_t(kTableAggregateState)) == 0,
                     "aggregate state read before init_done refused");
       harness.wait_table_idle(12000);
       Row early;
@@ -802,10 +810,10 @@ int test_agg_reset(Harness& harness) {
     // RESET STATE
     uint64_t enabled = 0, rated = 0, filled = 0, flagged = 0;
     for (int a = 0; a < aggregate_count(harness); a++) {
-      Row config = harness.table_read(kAggConfigTable, uint32_t(a));
+      Row config = harness.table_read(kTableAggregateConfig, uint32_t(a));
       enabled += config.get(119, 1);
       rated += config.get(0, 118) != 0;
-      Row state = harness.table_read(kAggStateTable, uint32_t(a));
+      Row state = harness.table_read(kTableAggregateState, uint32_t(a));
       filled += state.get(0, 112) != 0;
     }
     for (int vid = 0; vid < kNumVlans; vid++) {
@@ -843,7 +851,7 @@ int test_agg_reset(Harness& harness) {
       harness.table_write(kTableVlan, uint32_t(vids[i]), vlan_with_aggregate(0, int(i) % 2, i != 3));
     }
     for (int a : aggregates) {
-      harness.table_write(kAggConfigTable, uint32_t(a),
+      harness.table_write(kTableAggregateConfig, uint32_t(a),
                           aggregate_row(bytes_per_cycle(0.3), bytes_per_cycle(0.6), 2000, 4000,
                                         a % 2 == 0, true, true));
     }
@@ -860,7 +868,7 @@ int test_agg_reset(Harness& harness) {
       harness.run(3000 + random() % 2000);
       if (round == 1) {
         // A staged aggregate row and an armed commit that the reset must drop.
-        harness.table_write(kAggConfigTable, uint32_t(aggregates.front()),
+        harness.table_write(kTableAggregateConfig, uint32_t(aggregates.front()),
                             aggregate_row(bytes_per_cycle(1.0), bytes_per_cycle(1.0), 100, 100, true,
                                           true, true));
         harness.check(harness.commit() == 0, "COMMIT before the reset refused");
