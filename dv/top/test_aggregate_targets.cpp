@@ -685,7 +685,8 @@ int test_agg_commit_enable(Harness& harness) {
   };
   const std::vector<Step> steps = {
       {0xF, 0.6, true},  {0xC, 0.6, false}, {0xF, 0.6, false}, {0x3, 0.6, false},
-      {0xF, 1.2, false}, {0xF, 0.3, false}, {0x0, 0.3, false}, {0xF, 0.6, false}};
+      {0xF, 1.2, false}, {0xF, 0.3, false}, {0xF, 0.3, true},  {0x0, 0.3, false},
+      {0xF, 0.6, false}};
   auto stage = [&](const Step& step) {
     for (int p = 0; p < ports; p++) {
       harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(p, terminal)),
