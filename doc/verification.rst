@@ -321,6 +321,93 @@ Earlier runs found three faults that are now fixed: ``IRQ_ENABLE`` kept bits
 and a frame decided before ``init_done`` fired an assertion in the queue
 manager's checker after a reset in mid-traffic.
 
+Aggregate lane targets
+----------------------
+
+These tests measure the two per-lane targets of hierarchical policing at the
+top level and check an aggregate's enable and its reset. Every VLAN row in
+them sets ``remark_dei``, so a frame leaves with DEI clear exactly when its
+final colour is green. Each test ends by reading the policer and aggregate
+state rows it used, the per-VLAN and per-aggregate counter rows and the drop
+counters, and compares all of them with the model. The targets are in
+``dv/top/aggregate_targets.mk`` and the tests in
+``dv/top/test_aggregate_targets.cpp``.
+
+============================== ================================================================ ==========================
+test                           what it checks                                                   covers
+============================== ================================================================ ==========================
+``top-agg-line-rate``          four ports of back-to-back 64-byte frames, 2,000 a port, all     line-rate target, both
+                               on one VLAN context that re-marks red, each port's frames on     lanes
+                               one terminal's aggregate near the port's rate, red drop on two
+                               aggregates and re-mark on the others, every frame decided
+``top-agg-line-rate-many``     the same over 64 VLANs and 16 terminals a port, one VLAN in      line-rate target, both
+                               eight without its ``aggregate`` bit                              lanes
+``top-layout-agg-line-rate``   ``top-agg-line-rate`` on the layout build (one port, 128         layout build
+                               aggregates)
+``top-agg-accuracy``           12 VLAN contexts and 12 aggregates at 64 kb/s, 1, 10 and 100     accuracy target, both
+                               Mb/s, 1 and 10 Gb/s, each rate once as CIR and once as PIR in    lanes
+                               each lane, debited by frames of 64 to 1,518 bytes for 2 ms,
+                               then every state row against an ideal bucket and the model
+``top-agg-commit-enable``      eight commits that disable and enable each port's aggregate,     enable by commit, rate
+                               raise and lower its rates and fill it, with frames on both       change of an aggregate
+                               sides of each row's ``M`` and frames of a terminal whose
+                               aggregate stays disabled
+``top-agg-reset``              reset in mid-traffic with aggregates active, twice, the second   reset of the aggregates
+                               time with an aggregate row staged and a commit armed, an
+                               access in cycle 0 and an aggregate state read before
+                               ``init_done``, then every aggregate config and state row and
+                               every VLAN row read back, then checked traffic
+============================== ================================================================ ==========================
+
+The ideal bucket of ``top-agg-accuracy`` is a real-valued twin of each
+context, refilled in double precision from the exact rate in bits per second
+rather than from its 32-bit fraction. It takes its own colour decisions by the
+rules of Hierarchical policing, and every one must agree with the model's. We
+form the ideal bucket as the policer unit bench does (``unit-pol-accuracy``).
+
+- The second rate of each context is 1.5 times the first, because a PIR of
+  20 Gb/s does not fit the 35-bit rate field.
+- Contexts up to 100 Mb/s start full and are debited faster than they
+  refill, and the first frame of each is 1,518 bytes. Contexts at 1 and
+  10 Gb/s start empty. Every bucket size is 16,000,000 bytes, which no
+  context reaches in 2 ms, so a clamp never hides an error.
+- Each state row is read at least 622,080 cycles after the maintenance op
+  that installed its row, and the ideal bucket is refilled to the op cycle of
+  the read.
+
+Results on the design as of this note:
+
+============================== ======= ========================================================
+test                           result  note
+============================== ======= ========================================================
+``top-agg-line-rate``          PASS    77.76 Mframes/s decided, 0 lost of 8,000, 316 red
+                                       drops, 632 frames turned red by an aggregate
+``top-agg-line-rate-many``     PASS    77.76 Mframes/s decided, 0 lost of 8,000, 602 red
+                                       drops, 834 frames turned red by an aggregate
+``top-layout-agg-line-rate``   PASS    19.44 Mframes/s decided, 0 lost of 2,000
+``top-agg-accuracy``           PASS    worst error 1.30e-4 bytes in each lane, 6,334 frames,
+                                       no colour apart from the ideal's
+``top-agg-commit-enable``      PASS    3,070 frames, 1,303 of them through an aggregate
+``top-agg-reset``              PASS
+============================== ======= ========================================================
+
+The worst error of ``top-agg-accuracy`` per rate, in bytes, is the larger of
+the ``Tc`` and ``Tp`` errors over the two contexts at that rate:
+
+========== ========== ==============
+rate       VLAN lane  aggregate lane
+========== ========== ==============
+64 kb/s    1.30e-4    1.30e-4
+1 Mb/s     9.92e-5    9.92e-5
+10 Mb/s    1.24e-4    1.24e-4
+100 Mb/s   1.27e-4    1.27e-4
+1 Gb/s     1.26e-4    1.26e-4
+10 Gb/s    1.03e-4    1.03e-4
+========== ========== ==============
+
+The two lanes hold the same pairs of rates, so their errors match. We did not
+run the accuracy test on the layout build.
+
 Top-level verification of the grant path
 ========================================
 
