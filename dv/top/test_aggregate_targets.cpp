@@ -455,8 +455,11 @@ int test_agg_accuracy(Harness& harness) {
   // PIR of 20 Gb/s would not fit its field. Up to 100 Mb/s the buckets start full and are
   // debited faster than they refill, while faster ones start empty. Neither can reach its size
   // of 16,000,000 bytes in 2 ms, so no clamp hides an error.
-  const double rates[] = {64e3, 1e6, 10e6, 100e6, 1e9, 10e9};
-  const char* rate_names[] = {"64 kb/s", "1 Mb/s", "10 Mb/s", "100 Mb/s", "1 Gb/s", "10 Gb/s"};
+  const std::vector<double> rates = {64e3,  256e3, 1e6, 3e6, 10e6, 30e6,
+                                     100e6, 300e6, 1e9, 3e9, 10e9};
+  const char* rate_names[] = {"64 kb/s",  "256 kb/s", "1 Mb/s", "3 Mb/s", "10 Mb/s", "30 Mb/s",
+                              "100 Mb/s", "300 Mb/s", "1 Gb/s", "3 Gb/s", "10 Gb/s"};
+  const int rate_count = int(rates.size());
   const uint64_t size = 16000000;
   const int first_policer = 16;
   const int first_vid = 200;
@@ -474,7 +477,7 @@ int test_agg_accuracy(Harness& harness) {
     bool agg_drop = false;
   };
   std::vector<Pair> pairs;
-  for (int r = 0; r < 6; r++) {
+  for (int r = 0; r < rate_count; r++) {
     for (int kind = 0; kind < 2; kind++) {
       Pair pair;
       int index = int(pairs.size());
@@ -485,7 +488,7 @@ int test_agg_accuracy(Harness& harness) {
       pair.vid = first_vid + index;
       pair.policer = first_policer + index;
       pair.aggregate = aggregate_of(pair.port, pair.terminal);
-      double rate = rates[r];
+      double rate = rates[size_t(r)];
       pair.vlan_cir = kind == 0 ? rate : rate / 1.5;
       pair.vlan_pir = kind == 0 ? 1.5 * rate : rate;
       pair.agg_cir = kind == 0 ? rate / 1.5 : rate;
@@ -590,7 +593,7 @@ int test_agg_accuracy(Harness& harness) {
                 ids.size());
 
   // STATE READS
-  std::vector<double> worst_vlan(6, 0.0), worst_agg(6, 0.0);
+  std::vector<double> worst_vlan(size_t(rate_count), 0.0), worst_agg(size_t(rate_count), 0.0);
   double worst_lane[2] = {0.0, 0.0};
   for (size_t i = 0; i < pairs.size(); i++) {
     const Pair& pair = pairs[i];
@@ -628,7 +631,7 @@ int test_agg_accuracy(Harness& harness) {
     }
   }
   printf("rate        worst VLAN lane  worst aggregate lane (bytes from the ideal bucket)\n");
-  for (int r = 0; r < 6; r++) {
+  for (int r = 0; r < rate_count; r++) {
     printf("%-10s  %.3e        %.3e\n", rate_names[r], worst_vlan[size_t(r)], worst_agg[size_t(r)]);
   }
 
