@@ -344,10 +344,11 @@ test                           what it checks                                   
                                eight without its ``aggregate`` bit                              lanes
 ``top-layout-agg-line-rate``   ``top-agg-line-rate`` on the layout build (one port, 128         layout build
                                aggregates)
-``top-agg-accuracy``           12 VLAN contexts and 12 aggregates at 64 kb/s, 1, 10 and 100     accuracy target, both
-                               Mb/s, 1 and 10 Gb/s, each rate once as CIR and once as PIR in    lanes
-                               each lane, debited by frames of 64 to 1,518 bytes for 2 ms,
-                               then every state row against an ideal bucket and the model
+``top-agg-accuracy``           22 VLAN contexts and 22 aggregates at 11 rates from 64 kb/s to   accuracy target, both
+                               10 Gb/s (1, 3 and 10 a decade, with 256 kb/s), each rate once    lanes
+                               as CIR and once as PIR in each lane, debited by frames of 64 to
+                               1,518 bytes for 2 ms, then every state row against an ideal
+                               bucket and the model
 ``top-agg-commit-enable``      eight commits that disable and enable each port's aggregate,     enable by commit, rate
                                raise and lower its rates and fill it, with frames on both       change of an aggregate
                                sides of each row's ``M`` and frames of a terminal whose
@@ -368,8 +369,8 @@ form the ideal bucket as the policer unit bench does (``unit-pol-accuracy``).
 - The second rate of each context is 1.5 times the first, because a PIR of
   20 Gb/s does not fit the 35-bit rate field.
 - Contexts up to 100 Mb/s start full and are debited faster than they
-  refill, and the first frame of each is 1,518 bytes. Contexts at 1 and
-  10 Gb/s start empty. Every bucket size is 16,000,000 bytes, which no
+  refill, and the first frame of each is 1,518 bytes. Faster contexts start
+  empty. Every bucket size is 16,000,000 bytes, which no
   context reaches in 2 ms, so a clamp never hides an error.
 - Each state row is read at least 622,080 cycles after the maintenance op
   that installed its row, and the ideal bucket is refilled to the op cycle of
@@ -385,7 +386,7 @@ test                           result  note
 ``top-agg-line-rate-many``     PASS    77.76 Mframes/s decided, 0 lost of 8,000, 602 red
                                        drops, 834 frames turned red by an aggregate
 ``top-layout-agg-line-rate``   PASS    19.44 Mframes/s decided, 0 lost of 2,000
-``top-agg-accuracy``           PASS    worst error 1.30e-4 bytes in each lane, 6,334 frames,
+``top-agg-accuracy``           PASS    worst error 1.40e-4 bytes in each lane, 6,281 frames,
                                        no colour apart from the ideal's
 ``top-agg-commit-enable``      PASS    3,070 frames, 1,303 of them through an aggregate
 ``top-agg-reset``              PASS
@@ -398,10 +399,15 @@ the ``Tc`` and ``Tp`` errors over the two contexts at that rate:
 rate       VLAN lane  aggregate lane
 ========== ========== ==============
 64 kb/s    1.30e-4    1.30e-4
-1 Mb/s     9.92e-5    9.92e-5
+256 kb/s   8.61e-5    8.61e-5
+1 Mb/s     9.91e-5    9.91e-5
+3 Mb/s     9.10e-5    9.10e-5
 10 Mb/s    1.24e-4    1.24e-4
+30 Mb/s    1.25e-4    1.25e-4
 100 Mb/s   1.27e-4    1.27e-4
+300 Mb/s   1.40e-4    1.40e-4
 1 Gb/s     1.26e-4    1.26e-4
+3 Gb/s     9.13e-5    9.13e-5
 10 Gb/s    1.03e-4    1.03e-4
 ========== ========== ==============
 

@@ -178,7 +178,7 @@ limits, each listed below with its reason:
 | fixed and assured words, up to demand, in every service interval | every interval | 511 intervals of 1 to 16 frames on four ports (`top-grant-intervals-assured-short`), and 325 and 449 intervals of 1 to 64 frames on the layout build's port at the high rate (`top-layout-intervals-assured`) and the low rate (`top-layout-intervals-low-rate`), none short | `make test` (`top-grant-intervals-assured-short`, `top-layout-intervals-assured`, `top-layout-intervals-low-rate`) |
 | fixed-point bucket against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.33e-4 bytes (the peak bucket at 100 Mb/s) | `make test` (`unit-pol-accuracy`) |
 | 64-byte frames on four ports at 9.95328 Gb/s through the VLAN and aggregate lanes | no loss | 77.76 Mframes/s decided and 0 lost of 8,000 in both tests, every frame on one VLAN context and each port's frames on one terminal's aggregate (`top-agg-line-rate`), and over 64 VLANs and 16 terminals a port (`top-agg-line-rate-many`) | `make test` (`top-agg-line-rate`, `top-agg-line-rate-many`) |
-| VLAN and aggregate buckets at the top against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.30e-4 bytes in each lane, over 12 contexts a lane with each rate as CIR and as PIR | `make test` (`top-agg-accuracy`) |
+| VLAN and aggregate buckets at the top against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.40e-4 bytes in each lane (at 300 Mb/s), over 22 contexts a lane at 11 rates, each rate as CIR and as PIR | `make test` (`top-agg-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +166 ps full build, +298 ps layout build, both on the timeline's delimiter on-time compare; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (queue manager through the scheduler into the buffer, policer multiply and refill, register block's commit divider, share divider), and the mapper's scaling unit has +291 ps in the full build and +373 ps in the layout build | `make synth` |
