@@ -34,10 +34,12 @@ uint64_t rate_field(double bits_per_second) {
   return field;
 }
 
-uint64_t bytes_per_cycle(double bytes) { return uint64_t(std::llround(bytes * double(kBytesPerCycle))); }
+uint64_t bytes_per_cycle(double bytes) {
+  return uint64_t(std::llround(bytes * double(kBytesPerCycle)));
+}
 
-Row aggregate_row(uint64_t cir, uint64_t pir, uint64_t cbs, uint64_t pbs, bool red_drop, bool enable,
-                  bool fill) {
+Row aggregate_row(uint64_t cir, uint64_t pir, uint64_t cbs, uint64_t pbs, bool red_drop,
+                  bool enable, bool fill) {
   return policer_row(cir, pir, cbs, pbs, red_drop, enable, fill);
 }
 
@@ -108,10 +110,11 @@ void check_aggregate_state(Harness& harness, int aggregate) {
   StateRead state = read_state(harness, kTableAggregateState, aggregate, context.last);
   PolicerContext expected = harness.model().aggregates().refilled(aggregate, state.at);
   harness.check(state.tc == uint64_t(expected.tc) && state.tp == uint64_t(expected.tp),
-                "aggregate %d state Tc 0x%llx Tp 0x%llx, expected Tc 0x%llx Tp 0x%llx at cycle %llu",
+                "aggregate %d state Tc 0x%llx Tp 0x%llx, expected Tc 0x%llx Tp 0x%llx at "
+                "cycle %llu",
                 aggregate, (unsigned long long)state.tc, (unsigned long long)state.tp,
-                (unsigned long long)uint64_t(expected.tc), (unsigned long long)uint64_t(expected.tp),
-                (unsigned long long)state.at);
+                (unsigned long long)uint64_t(expected.tc),
+                (unsigned long long)uint64_t(expected.tp), (unsigned long long)state.at);
 }
 
 // COUNTER WINDOW
@@ -126,8 +129,8 @@ class CounterWindow {
     write(kRegStatCommand, table);
     for (int i = 0; i < 400 && (read(kRegStatus) & kStatusStatBusy); i++) {
     }
-    harness_.check(!(read(kRegStatus) & kStatusStatBusy), "stat_busy still set for row %u of table %u",
-                   index, table);
+    harness_.check(!(read(kRegStatus) & kStatusStatBusy),
+                   "stat_busy still set for row %u of table %u", index, table);
     for (int i = 0; i < 6; i++) {
       values[size_t(i)] = uint64_t(read(kRegStatData0 + 8 * uint32_t(i))) |
                           (uint64_t(read(kRegStatData0 + 8 * uint32_t(i) + 4)) << 32);
@@ -166,7 +169,8 @@ struct Tally {
 };
 
 bool decided_by_policer(Verdict verdict) {
-  return verdict == Verdict::RedDrop || verdict == Verdict::AdmitDrop || verdict == Verdict::Admitted;
+  return verdict == Verdict::RedDrop || verdict == Verdict::AdmitDrop ||
+         verdict == Verdict::Admitted;
 }
 
 Tally tally_frames(Harness& harness, const std::vector<uint64_t>& ids) {
@@ -233,7 +237,6 @@ struct IdealContext {
   double cbs = 0.0;
   double pbs = 0.0;
   bool red_drop = false;
-  bool enable = true;
   double tc = 0.0;
   double tp = 0.0;
   uint64_t last = 0;
@@ -367,7 +370,7 @@ int test_agg_line_rate(Harness& harness, bool many) {
                         queue_admission_row(15, 15, 64 * 1024, 64 * 1024));
   }
 
-  // VLAN contexts
+  // VLAN CONTEXTS
   // The VLAN policers re-mark red, so their red frames still spend the aggregates' peak buckets.
   for (size_t i = 0; i < setup.vids.size(); i++) {
     int policer = int(i) % policers;
@@ -384,8 +387,8 @@ int test_agg_line_rate(Harness& harness, bool many) {
     }
   } else {
     harness.table_write(kTablePolicerConfig, 0,
-                        policer_row(bytes_per_cycle(1.5 * ports), bytes_per_cycle(3.0 * ports), 4096,
-                                    8192, false, false, true));
+                        policer_row(bytes_per_cycle(1.5 * ports), bytes_per_cycle(3.0 * ports),
+                                    4096, 8192, false, false, true));
   }
 
   // AGGREGATES
@@ -400,8 +403,9 @@ int test_agg_line_rate(Harness& harness, bool many) {
       uint64_t burst = many ? 1000 : 3000;
       bool drop = many ? random() % 2 == 0 : p % 2 == 0;
       harness.table_write(kTableAggregateConfig, uint32_t(aggregate_of(p, terminal)),
-                          aggregate_row(bytes_per_cycle(committed), bytes_per_cycle(1.4 * committed),
-                                        burst, 2 * burst, drop, true, true));
+                          aggregate_row(bytes_per_cycle(committed),
+                                        bytes_per_cycle(1.4 * committed), burst, 2 * burst, drop,
+                                        true, true));
       aggregates.push_back(aggregate_of(p, terminal));
     }
   }
@@ -522,8 +526,8 @@ int test_agg_accuracy(Harness& harness) {
                                     size, pair.vlan_drop, false, pair.fill));
     vlan_position[i] = uint64_t(position++);
     harness.table_write(kTableAggregateConfig, uint32_t(pair.aggregate),
-                        aggregate_row(rate_field(pair.agg_cir), rate_field(pair.agg_pir), size, size,
-                                      pair.agg_drop, true, pair.fill));
+                        aggregate_row(rate_field(pair.agg_cir), rate_field(pair.agg_pir), size,
+                                      size, pair.agg_drop, true, pair.fill));
     agg_position[i] = uint64_t(position++);
   }
   harness.commit_and_wait();
@@ -586,7 +590,8 @@ int test_agg_accuracy(Harness& harness) {
       disagreements++;
       harness.fail(cycle, "frame %llu at VID %d: ideal bucket gives %s%s, model %s%s",
                    (unsigned long long)frame->id, frame->vid, color_name(ideal.color),
-                   ideal.drop ? " dropped" : "", color_name(frame->color), dropped ? " dropped" : "");
+                   ideal.drop ? " dropped" : "", color_name(frame->color),
+                   dropped ? " dropped" : "");
     }
   }
   harness.check(frames.size() == ids.size(), "model decided %zu of %zu frames", frames.size(),
@@ -601,8 +606,8 @@ int test_agg_accuracy(Harness& harness) {
       int index = lane == 0 ? pair.policer : pair.aggregate;
       const PolicerContext& context = lane == 0 ? harness.model().policer().context(index)
                                                 : harness.model().aggregates().context(index);
-      StateRead state = read_state(harness, lane == 0 ? kTablePolicerState : kTableAggregateState, index,
-                                   context.last);
+      int table = lane == 0 ? kTablePolicerState : kTableAggregateState;
+      StateRead state = read_state(harness, table, index, context.last);
       PolicerContext exact = lane == 0 ? harness.model().policer().refilled(index, state.at)
                                        : harness.model().aggregates().refilled(index, state.at);
       harness.check(state.tc == uint64_t(exact.tc) && state.tp == uint64_t(exact.tp),
@@ -611,7 +616,8 @@ int test_agg_accuracy(Harness& harness) {
                     (unsigned long long)state.tp, (unsigned long long)uint64_t(exact.tc),
                     (unsigned long long)uint64_t(exact.tp), (unsigned long long)state.at);
       IdealContext& ideal = lane == 0 ? ideal_vlan[i] : ideal_agg[i];
-      uint64_t config = replay_op_cycle(frame_start, int(lane == 0 ? vlan_position[i] : agg_position[i]));
+      uint64_t replay_position = lane == 0 ? vlan_position[i] : agg_position[i];
+      uint64_t config = replay_op_cycle(frame_start, int(replay_position));
       harness.check(state.at >= config + kTwoMs, "%s %d read at cycle %llu, before 2 ms had passed",
                     lane == 0 ? "policer" : "aggregate", index, (unsigned long long)state.at);
       ideal.refill(state.at);
@@ -824,8 +830,8 @@ int test_agg_reset(Harness& harness) {
       flagged += table_word(harness, kTableVlan, uint32_t(vid)) >> 31;
     }
     harness.check(enabled == 0 && rated == 0,
-                  "round %d: %llu aggregates enabled and %llu with rates or sizes after reset", round,
-                  (unsigned long long)enabled, (unsigned long long)rated);
+                  "round %d: %llu aggregates enabled and %llu with rates or sizes after reset",
+                  round, (unsigned long long)enabled, (unsigned long long)rated);
     harness.check(filled == 0, "round %d: %llu aggregates with a bucket not empty after reset",
                   round, (unsigned long long)filled);
     harness.check(flagged == 0, "round %d: %llu VLAN rows with the aggregate bit set after reset",
@@ -852,7 +858,8 @@ int test_agg_reset(Harness& harness) {
                         policer_row(kRateUnlimited, kRateUnlimited, kBurstMax, kBurstMax, false,
                                     false, true));
     for (size_t i = 0; i < vids.size(); i++) {
-      harness.table_write(kTableVlan, uint32_t(vids[i]), vlan_with_aggregate(0, int(i) % 2, i != 3));
+      harness.table_write(kTableVlan, uint32_t(vids[i]),
+                          vlan_with_aggregate(0, int(i) % 2, i != 3));
     }
     for (int a : aggregates) {
       harness.table_write(kTableAggregateConfig, uint32_t(a),
@@ -865,7 +872,8 @@ int test_agg_reset(Harness& harness) {
     ids.clear();
     for (int i = 0; i < 300; i++) {
       int port = int(random() % uint32_t(ports));
-      FrameSpec spec = tagged(vids[random() % vids.size()], 64 + random() % 1000, int(random() % 4));
+      int vid = vids[random() % vids.size()];
+      FrameSpec spec = tagged(vid, 64 + random() % 1000, int(random() % 4));
       ids.push_back(send_frame(harness, port, spec, random() % 10));
     }
     if (round < 2) {
@@ -873,8 +881,8 @@ int test_agg_reset(Harness& harness) {
       if (round == 1) {
         // A staged aggregate row and an armed commit that the reset must drop.
         harness.table_write(kTableAggregateConfig, uint32_t(aggregates.front()),
-                            aggregate_row(bytes_per_cycle(1.0), bytes_per_cycle(1.0), 100, 100, true,
-                                          true, true));
+                            aggregate_row(bytes_per_cycle(1.0), bytes_per_cycle(1.0), 100, 100,
+                                          true, true, true));
         harness.check(harness.commit() == 0, "COMMIT before the reset refused");
       }
       harness.axil().post_write(kRegTableData0, random());
