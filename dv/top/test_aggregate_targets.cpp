@@ -23,6 +23,7 @@ constexpr uint64_t kTwoMs = 622080;  // cycles
 constexpr double kClockHz = 311.04e6;
 constexpr uint32_t kStatVlanTable = 0;
 constexpr uint64_t kCommitLead = 3000;  // cycles before a frame start for a COMMIT
+constexpr uint64_t kSnapshotLag = 4;    // a snapshot holds the frames with A <= W + 4
 
 int aggregate_of(int port, int terminal) { return kTerminalsPerPort * port + terminal; }
 
@@ -123,10 +124,11 @@ class CounterWindow {
  public:
   explicit CounterWindow(Harness& harness) : harness_(harness) {}
 
-  std::array<uint64_t, 6> row(uint32_t table, uint32_t index) {
+  // Returns the row and the cycle W of its command.
+  std::array<uint64_t, 6> row(uint32_t table, uint32_t index, uint64_t* command_cycle) {
     std::array<uint64_t, 6> values = {0, 0, 0, 0, 0, 0};
     write(kRegStatIndex, index);
-    write(kRegStatCommand, table);
+    *command_cycle = write(kRegStatCommand, table);
     for (int i = 0; i < 400 && (read(kRegStatus) & kStatusStatBusy); i++) {
     }
     harness_.check(!(read(kRegStatus) & kStatusStatBusy),
@@ -147,7 +149,7 @@ class CounterWindow {
     return read->data;
   }
 
-  void write(uint32_t address, uint32_t data) {
+  uint64_t write(uint32_t address, uint32_t data) {
     auto write = std::make_shared<AxiWrite>();
     write->address = address;
     write->data = data;
@@ -155,6 +157,7 @@ class CounterWindow {
     harness_.axil().post(write);
     harness_.wait_until([&] { return write->done; }, 2000, "a counter write");
     harness_.check(write->response == 0, "write of 0x%x to 0x%04x: SLVERR", data, address);
+    return write->write_cycle;
   }
 
   Harness& harness_;
@@ -173,10 +176,14 @@ bool decided_by_policer(Verdict verdict) {
          verdict == Verdict::Admitted;
 }
 
-Tally tally_frames(Harness& harness, const std::vector<uint64_t>& ids) {
+// Frames admitted after the cycle given are left out, and so are frames the model has not seen end.
+Tally tally_frames(Harness& harness, const std::vector<uint64_t>& ids,
+                   uint64_t admitted_by = ~uint64_t(0)) {
   Tally tally;
+  bool limited = admitted_by != ~uint64_t(0);
   for (uint64_t id : ids) {
     const Frame* frame = harness.model().frame_by_id(id);
+    if (limited && (frame == nullptr || frame->admit_cycle > admitted_by)) continue;
     tally.frames++;
     if (frame == nullptr || frame->verdict == Verdict::Pending) {
       tally.undecided++;
@@ -196,16 +203,20 @@ Tally tally_frames(Harness& harness, const std::vector<uint64_t>& ids) {
   return tally;
 }
 
-void check_counter_rows(Harness& harness, const Tally& tally, const std::vector<int>& vids,
-                        const std::vector<int>& aggregates) {
+// Each snapshot written in cycle W holds the frames with A <= W + 4, so rows read under traffic
+// are compared too.
+void check_counter_rows(Harness& harness, const std::vector<uint64_t>& ids,
+                        const std::vector<int>& vids, const std::vector<int>& aggregates) {
   static const char* names[] = {"green bytes", "green frames", "yellow bytes",
                                 "yellow frames", "red bytes", "red frames"};
   CounterWindow window(harness);
   std::array<uint64_t, 6> zero = {0, 0, 0, 0, 0, 0};
+  uint64_t command_cycle = 0;
   for (int vid : vids) {
+    auto seen = window.row(kStatVlanTable, uint32_t(vid), &command_cycle);
+    Tally tally = tally_frames(harness, ids, command_cycle + kSnapshotLag);
     auto found = tally.vlans.find(vid);
     const auto& expected = found == tally.vlans.end() ? zero : found->second;
-    auto seen = window.row(kStatVlanTable, uint32_t(vid));
     for (int i = 0; i < 6; i++) {
       harness.check(seen[size_t(i)] == expected[size_t(i)], "VID %d %s expected %llu, seen %llu",
                     vid, names[i], (unsigned long long)expected[size_t(i)],
@@ -213,9 +224,10 @@ void check_counter_rows(Harness& harness, const Tally& tally, const std::vector<
     }
   }
   for (int aggregate : aggregates) {
+    auto seen = window.row(kStatTableAggregate, uint32_t(aggregate), &command_cycle);
+    Tally tally = tally_frames(harness, ids, command_cycle + kSnapshotLag);
     auto found = tally.aggregates.find(aggregate);
     const auto& expected = found == tally.aggregates.end() ? zero : found->second;
-    auto seen = window.row(kStatTableAggregate, uint32_t(aggregate));
     for (int i = 0; i < 6; i++) {
       harness.check(seen[size_t(i)] == expected[size_t(i)],
                     "aggregate %d counter %d expected %llu, seen %llu", aggregate, i,
@@ -420,9 +432,24 @@ int test_agg_line_rate(Harness& harness, bool many) {
       ids.push_back(send_frame(harness, p, tagged(vid, 64, terminal)));
     }
   }
+  // SNAPSHOTS UNDER TRAFFIC
+  // A row read while frames arrive holds exactly the frames with A <= W + 4, so a decision taken
+  // late shows up as a count missing from it.
   uint64_t start = harness.cycle();
-  harness.wait_until([&] { return harness.traffic_idle(); }, 200000, "the framers");
-  uint64_t cycles = harness.cycle() - start;
+  auto idle_cycle = std::make_shared<uint64_t>(0);
+  harness.add_monitor([&harness, idle_cycle](uint64_t cycle) {
+    if (*idle_cycle == 0 && harness.traffic_idle()) *idle_cycle = cycle;
+  });
+  int snapshots = 0;
+  while (!harness.traffic_idle() && harness.cycle() - start < 200000) {
+    harness.run(2000 + random() % 64);
+    int vid = setup.vids[random() % setup.vids.size()];
+    int aggregate = aggregates[random() % aggregates.size()];
+    check_counter_rows(harness, ids, {vid}, {aggregate});
+    snapshots++;
+  }
+  harness.check(harness.traffic_idle(), "framers still busy after 200,000 cycles");
+  uint64_t cycles = *idle_cycle - start;
   drain(harness);
 
   // STATE AND COUNTERS
@@ -431,7 +458,7 @@ int test_agg_line_rate(Harness& harness, bool many) {
   check_counters(harness);
   Tally tally = tally_frames(harness, ids);
   check_undecided(harness, tally);
-  check_counter_rows(harness, tally, setup.vids, aggregates);
+  check_counter_rows(harness, ids, setup.vids, aggregates);
 
   uint64_t sent = ids.size();
   uint32_t admit_drops = harness.read(kRegAdmitDrops);
@@ -445,7 +472,8 @@ int test_agg_line_rate(Harness& harness, bool many) {
   std::string note = rate_note(harness, decided, cycles) + ", " +
                      std::to_string(sent > decided ? sent - decided : 0) + " lost of " +
                      std::to_string(sent) + ", " + color_note(harness) + ", " +
-                     std::to_string(aggregate_red) + " turned red by an aggregate";
+                     std::to_string(aggregate_red) + " turned red by an aggregate, " +
+                     std::to_string(snapshots) + " snapshot pairs under traffic";
   return harness.finish(many ? "agg_line_rate_many" : "agg_line_rate", note);
 }
 
@@ -651,7 +679,7 @@ int test_agg_accuracy(Harness& harness) {
     vids.push_back(pair.vid);
     aggregates.push_back(pair.aggregate);
   }
-  check_counter_rows(harness, tally, vids, aggregates);
+  check_counter_rows(harness, ids, vids, aggregates);
 
   char note[200];
   snprintf(note, sizeof(note),
@@ -763,7 +791,7 @@ int test_agg_commit_enable(Harness& harness) {
   check_counters(harness);
   Tally tally = tally_frames(harness, ids);
   check_undecided(harness, tally);
-  check_counter_rows(harness, tally, setup.vids, aggregates);
+  check_counter_rows(harness, ids, setup.vids, aggregates);
 
   uint64_t took = 0;
   for (uint64_t id : ids) {
@@ -836,8 +864,7 @@ int test_agg_reset(Harness& harness) {
                   round, (unsigned long long)filled);
     harness.check(flagged == 0, "round %d: %llu VLAN rows with the aggregate bit set after reset",
                   round, (unsigned long long)flagged);
-    Tally empty;
-    check_counter_rows(harness, empty, {}, aggregates);
+    check_counter_rows(harness, {}, {}, aggregates);
 
     // CONFIGURATION
     // Written here rather than by open_setup, whose wait for init_done ends at cycle 12,000.
@@ -895,7 +922,7 @@ int test_agg_reset(Harness& harness) {
       check_counters(harness);
       Tally tally = tally_frames(harness, ids);
       check_undecided(harness, tally);
-      check_counter_rows(harness, tally, vids, aggregates);
+      check_counter_rows(harness, ids, vids, aggregates);
     }
   }
   char note[120];
