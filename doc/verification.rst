@@ -339,7 +339,10 @@ test                           what it checks                                   
 ``top-agg-line-rate``          four ports of back-to-back 64-byte frames, 2,000 a port, all     line-rate target, both
                                on one VLAN context that re-marks red, each port's frames on     lanes
                                one terminal's aggregate near the port's rate, red drop on two
-                               aggregates and re-mark on the others, every frame decided
+                               aggregates and re-mark on the others, every frame decided, and
+                               a per-VLAN and a per-aggregate row read every 2,000 cycles under
+                               traffic against the frames with ``A <= W + 4``, so that a
+                               decision one cycle late fails
 ``top-agg-line-rate-many``     the same over 64 VLANs and 16 terminals a port, one VLAN in      line-rate target, both
                                eight without its ``aggregate`` bit                              lanes
 ``top-layout-agg-line-rate``   ``top-agg-line-rate`` on the layout build (one port, 128         layout build
@@ -382,10 +385,13 @@ Results on the design as of this note:
 test                           result  note
 ============================== ======= ========================================================
 ``top-agg-line-rate``          PASS    77.76 Mframes/s decided, 0 lost of 8,000, 316 red
-                                       drops, 632 frames turned red by an aggregate
+                                       drops, 632 frames turned red by an aggregate, 16 pairs
+                                       of rows read under traffic
 ``top-agg-line-rate-many``     PASS    77.76 Mframes/s decided, 0 lost of 8,000, 602 red
-                                       drops, 834 frames turned red by an aggregate
-``top-layout-agg-line-rate``   PASS    19.44 Mframes/s decided, 0 lost of 2,000
+                                       drops, 834 frames turned red by an aggregate, 16 pairs
+                                       of rows read under traffic
+``top-layout-agg-line-rate``   PASS    19.44 Mframes/s decided, 0 lost of 2,000, 158 frames
+                                       turned red by an aggregate
 ``top-agg-accuracy``           PASS    worst error 1.40e-4 bytes in each lane, 6,281 frames,
                                        no colour apart from the ideal's
 ``top-agg-commit-enable``      PASS    3,070 frames, 1,303 of them through an aggregate
