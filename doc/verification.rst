@@ -1325,16 +1325,18 @@ test                           what it checks                                   
                                cycle after reset, the queue empty and every register at its
                                reset value
 ``top-layout-commit``          the full queue on the layout build                               layout build
-``top-commit-aggregate``       three commits of profile, group scaling, terminal, policer and   aggregate rows through the
+``top-commit-aggregate``       seven commits of profile, group scaling, terminal, policer and   aggregate rows through the
                                aggregate rows in interleaved order, one aggregate written       commit
-                               twice in an apply and one apply with no pass row; the replay
+                               twice in an apply, one apply with no pass row and ``COMMIT``
+                               written in ``F - 3`` and in ``F - 2``; the replay
                                order and every ``W_k`` worked out from the slot rules,
                                ``COMMIT_STATUS`` around every ``W_k``, the pending window
                                from ``W + 1`` to ``W_n``, ``P`` seen as the rise of
                                ``PASS_CYCLES``, a table 13 read refused while pending, and
                                minimum frames of each port's aggregate on both sides of every
-                               row's ``M`` with colours, aggregate state and per-aggregate
-                               counters against the model
+                               row's ``M``, with a frame op at ``M + 2`` and at ``M - 2`` on
+                               every port for a row that changes the colour; colours,
+                               aggregate state and per-aggregate counters against the model
 ``top-commit-policer``         minimum frames for one policer context on all four ports in      R4 through the commit,
                                consecutive cycles across eight commits that raise and lower     marking and red action
                                its rates, switch colour-blind and colour-aware and drop and
@@ -1401,6 +1403,15 @@ full ``Tp`` (``0x16dd00000000``), which the design gives and the model agrees
 with at that cycle, but the check compared it with the model refilled only
 to cycle 596,276. The search now ends at the cycle after the read, and the
 test passes (``make top-layout-modes-random-1``, 4,477 checks).
+
+With the aggregate tables, lane and counters merged, ``top-regs``,
+``top-regs-rinit``, ``top-layout-regs``, every test of ``make commit-test``
+(``top-commit-aggregate`` among them), ``top-commit-policer`` and
+``top-commit-uplink-rate`` were run and passed. The other tests of the
+commit table (``top-commit-rate``, ``top-commit-pass-start``,
+``top-commit-apply-worst`` and the random mode tests) were not run. Moving the model's aggregate rows 4 cycles earlier or later (one maintenance
+slot) made ``top-commit-aggregate`` fail on the colours of the frames next to
+``M``.
 
 While the grant tests were moved to the commit, the grant model
 was found to take delimiter reports presented in the outcome's own cycle

@@ -85,13 +85,19 @@ struct Marking {
   Row row() const { return policer_row(cir, pir, cbs, pbs, red_drop, enable, fill); }
 };
 
-// A port offers up to 4 bytes per cycle to its aggregate. Every fourth frame is on the plain VID,
-// except near the M of a row for the port's aggregate.
+// A port offers up to 4 bytes per cycle to its aggregate, less the frames on
+// the plain VID. The first three markings pass every frame green. The tight
+// ones clamp CBS below 64 bytes (and PBS too, to drop), so the first frame
+// after their M is never green.
 const Marking kLoose = {8 * kBytesPerCycle, 16 * kBytesPerCycle, 4000, 8000, false, true, true};
-const Marking kMiddle = {2 * kBytesPerCycle, 4 * kBytesPerCycle, 300, 600, false, true, false};
-const Marking kTightDrop = {kBytesPerCycle / 4, kBytesPerCycle, 64, 200, true, true, false};
-const Marking kTightRemark = {kBytesPerCycle / 2, kBytesPerCycle, 100, 130, false, true, false};
+const Marking kMiddle = {5 * kBytesPerCycle, 6 * kBytesPerCycle, 300, 600, false, true, true};
 const Marking kDisabled = {kBytesPerCycle / 4, kBytesPerCycle / 2, 64, 64, true, false, false};
+const Marking kTightDrop = {kBytesPerCycle / 4, kBytesPerCycle, 32, 60, true, true, false};
+const Marking kTightRemark = {kBytesPerCycle / 2, 2 * kBytesPerCycle, 40, 400, false, true, false};
+
+bool green_first(const Marking& marking) {
+  return &marking == &kLoose || &marking == &kMiddle || &marking == &kDisabled;
+}
 
 int terminal_of(int port) { return 4 + port; }
 uint32_t aggregate_of(int port) { return uint32_t(kTerminalsPerPort * port + terminal_of(port)); }
@@ -184,10 +190,16 @@ void check_aggregate_counters(Harness& harness, uint32_t aggregate,
                 (unsigned long long)bytes, (unsigned long long)frames);
 }
 
-// One commit: the rows in staging order and whether a table 13 read is tried while pending.
+// One commit: the rows in staging order, whether each aggregate row must
+// change the colour of the next frame op, whether a table 13 read is tried
+// while pending, and when COMMIT is written.
+enum class Timing { Early, ThreeBefore, TwoBefore };
+
 struct Plan {
   std::vector<Staged> rows;
-  bool read_while_pending;
+  std::vector<bool> edges;
+  bool read_while_pending = false;
+  Timing timing = Timing::Early;  // COMMIT 2,500 cycles before F, in F - 3 or in F - 2
 };
 
 struct Replayed {
@@ -230,40 +242,96 @@ int test_commit_aggregate(Harness& harness) {
 
   // PLANS
   // Pass rows, policer rows and aggregate rows interleaved, one port's
-  // aggregate written twice in one apply, and a commit with no pass row.
-  auto aggregate = [&](int port, const Marking& marking) {
-    return Staged{kTableAggregateConfig, aggregate_of(port % ports), marking.row()};
-  };
+  // aggregate written twice in one apply, and a commit with no pass row. With
+  // a pass rows every aggregate M is 4 (a + 1) mod 16, so the five commits
+  // give every port a frame op at M + 2 and one at M - 2 for a row that
+  // changes the colour.
+  std::vector<const Marking*> marking_now(size_t(4), &kLoose);
   std::vector<Plan> plans;
-  plans.push_back({{{kTableProfile, 3, quiet_profile_row(3)},
-                    aggregate(0, kTightDrop),
-                    {kTablePolicerConfig, 1, idle_policer_row()},
-                    {kTableTerminal, 100, Row()},
-                    aggregate(1, kDisabled),
-                    {kTableGroupScaling, 2, scaling_row(0, 0)},
-                    aggregate(2, kTightRemark),
-                    {kTablePolicerConfig, 2, idle_policer_row()},
-                    {kTableProfile, 4, quiet_profile_row(4)},
-                    aggregate(3, kMiddle),
-                    aggregate(0, kLoose)},
-                   false});
-  plans.push_back({{aggregate(1, kTightRemark),
-                    {kTablePolicerConfig, 3, idle_policer_row()},
-                    aggregate(2, kDisabled),
-                    aggregate(0, kTightDrop),
-                    aggregate(3, kTightDrop)},
-                   true});
-  plans.push_back({{aggregate(2, kLoose),
-                    {kTableTerminal, 101, Row()},
-                    aggregate(3, kTightRemark),
-                    {kTableProfile, 5, quiet_profile_row(5)},
-                    {kTableGroupScaling, 3, scaling_row(0, 0)},
-                    aggregate(1, kMiddle),
-                    aggregate(0, kMiddle)},
-                   false});
+  auto profile = [](uint32_t index) {
+    return Staged{kTableProfile, index, quiet_profile_row(index)};
+  };
+  auto policer = [](uint32_t index) {
+    return Staged{kTablePolicerConfig, index, idle_policer_row()};
+  };
+  auto terminal = [](uint32_t index) { return Staged{kTableTerminal, index, Row()}; };
+  auto scaling = [](uint32_t index) {
+    return Staged{kTableGroupScaling, index, scaling_row(0, 0)};
+  };
+  auto add_aggregate = [&](int port, const Marking& marking) {
+    const Marking*& now = marking_now[size_t(port)];
+    plans.back().edges.push_back(green_first(*now) != green_first(marking));
+    plans.back().rows.push_back({kTableAggregateConfig, aggregate_of(port % ports), marking.row()});
+    now = &marking;
+  };
+  auto add_other = [&](const Staged& row) {
+    plans.back().edges.push_back(false);
+    plans.back().rows.push_back(row);
+  };
+
+  plans.emplace_back();
+  add_other(profile(3));
+  add_aggregate(0, kTightDrop);
+  add_other(policer(1));
+  add_other(terminal(100));
+  add_aggregate(1, kTightRemark);
+  add_other(scaling(2));
+  add_aggregate(2, kTightRemark);
+  add_other(policer(2));
+  add_other(profile(4));
+  add_aggregate(3, kMiddle);
+  add_aggregate(0, kLoose);
+
+  plans.emplace_back();
+  plans.back().read_while_pending = true;
+  add_aggregate(1, kDisabled);
+  add_other(policer(3));
+  add_aggregate(2, kDisabled);
+  add_aggregate(0, kTightDrop);
+  add_aggregate(3, kTightDrop);
+
+  plans.emplace_back();
+  add_aggregate(2, kTightRemark);
+  add_other(terminal(101));
+  add_aggregate(3, kLoose);
+  add_other(profile(5));
+  add_aggregate(1, kMiddle);
+  add_aggregate(0, kMiddle);
+
+  plans.emplace_back();
+  add_other(scaling(3));
+  add_aggregate(2, kLoose);
+  add_aggregate(1, kTightDrop);
+  add_other(policer(4));
+
+  plans.emplace_back();
+  add_aggregate(0, kTightRemark);
+  add_other(profile(6));
+  add_aggregate(3, kTightDrop);
+  add_other(terminal(102));
+  add_other(profile(7));
+  add_other(policer(5));
+  add_aggregate(1, kDisabled);
+
+  plans.emplace_back();
+  plans.back().timing = Timing::ThreeBefore;
+  add_other(profile(8));
+  add_aggregate(2, kTightDrop);
+  add_aggregate(3, kMiddle);
+  add_other(terminal(103));
+
+  plans.emplace_back();
+  plans.back().timing = Timing::TwoBefore;
+  add_aggregate(3, kTightRemark);
+  add_other(scaling(4));
+  add_aggregate(2, kLoose);
+  add_other(policer(6));
+  add_aggregate(0, kDisabled);
 
   int straddled = 0;
   int aggregate_rows = 0;
+  int edge_rows = 0;  // rows that change the colour class
+  int edges = 0;
   std::vector<uint64_t> ids;
   for (size_t n = 0; n < plans.size(); n++) {
     const Plan& plan = plans[n];
@@ -286,11 +354,53 @@ int test_commit_aggregate(Harness& harness) {
     check_row(harness, probe_row, stored(kTableAggregateConfig, active[0]),
               "aggregate config row with a row staged");
 
-    // COMMIT
+    // COMMIT TIMING
     uint64_t frame_start = frame_start_after(harness.cycle() + kCommitLeadCycles + 20);
     uint64_t commit_cycle = frame_start - kCommitLeadCycles;
+    if (plan.timing == Timing::ThreeBefore) commit_cycle = frame_start - 3;
+    if (plan.timing == Timing::TwoBefore) {
+      commit_cycle = frame_start - 2;
+      frame_start += kFrameCycles;
+    }
     Replay replay = expected_replay(frame_start, plan.rows);
     size_t first_replayed = replayed.size();
+
+    // TRAFFIC
+    // Minimum frames back to back on every port, so each aggregate has a
+    // frame op in the 16 cycles on either side of every row's M.
+    struct AggregateOp {
+      uint32_t index;
+      uint64_t cycle;  // M
+      bool edge;
+    };
+    std::vector<AggregateOp> ops;
+    for (size_t k = 0; k < replay.order.size(); k++) {
+      const Staged& row = plan.rows[replay.order[k]];
+      if (row.table != kTableAggregateConfig) continue;
+      ops.push_back({row.index, maintenance_cycle(replay.cycles[k]), plan.edges[replay.order[k]]});
+    }
+    uint64_t first_end = frame_start - kMargin;
+    uint64_t last_end = replay.pending_end + kMargin;
+    {
+      FrameTimer timer(harness);
+      uint64_t count = 0;
+      for (uint64_t end = first_end; end <= last_end; end += 16) {
+        for (int p = 0; p < ports; p++) {
+          bool plain = (count + uint64_t(p)) % 4 == 3;
+          for (const AggregateOp& op : ops) {
+            if (op.index == aggregate_of(p) && end + 64 > op.cycle && end < op.cycle + 64) {
+              plain = false;
+            }
+          }
+          FrameSpec spec = tagged(plain ? kPlainVid : kVid, 64, terminal_of(p));
+          spec.pcp = int(random() % 8);
+          ids.push_back(timer.send_ending(p, spec, end + uint64_t(p)));
+        }
+        count++;
+      }
+    }
+
+    // COMMIT
     uint32_t pass_before = harness.read_at(commit_cycle - 8, kRegPassCycles);
     while (harness.cycle() < commit_cycle) harness.step();
     auto commit = harness.axil().post_write(kRegCommit, kCommitArm);
@@ -314,6 +424,15 @@ int test_commit_aggregate(Harness& harness) {
                   (unsigned long long)harness.registers().armed_pending_end(),
                   (unsigned long long)replay.pass_start, (unsigned long long)replay.pending_end);
 
+    // A COMMIT in F - 2 waits a whole frame with every row in the queue.
+    if (plan.timing == Timing::TwoBefore) {
+      uint64_t missed = frame_start - kFrameCycles;
+      status = harness.read_at(missed + 1, kRegCommitStatus);
+      harness.check(status == commit_status(true, uint32_t(plan.rows.size())),
+                    "commit %zu: COMMIT_STATUS 0x%08x in F + 1 of the frame a COMMIT in F - 2 "
+                    "misses", n, status);
+    }
+
     // A read command while pending is refused and leaves the data registers.
     if (plan.read_while_pending) {
       harness.check(harness.write(kRegTableCommand, kTableAggregateConfig) == kSlvErr,
@@ -322,43 +441,17 @@ int test_commit_aggregate(Harness& harness) {
                 "data registers after a read command refused while pending");
     }
 
-    // TRAFFIC
-    // Minimum frames back to back on every port, so each aggregate has a
-    // frame op in the 16 cycles on either side of every row's M.
-    std::vector<std::pair<uint32_t, uint64_t>> ops;  // aggregate and M
-    for (size_t k = 0; k < replay.order.size(); k++) {
-      const Staged& row = plan.rows[replay.order[k]];
-      if (row.table != kTableAggregateConfig) continue;
-      ops.push_back({row.index, maintenance_cycle(replay.cycles[k])});
-    }
-    uint64_t first_end = frame_start - kMargin;
-    uint64_t last_end = replay.pending_end + kMargin;
-    {
-      FrameTimer timer(harness);
-      uint64_t count = 0;
-      for (uint64_t end = first_end; end <= last_end; end += 16) {
-        for (int p = 0; p < ports; p++) {
-          bool plain = (count + uint64_t(p)) % 4 == 3;
-          for (const auto& [index, op] : ops) {
-            if (index == aggregate_of(p) && end + 64 > op && end < op + 64) plain = false;
-          }
-          FrameSpec spec = tagged(plain ? kPlainVid : kVid, 64, terminal_of(p));
-          spec.pcp = int(random() % 8);
-          ids.push_back(timer.send_ending(p, spec, end + uint64_t(p)));
-        }
-        count++;
-      }
-    }
-
     // DEPTH AT EVERY W_k
     uint32_t rows = uint32_t(plan.rows.size());
     for (uint32_t k = 0; k < rows; k++) {
       char where[40];
       std::snprintf(where, sizeof(where), "W_%u - 1", k);
-      status = harness.read_at(replay.cycles[k] - 1, kRegCommitStatus);
-      harness.check(status == commit_status(true, rows - k),
-                    "commit %zu: COMMIT_STATUS 0x%08x in %s, expected 0x%08x", n, status, where,
-                    commit_status(true, rows - k));
+      if (replay.cycles[k] - 1 > commit_cycle + 1) {
+        status = harness.read_at(replay.cycles[k] - 1, kRegCommitStatus);
+        harness.check(status == commit_status(true, rows - k),
+                      "commit %zu: COMMIT_STATUS 0x%08x in %s, expected 0x%08x", n, status, where,
+                      commit_status(true, rows - k));
+      }
       std::snprintf(where, sizeof(where), "W_%u + 1", k);
       status = harness.read_at(replay.cycles[k] + 1, kRegCommitStatus);
       harness.check(status == commit_status(true, rows - k - 1),
@@ -386,23 +479,36 @@ int test_commit_aggregate(Harness& harness) {
                     (unsigned long long)replay.cycles[k]);
     }
 
-    // Frame ops of the row's aggregate on both sides of its M.
-    for (const auto& [index, op] : ops) {
+    harness.wait_until([&] { return harness.traffic_idle(); }, 3 * kFrameCycles, "the framers");
+    drain(harness, 60000);
+
+    // Frame ops of the row's aggregate within 16 cycles on both sides of its
+    // M. A row that changes the colour class must show it in the model on the
+    // ops next to M, or a design that applies it a slot early or late could pass.
+    for (const AggregateOp& op : ops) {
       aggregate_rows++;
-      bool before = false;
-      bool after = false;
+      const Frame* before = nullptr;
+      const Frame* after = nullptr;
       for (uint64_t id : ids) {
         const Frame* frame = harness.model().frame_by_id(id);
         if (frame == nullptr || frame->police_cycle == 0 || frame->vid != kVid) continue;
-        if (aggregate_of(frame->port) != index) continue;
-        before = before || (frame->police_cycle + 16 > op && frame->police_cycle < op);
-        after = after || (frame->police_cycle > op && frame->police_cycle < op + 16);
+        if (uint32_t(aggregate_of(frame->port)) != op.index) continue;
+        uint64_t at = frame->police_cycle;
+        if (at + 16 > op.cycle && at < op.cycle) before = frame;
+        if (at > op.cycle && at < op.cycle + 16) after = frame;
       }
-      straddled += before && after;
+      if (before == nullptr || after == nullptr) continue;
+      straddled++;
+      if (!op.edge) continue;
+      edge_rows++;
+      bool changed = before->color != after->color || (before->verdict == Verdict::RedDrop) !=
+                                                          (after->verdict == Verdict::RedDrop);
+      edges += changed;
+      harness.check(changed, "commit %zu: aggregate %u row at M = %llu gives %s on both sides "
+                    "(ops %llu and %llu)", n, op.index, (unsigned long long)op.cycle,
+                    color_name(after->color), (unsigned long long)before->police_cycle,
+                    (unsigned long long)after->police_cycle);
     }
-
-    harness.wait_until([&] { return harness.traffic_idle(); }, 3 * kFrameCycles, "the framers");
-    drain(harness, 60000);
     for (const Staged& row : plan.rows) {
       if (row.table != kTableAggregateConfig) continue;
       for (int p = 0; p < ports; p++) {
@@ -444,8 +550,9 @@ int test_commit_aggregate(Harness& harness) {
                 "the commits did not give green, yellow, re-marked red and red drops (%s)",
                 color_note(harness).c_str());
   char note[200];
-  std::snprintf(note, sizeof(note), "%zu commits, %d aggregate rows straddled, %s", plans.size(),
-                straddled, color_note(harness).c_str());
+  std::snprintf(note, sizeof(note), "%zu commits, %d of %d aggregate rows straddled, %d of %d "
+                "colour edges at M, %s", plans.size(), straddled, aggregate_rows, edges,
+                edge_rows, color_note(harness).c_str());
   return harness.finish("commit_aggregate", note);
 }
 
