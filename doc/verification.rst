@@ -22,6 +22,8 @@ model can later be added beside it:
   join to the scheduler at ``S + 16``.
 * ``PolicerModel`` keeps each context in exact integer arithmetic (128-bit
   products) and applies configuration rows at their maintenance op ``M``.
+  The frame model holds two of them, the VLAN policers and the aggregates
+  (see Top-level verification of hierarchical policing).
 * ``AdmissionModel`` keeps green and yellow depths per queue and group and the
   admitted cell count, with releases applied four cycles after ``U``.
 * ``SchedulerModel`` keeps one list per level with deficits, and the frame
@@ -213,7 +215,11 @@ test                          what it checks                                    
                               empty drift and ranging queues, counter snapshots of unused
                               rows, counter rows out of range, a counter command and an
                               index write while ``stat_busy`` is set, shadow read-back across
-                              an apply, staged tables written in three applies
+                              an apply, staged tables written in three applies, the aggregate
+                              config and state tables (staged rows, read-only state, indices
+                              from ``128 * NUM_PORTS`` refused, table 15 unknown), the VLAN
+                              row's ``aggregate`` bit, per-aggregate counter rows and
+                              ``STAT_CMD`` table 3 refused
 ``top-regs-rinit``            the same from a random initial state                             control state is reset
 ``top-line-rate``             four ports of back-to-back 64-byte frames over 64 contexts,      line-rate target
                               every frame decided, measured decisions per second
@@ -247,7 +253,7 @@ test                          what it checks                                    
 ``top-random-config-3``       the same with VLAN rows rewritten and policer rows committed     R1, R4
                               in mid-traffic
 ``top-random-rinit-4``        the same from a random initial state                             R1
-``top-layout-regs``           the register test on the layout build                            layout build
+``top-layout-regs``           the register test on the layout build, with 128 aggregates       layout build
 ``top-layout-random``         a short random test on the layout build                          layout build
 ``top-yellow-flood``          64-byte yellow frames from four ports into eight queues (empty   S2, admission counts cells
                               committed buckets, or DEI on color-aware policers), yellow
@@ -316,6 +322,105 @@ Earlier runs found three faults that are now fixed: ``IRQ_ENABLE`` kept bits
 31:20, ``RESERVE_CELLS`` refused legal field values when upper bits were set,
 and a frame decided before ``init_done`` fired an assertion in the queue
 manager's checker after a reset in mid-traffic.
+
+Aggregate lane targets
+----------------------
+
+These tests measure the two per-lane targets of hierarchical policing at the
+top level and check an aggregate's enable and its reset. Every VLAN row in
+them sets ``remark_dei``, so a frame leaves with DEI clear exactly when its
+final colour is green. Each test ends by reading the policer and aggregate
+state rows it used, the per-VLAN and per-aggregate counter rows and the drop
+counters, and compares all of them with the model. The targets are in
+``dv/top/aggregate_targets.mk`` and the tests in
+``dv/top/test_aggregate_targets.cpp``.
+
+============================== ================================================================ ==========================
+test                           what it checks                                                   covers
+============================== ================================================================ ==========================
+``top-agg-line-rate``          four ports of back-to-back 64-byte frames, 2,000 a port, all     line-rate target, both
+                               on one VLAN context that re-marks red, each port's frames on     lanes
+                               one terminal's aggregate near the port's rate, red drop on two
+                               aggregates and re-mark on the others, every frame decided, and
+                               a per-VLAN and a per-aggregate row read every 2,000 cycles under
+                               traffic against the frames with ``A <= W + 4``, so that a
+                               decision one cycle late fails
+``top-agg-line-rate-many``     the same over 64 VLANs and 16 terminals a port, one VLAN in      line-rate target, both
+                               eight without its ``aggregate`` bit                              lanes
+``top-layout-agg-line-rate``   ``top-agg-line-rate`` on the layout build (one port, 128         layout build
+                               aggregates)
+``top-agg-accuracy``           22 VLAN contexts and 22 aggregates at 11 rates from 64 kb/s to   accuracy target, both
+                               10 Gb/s (1, 3 and 10 a decade, with 256 kb/s), each rate once    lanes
+                               as CIR and once as PIR in each lane, debited by frames of 64 to
+                               1,518 bytes for 2 ms, then every state row against an ideal
+                               bucket and the model
+``top-agg-commit-enable``      eight commits that disable and enable each port's aggregate,     enable by commit, rate
+                               raise and lower its rates and fill it, with frames on both       change of an aggregate
+                               sides of each row's ``M`` and frames of a terminal whose
+                               aggregate stays disabled
+``top-agg-reset``              reset in mid-traffic with aggregates active, twice, the second   reset of the aggregates
+                               time with an aggregate row staged and a commit armed, an
+                               access in cycle 0 and an aggregate state read before
+                               ``init_done``, then every aggregate config and state row and
+                               every VLAN row read back, then checked traffic
+============================== ================================================================ ==========================
+
+The ideal bucket of ``top-agg-accuracy`` is a real-valued twin of each
+context, refilled in double precision from the exact rate in bits per second
+rather than from its 32-bit fraction. It takes its own colour decisions by the
+rules of Hierarchical policing, and every one must agree with the model's. We
+form the ideal bucket as the policer unit bench does (``unit-pol-accuracy``).
+
+- The second rate of each context is 1.5 times the first, because a PIR of
+  20 Gb/s does not fit the 35-bit rate field.
+- Contexts up to 100 Mb/s start full and are debited faster than they
+  refill, and the first frame of each is 1,518 bytes. Faster contexts start
+  empty. Every bucket size is 16,000,000 bytes, which no
+  context reaches in 2 ms, so a clamp never hides an error.
+- Each state row is read at least 622,080 cycles after the maintenance op
+  that installed its row, and the ideal bucket is refilled to the op cycle of
+  the read.
+
+Results on the design as of this note:
+
+============================== ======= ========================================================
+test                           result  note
+============================== ======= ========================================================
+``top-agg-line-rate``          PASS    77.76 Mframes/s decided, 0 lost of 8,000, 316 red
+                                       drops, 632 frames turned red by an aggregate, 16 pairs
+                                       of rows read under traffic
+``top-agg-line-rate-many``     PASS    77.76 Mframes/s decided, 0 lost of 8,000, 602 red
+                                       drops, 834 frames turned red by an aggregate, 16 pairs
+                                       of rows read under traffic
+``top-layout-agg-line-rate``   PASS    19.44 Mframes/s decided, 0 lost of 2,000, 158 frames
+                                       turned red by an aggregate
+``top-agg-accuracy``           PASS    worst error 1.40e-4 bytes in each lane, 6,281 frames,
+                                       no colour apart from the ideal's
+``top-agg-commit-enable``      PASS    3,070 frames, 1,303 of them through an aggregate
+``top-agg-reset``              PASS
+============================== ======= ========================================================
+
+The worst error of ``top-agg-accuracy`` per rate, in bytes, is the larger of
+the ``Tc`` and ``Tp`` errors over the two contexts at that rate:
+
+========== ========== ==============
+rate       VLAN lane  aggregate lane
+========== ========== ==============
+64 kb/s    1.30e-4    1.30e-4
+256 kb/s   8.61e-5    8.61e-5
+1 Mb/s     9.91e-5    9.91e-5
+3 Mb/s     9.10e-5    9.10e-5
+10 Mb/s    1.24e-4    1.24e-4
+30 Mb/s    1.25e-4    1.25e-4
+100 Mb/s   1.27e-4    1.27e-4
+300 Mb/s   1.40e-4    1.40e-4
+1 Gb/s     1.26e-4    1.26e-4
+3 Gb/s     9.13e-5    9.13e-5
+10 Gb/s    1.03e-4    1.03e-4
+========== ========== ==============
+
+The two lanes hold the same pairs of rates, so their errors match. We did not
+run the accuracy test on the layout build.
 
 Top-level verification of the grant path
 ========================================
@@ -920,6 +1025,150 @@ fill remainder                ``top-grant-classes`` port 3, ``unit-dba-share``  
 unmet non-assured first       ``top-grant-classes`` port 0, ``unit-dba-share``          S5
 ============================= ========================================================= ======
 
+Top-level verification of hierarchical policing
+================================================
+
+Every frame is coloured by its VLAN policer and, when the VLAN row's
+``aggregate`` bit is set and the aggregate is enabled, by the aggregate of its
+terminal (``128 * port + terminal``) in the same op at ``I``. The tests here
+check the decision rules, the debits of both lanes and the per-aggregate
+counters at the ports of ``ask_top``, with the model of the frame path
+extended as below.
+
+Model
+-----
+
+* ``FrameModel`` holds a second ``PolicerModel`` with ``128 * NUM_PORTS``
+  contexts for the aggregates. Aggregate config rows reach it from the
+  register model in their ``W_k`` and are applied at their own ``M``, where
+  bit 119 is read as ``enable``.
+* ``police_lanes`` in ``dv/model/policer.cpp`` refills both contexts to
+  ``I``, forms ``c1``, the entry colour ``e``, ``c2`` and the final colour
+  ``f``, debits the aggregate by ``c2`` and the policer by ``f``, and decides
+  the drop and whether the aggregate turned the frame red.
+* The frame keeps ``f`` as its colour and also records ``c1``, ``c2`` and
+  whether it took its aggregate. Admission, egress DEI and the per-VLAN
+  counters use ``f`` without further change.
+* ``StatsModel`` keeps the red bytes and frames of each aggregate at the
+  frame's ``A``, with the snapshot and clear rule of a per-VLAN row
+  (``A <= W + 4``).
+
+With every ``aggregate`` bit clear the model gives ``f = c1`` and the
+decisions of the earlier model. ``top-line-rate``, ``top-random-1``,
+``top-random-config-3``, ``top-stats-vlan``, ``top-stats-race``,
+``top-policer-rewrite``, ``top-commit-policer``, ``top-yellow-flood`` and
+``top-layout-random`` pass with it.
+
+Bucket checks read the policer state table (12) and the aggregate state
+table (14). The state op runs a few cycles after the command and refresh ops
+move ``last``, so the model is refilled to the latest cycle whose low 16 bits
+match the ``last`` that was read. The reads follow the traffic within a few
+dozen cycles, while the buckets are still below full.
+
+The rate check of ``top-agg-h1`` uses only the frames that left the uplink
+and their op cycle ``I``. For every run of such frames, from the ``j``-th to
+the ``k``-th in order of ``I``, the bytes must not exceed
+``PBS + PIR * (I_k - I_j)``, compared exactly in units of 2^-32 bytes.
+
+We read the interface note as follows where it leaves a choice:
+
+* A frame that does not take its aggregate leaves the aggregate's buckets
+  and ``last`` alone. The refill is the same whether it runs in one step or
+  several while the idle time stays below 2^31 cycles, so this cannot change
+  a later colour or a state read.
+* A frame dropped by its aggregate is counted per aggregate in its own
+  ``A = S + 12``, like a frame that is re-marked.
+* A refused ``STAT_CMD`` leaves the last accepted command in the register.
+
+Tests
+-----
+
+Every VLAN row in these tests sets ``remark_dei``, so a frame leaves with DEI
+clear exactly when its final colour is green. Each test ends with the checks
+of ``check_counters``, checks that every frame sent left the uplink exactly
+when the model admitted it, and compares the per-VLAN row of every VID and
+the per-aggregate row of every aggregate it used with the model. The targets
+are in ``dv/top/aggregate.mk`` and the tests in ``dv/top/test_aggregate.cpp``.
+
+========================== ================================================================ ===========================
+test                       what it checks                                                   covers
+========================== ================================================================ ===========================
+``top-agg-h1``             terminal 5 of port 0 with VID A (CIR = PIR = 100 Mb/s, red        H1
+                           re-mark) and VID B (CIR = PIR = 1 Gb/s) in an aggregate of
+                           CIR = PIR = 200 Mb/s with red drop, 500 Mb/s offered on each
+                           for 1,000,000 cycles, then VID A alone for 500,000 cycles; every
+                           run of departures within ``PBS + PIR * time``, at least 90% of
+                           the PIR used, VID A's red frames seen in the aggregate, both
+                           state rows
+``top-agg-h2``             VID 30 (CIR = PIR = 1 Gb/s, red drop) shared by terminal 9 of     H2
+                           port 0 (aggregate of 100 Mb/s, red drop, 2 Gb/s offered) and
+                           terminal 17 of port 1 (aggregate of 1 Gb/s, 500 Mb/s offered),
+                           four phases of 250,000 cycles; every frame of the second
+                           terminal out, the policer and both aggregate state rows after
+                           each phase
+``top-agg-h3``             frames of 64 to 9,600 bytes at line rate on four ports into a     H3
+                           stalled uplink until admission has refused 200 frames, with
+                           ``RESERVE_CELLS`` at reset and aggregates on 12 of 16
+                           terminals that give every colour and red drops;
+                           ``TRUNCATED_DROPS`` zero, admitted cells at the limit of
+                           ``NUM_CELLS - RESERVE_CELLS``, then every admitted frame out
+``top-agg-yellow-flood``   ``top-yellow-flood`` with every VID's ``aggregate`` bit set and   H3
+                           an open aggregate for every sending terminal
+``top-agg-h4``             16 commits of one aggregate row, raising and lowering its         H4
+                           rates in turn, with red drop and fill in some, placed after 0
+                           to 3 other aggregate rows; a frame of that terminal ends so that
+                           its op falls at ``M + 2``, or at ``M - 2`` when a terminal row
+                           staged first moves ``M`` by four cycles, and frames of other
+                           terminals on the other three ports share the VID in the
+                           neighbouring slots of 12 bursts; each ``W_k``, the op cycle and
+                           both state rows after every commit
+``top-agg-colors``         eight cases on port 0: a VLAN-green frame turned yellow, turned  rules 2 to 7, per-aggregate
+                           red and re-marked, and turned red and dropped; a disabled        counters
+                           aggregate; a clear ``aggregate`` bit; VLAN red re-marked inside
+                           an aggregate with peak tokens; VLAN red dropped (not counted
+                           per aggregate); VLAN red re-marked and dropped by the aggregate
+                           (counted); each frame's colour, drop and flag against the rule;
+                           every per-VLAN and per-aggregate row read with a clear, read
+                           again, and read after more traffic; rows at and beyond
+                           ``128 * NUM_PORTS`` and table 3
+``top-agg-random``         six rounds of 60,000 cycles on four ports, six terminals a       rules 1 to 7, commits
+                           port on 16 VIDs shared across terminals and ports, random        under traffic
+                           aggregates (one in five disabled), colour-aware and colour-blind
+                           policers, drop and re-mark, one queue with tight thresholds, a
+                           40% ready uplink in two rounds, and policer and aggregate rows
+                           committed in every round; every state row at the end
+========================== ================================================================ ===========================
+
+Status
+------
+
+The tests were run on the design with the aggregate lane, the aggregate
+tables and the per-aggregate counters, with the register model's aggregate
+tables. The layout build and other seeds were not run, apart from seeds 2 and
+3 of ``top-agg-random`` and ``top-agg-h4``, which also pass.
+
+========================== ======= ================================================================
+test                       result  note
+========================== ======= ================================================================
+``top-agg-h1``             PASS    588 of 1,534 frames out at 204.8 Mb/s over the window, no run
+                                   above ``PBS + PIR * time``, 169 VLAN red frames in the
+                                   aggregate, 946 red drops
+``top-agg-h2``             PASS    405 of 405 frames of the second terminal out at 505.4 Mb/s,
+                                   1,277 red drops by the first terminal's aggregate
+``top-agg-h3``             PASS    7,424 admitted cells at the peak, 209 refused, none truncated
+``top-agg-yellow-flood``   PASS    2,213 refused, 800 of 800 green frames out
+``top-agg-h4``             PASS    four ops each at ``M - 2`` and ``M + 2`` for a raise and for a
+                                   lowering
+``top-agg-colors``         PASS    80 frames turned red by their aggregate
+``top-agg-random``         PASS    4,934 out (1,592 green, 3,027 yellow, 315 re-marked red), 626
+                                   red drops, 30 turned red by their aggregate
+========================== ======= ================================================================
+
+We checked that ``top-agg-h4`` sees a row applied four cycles early or four
+cycles late. A copy of the model with either fault fails it with wrong DEI
+bits, wrong uplink order and wrong aggregate state.
+
+
 Unit testbench of the buffer with the queue manager
 ===================================================
 
@@ -1176,7 +1425,7 @@ shadows, and in each ``W_k`` it hands the replayed row to the frame model, the
 grant model and the drift model as a table write of that cycle. The replay
 follows the interface note: the profile, group scaling and terminal rows
 first in 4-cycle slots, so ``P = F + 4a`` for ``a`` such rows, then the
-policer rows in 16-cycle slots beside the pass, with the commit pending until
+policer and aggregate rows in 16-cycle slots beside the pass, with the commit pending until
 the end of the last slot. ``replay_plan`` in ``dv/model/reg_map.*`` gives
 these cycles to the model and to the tests. A response that the interface
 note fixes is compared exactly, and ``COMMIT_STATUS`` is compared in every
@@ -1207,11 +1456,13 @@ test                           what it checks                                   
 ``top-commit-pending``         every kind of write while pending refused, ``IRQ_STATUS``,       writes while pending
                                ``IRQ_ENABLE``, ``STAT_INDEX`` and ``STAT_CMD`` accepted with
                                their effect, a write accepted in ``P``
-``top-commit-queue-full``      256 rows accepted, the 257th refused, all 256 replayed           full queue
+``top-commit-queue-full``      256 policer and aggregate rows accepted, a profile and an        full queue
+                               aggregate row refused as the 257th, all 256 replayed
 ``top-commit-busy``            ``COMMIT`` while a table command is busy                         commit meeting a command
-``top-commit-table-read``      read commands of staged tables return the active row before      immediate reads
-                               the apply and the new row after it
-``top-commit-status-depth``    ``COMMIT_STATUS`` read in chosen cycles around every ``W_k``     queue depth
+``top-commit-table-read``      read commands of staged tables, aggregate config included,       immediate reads
+                               return the active row before the apply and the new row after it
+``top-commit-status-depth``    ``COMMIT_STATUS`` read in chosen cycles around every ``W_k``,    queue depth
+                               with aggregate rows among the staged rows
 ``top-commit-scaling-error``   group scaling rows with ``Up <= Lo`` replayed between good       replayed owner error
                                rows, ``table_error`` at the end of each slot, replay goes on
 ``top-commit-shadow-effect``   ``HANDOVER_CYCLE`` seen in each frame's first grant record,      shadow copy at ``F``
@@ -1220,6 +1471,18 @@ test                           what it checks                                   
                                cycle after reset, the queue empty and every register at its
                                reset value
 ``top-layout-commit``          the full queue on the layout build                               layout build
+``top-commit-aggregate``       seven commits of profile, group scaling, terminal, policer and   aggregate rows through the
+                               aggregate rows in interleaved order, one aggregate written       commit
+                               twice in an apply, one apply with no pass row and ``COMMIT``
+                               written in ``F - 3`` and in ``F - 2``; the replay
+                               order and every ``W_k`` worked out from the slot rules,
+                               ``COMMIT_STATUS`` around every ``W_k``, the pending window
+                               from ``W + 1`` to ``W_n``, ``P`` seen as the rise of
+                               ``PASS_CYCLES``, a table 13 read refused while pending, and
+                               minimum frames of each port's aggregate on both sides of every
+                               row's ``M``, with a frame op at ``M + 2`` and at ``M - 2`` on
+                               every port for a row that changes the colour; colours,
+                               aggregate state and per-aggregate counters against the model
 ``top-commit-policer``         minimum frames for one policer context on all four ports in      R4 through the commit,
                                consecutive cycles across eight commits that raise and lower     marking and red action
                                its rates, switch colour-blind and colour-aware and drop and
@@ -1286,6 +1549,15 @@ full ``Tp`` (``0x16dd00000000``), which the design gives and the model agrees
 with at that cycle, but the check compared it with the model refilled only
 to cycle 596,276. The search now ends at the cycle after the read, and the
 test passes (``make top-layout-modes-random-1``, 4,477 checks).
+
+With the aggregate tables, lane and counters merged, ``top-regs``,
+``top-regs-rinit``, ``top-layout-regs``, every test of ``make commit-test``
+(``top-commit-aggregate`` among them), ``top-commit-policer`` and
+``top-commit-uplink-rate`` were run and passed. The other tests of the
+commit table (``top-commit-rate``, ``top-commit-pass-start``,
+``top-commit-apply-worst`` and the random mode tests) were not run. Moving the model's aggregate rows 4 cycles earlier or later (one maintenance
+slot) made ``top-commit-aggregate`` fail on the colours of the frames next to
+``M``.
 
 While the grant tests were moved to the commit, the grant model
 was found to take delimiter reports presented in the outcome's own cycle
