@@ -19,8 +19,10 @@ int main(int argc, char** argv) {
   top->eval();
 
   // RUN
+  // Outputs hold random values until the first clock edge in reset, so done is read only
+  // after reset has been released.
   long cycle = 0;
-  while (cycle < limit && !top->done && !context->gotFinish()) {
+  while (cycle < limit && (cycle <= 4 || !top->done) && !context->gotFinish()) {
     if (cycle == 4) top->rst_n = 1;
     top->clk = 1;
     top->eval();
