@@ -210,7 +210,7 @@ test                          module                checks                      
                                                     from 0 to 15, at index 0, the last row and one
                                                     past the end. The response, the single request on
                                                     the configuration bus and ``STATUS`` must follow
-                                                    the table rules (636 checks).
+                                                    the table rules (672 checks).
 ``unit-tl-terminal-rows``     ``ask_tl_terminal``   Random outcomes on the older and newer inputs,     M25
                                                     each terminal also given a cycle ahead,
                                                     clearing writes, row reads and requests for other
