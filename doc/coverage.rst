@@ -62,7 +62,7 @@ Choice of runs
 --------------
 
 Most tests reach no line, branch or cover point that other tests do not
-reach too, and the coverage runs of every test take 96 processor-minutes,
+reach too, and the coverage runs of every test take 92 processor-minutes,
 against 9 to 12 for the runs of ``make test`` since the checkers were made cheap in
 its simulator. ``make coverage-select`` therefore runs every test with coverage
 and hands the data files to ``dv/coverage/choose_runs.py``, which reads each
@@ -80,12 +80,13 @@ point to a skipped test. The target then reports the point as missed, or the
 figures fall, and ``make coverage-select`` is run again. ``make test`` runs
 every test.
 
-The current file was chosen on the tree before the checkers were made cheap
-in the simulator and the timeline's rows were read ahead. Its full run (180
-tests, all passed) reached 6,186 points, 99.7% of lines and 99.4% of
-branches. 26 runs keep all of them, in 148 of the 5,825 processor seconds:
+The current file was chosen on the tree with hierarchical policing and its
+unit and top-level tests. Its full run (204 tests, all passed) reached 6,432
+points. 26 runs keep all of them, in 121 of the 5,537 processor seconds:
 ``top-grant-drift-corners``, ``top-layout-regs``, ``top-layout-random`` and
-23 unit tests.
+23 unit tests. Two of these are aggregate tests (``unit-pol-agg-clamp`` and
+``unit-pol-agg-random-init``). The other aggregate tests reach no point that
+the kept runs miss.
 
 Running
 -------
@@ -108,45 +109,48 @@ started always fails the target.
 Results
 -------
 
-These figures come from ``make coverage`` on the current tree, as CI runs
-it (``.ci/run`` in a clean clone held to two cores). It ran the 26 tests that
-``make coverage-select`` kept on the earlier tree named above, all of them
-passing, with the exclusions below in place.
+These figures come from ``make coverage JOBS=2`` in the working tree, run
+right after ``make coverage-select JOBS=2`` on the same tree. It ran the 26
+kept tests, all of them passing, with the exclusions below in place. ``make
+coverage-report COVERAGE_SKIP=`` on the data of the full run of all 204 tests
+gave the same figures.
 
 ======== ================== =================
 unit     lines              branches
 ======== ================== =================
 buf      258/258 (100%)     124/124 (100%)
 cls      109/109 (100%)     36/36 (100%)
-csr      505/505 (100%)     218/218 (100%)
+csr      510/510 (100%)     220/220 (100%)
 dba      908/908 (100%)     384/387 (99.2%)
 dem      384/384 (100%)     130/130 (100%)
 ing      340/340 (100%)     111/112 (99.1%)
 map      291/291 (100%)     93/93 (100%)
-pol      234/234 (100%)     110/111 (99.1%)
+pol      259/259 (100%)     127/127 (100%)
 qm       285/285 (100%)     125/125 (100%)
 ram      31/32 (96.9%)      17/18 (94.4%)
 sch      232/232 (100%)     109/109 (100%)
-stat     222/222 (100%)     85/85 (100%)
+stat     300/300 (100%)     113/113 (100%)
 tl       622/622 (100%)     220/221 (99.5%)
 top      25/25 (100%)       none
-total    4446/4447 (99.98%) 1762/1769 (99.6%)
+total    4554/4555 (99.98%) 1809/1815 (99.7%)
 ======== ================== =================
 
-Before the four exclusions added on this tree (the share state's default
-arm and three constant functions), and before the grant counter's
-held-charge registers left ``ask_stat_grant``, the same 26 runs gave
-4451/4472 lines (99.5%) and 1761/1772 branches (99.4%), in a run of ``make
-coverage`` whose log was not kept.
+On the tree before hierarchical policing the same target gave 4446/4447 lines
+and 1762/1769 branches. Every line and branch added by the aggregate lane
+(``ask_pol.sv``, ``ask_pol_lane.sv``), the aggregate table decode in the
+register block and the per-aggregate counters (``ask_stat.sv``,
+``ask_stat_agg.sv``) is hit, so no exclusion was added. The saturating arm of
+the refill product in ``ask_pol_mul.sv``, which no run hit before, is now hit
+by ``unit-pol-agg-clamp``.
 
 The line of ``ask_ram_2p`` not hit and one of its branches belong to the
 plain macro columns of a two-port RAM, whose read enable is never asserted
 in a coverage run. The only such instance is the mapper's budget RAM in the
 macro build of ``unit-mapdem``, and that build runs only the demand tests
-(``unit-mapdem-dem-macros`` and ``unit-mapdem-report-age-macros``, both run
-with coverage here and neither reads the mapper). The map test run alone on
-that build with coverage, outside any make target and with no log kept,
-passed and took the arm. No test of the suite does this.
+(``unit-mapdem-dem-macros`` and ``unit-mapdem-report-age-macros``, neither of
+which reads the mapper). On an earlier tree the map test, run alone on that
+build with coverage outside any make target and with no log kept, passed and
+took the arm. No test of the suite does this.
 
 Note that a Verilator line point covers a whole block of statements and that
 continuous assignments carry none. These figures say less than the same
@@ -159,23 +163,16 @@ point                                what it is
 ``ask_dba_fill.sv:247``              the extension limited by the ID's maximum headroom
 ``ask_dba_tally.sv:125``, ``:126``   saturation of the per-port request sums at 17 bits
 ``ask_ing.sv:163``                   the saturating arm of the frame word count
-``ask_pol_mul.sv:110``               the saturating arm of the refill product
 ``ask_ram_2p.sv:115``                a read of the plain macro columns (see above)
 ``ask_tl.sv:223``                    the clamp of ``REPORT_LAG`` to 1,024 words
 ==================================== ========================================================
 
 The clamp in ``ask_tl`` is dead at the top level, because the register block
 refuses a ``REPORT_LAG`` above 1,024, but the unit testbench drives the
-registers directly and could reach it. It is therefore not excluded.
+registers directly and could reach it. It is therefore not excluded. No test
+of the full run hit any of these points.
 
-None of these points was hit by the 31 skipped unit tests of ``dba``,
-``ing``, ``pol``, ``stat`` and ``tl``, which were run with coverage on the
-tree before the white-space format and the grant counter change, outside
-``make coverage`` and with no log kept, all passing. The skipped tests of
-the other units and the skipped top-level tests were not run with coverage
-on this tree.
-
-Every one of the 64 cover properties was hit in this run.
+Every one of the 69 cover properties was hit in both runs.
 ``coverage-target`` is not listed in ``dv/known_failures.txt``.
 
 Exclusions
@@ -211,74 +208,81 @@ lines                        reason
 Cover points
 ------------
 
-The checkers hold 64 cover properties, one or more per case of the test plan.
-They are listed with the tests that hit them in ``doc/verification.rst``. A
+The checkers hold 69 cover properties, one or more per case of the test plan.
+They are listed with the tests that hit them in *Top-level verification of the
+frame path and registers*. A
 point counts the cycles in which its expression held, so a frame event counts
 once and a state such as empty free lists counts every cycle it lasts. These
-are the counts of an earlier full run, added up over every instance and build
-(the points added since then are not in the table):
+are the counts of an earlier full run, added up over every instance and build,
+except those of the five aggregate points, which come from the full run of
+``make coverage-select`` on the current tree:
 
-==================== ====================================== =========
-checker              point                                  hits
-==================== ====================================== =========
-``ask_buf``          ``cover_reclaim_from_ingress``         20,280
-``ask_buf``          ``cover_reclaim_from_queues``          40,247
-``ask_buf``          ``cover_chain_backlog``                13,463
-``ask_buf``          ``cover_both_lists_empty``             179,766
-``ask_cls``          ``cover_policer_refused``              8,803
-``ask_csr``          ``cover_command_before_init``          6
-``ask_csr``          ``cover_replay_scale_row``             610
-``ask_csr``          ``cover_queue_full``                   155,571
-``ask_csr``          ``cover_pass_after_replay``            145
-``ask_csr``          ``cover_read_with_write``              115
-``ask_dba``          ``cover_clipped_map``                  98
-``ask_dba``          ``cover_cut_in_assured_parts``         512
-``ask_dba``          ``cover_both_rounds``                  213
-``ask_dba``          ``cover_round_without_weight``         24
-``ask_dba``          ``cover_last_sweep_gives``             2,505
-``ask_dba``          ``cover_fill_gives``                   233
-``ask_dba``          ``cover_extension``                    14
-``ask_dem``          ``cover_report_meets_read``            342
-``ask_dem``          ``cover_report_forwarded``             6
-``ask_dem``          ``cover_estimate_grows``               162
-``ask_dem``          ``cover_estimate_collapses``           3,905
-``ask_dem``          ``cover_used_event``                   62,209
-``ask_ing``          ``cover_truncated``                    397
-``ask_ing``          ``cover_runt``                         12,649
-``ask_ing``          ``cover_reclaim``                      12,896
-``ask_ing``          ``cover_reclaim_chain``                4,140
-``ask_map``          ``cover_scale_between``                781,584
-``ask_map``          ``cover_commit_deferred``              143
-``ask_map``          ``cover_best_effort``                  16,518
-``ask_pol``          ``cover_four_slot_chain``              25,072
-``ask_pol``          ``cover_frame_behind_config``          8,283
-``ask_pol``          ``cover_elapsed_clamped``              63
-``ask_qm``           ``cover_admit_meets_pop``              4,502
-``ask_qm``           ``cover_admit_meets_last_pop``         1,468
-``ask_stat``         ``cover_command_meets_update``         2,852
-``ask_stat``         ``cover_clear_meets_update``           532
-``ask_stat``         ``cover_clear_meets_row_neighbour``    114
-``ask_stat``         ``cover_command_phase``                11,513
-``ask_stat``         ``cover_all_ports_charge``             34,483
-``ask_stat``         ``cover_command_before_init``          4
-``ask_stat_grant``   ``cover_charge_held``                  407
-``ask_stat_grant``   ``cover_command_blocked``              4,008
-``ask_stat_grant``   ``cover_forward_from_write``           369,452
-``ask_stat_grant``   ``cover_forward_from_last_write``      304,770
-``ask_stat_grant``   ``cover_charge_at_command``            407
-``ask_tl``           ``cover_handover_cut``                 18
-``ask_tl``           ``cover_drift_dropped``                234
-``ask_tl``           ``cover_drift_two_events``             0
-``ask_tl``           ``cover_drift_pop_meets_push_full``    142
-``ask_tl``           ``cover_ranging_dropped``              87
-``ask_tl``           ``cover_ranging_pop_meets_push_full``  170
-``ask_tl``           ``cover_fallback_handed``              25
-``ask_tl``           ``cover_delim_on_time``                10,700
-``ask_tl``           ``cover_delim_out_of_window``          378
-``ask_tl``           ``cover_delim_missing``                804
-``ask_tl``           ``cover_delim_on_edge``                377
-``ask_tl``           ``cover_rate_switch_due``              49
-==================== ====================================== =========
+================== ======================================== =========
+checker            point                                    hits
+================== ======================================== =========
+``ask_buf``        ``cover_reclaim_from_ingress``           20,280
+``ask_buf``        ``cover_reclaim_from_queues``            40,247
+``ask_buf``        ``cover_chain_backlog``                  13,463
+``ask_buf``        ``cover_both_lists_empty``               179,766
+``ask_cls``        ``cover_policer_refused``                8,803
+``ask_csr``        ``cover_command_before_init``            6
+``ask_csr``        ``cover_replay_scale_row``               610
+``ask_csr``        ``cover_queue_full``                     155,571
+``ask_csr``        ``cover_pass_after_replay``              145
+``ask_csr``        ``cover_read_with_write``                115
+``ask_csr``        ``cover_replay_aggregate_after_policer`` 238
+``ask_csr``        ``cover_stat_aggregate``                 417
+``ask_dba``        ``cover_clipped_map``                    98
+``ask_dba``        ``cover_cut_in_assured_parts``           512
+``ask_dba``        ``cover_both_rounds``                    213
+``ask_dba``        ``cover_round_without_weight``           24
+``ask_dba``        ``cover_last_sweep_gives``               2,505
+``ask_dba``        ``cover_fill_gives``                     233
+``ask_dba``        ``cover_extension``                      14
+``ask_dem``        ``cover_report_meets_read``              342
+``ask_dem``        ``cover_report_forwarded``               6
+``ask_dem``        ``cover_estimate_grows``                 162
+``ask_dem``        ``cover_estimate_collapses``             3,905
+``ask_dem``        ``cover_used_event``                     62,209
+``ask_ing``        ``cover_truncated``                      397
+``ask_ing``        ``cover_runt``                           12,649
+``ask_ing``        ``cover_reclaim``                        12,896
+``ask_ing``        ``cover_reclaim_chain``                  4,140
+``ask_map``        ``cover_scale_between``                  781,584
+``ask_map``        ``cover_commit_deferred``                143
+``ask_map``        ``cover_best_effort``                    16,518
+``ask_pol``        ``cover_four_slot_chain``                25,072
+``ask_pol``        ``cover_frame_behind_config``            8,283
+``ask_pol``        ``cover_elapsed_clamped``                63
+``ask_qm``         ``cover_admit_meets_pop``                4,502
+``ask_qm``         ``cover_admit_meets_last_pop``           1,468
+``ask_stat``       ``cover_command_meets_update``           2,852
+``ask_stat``       ``cover_clear_meets_update``             532
+``ask_stat``       ``cover_clear_meets_row_neighbour``      114
+``ask_stat``       ``cover_command_phase``                  11,513
+``ask_stat``       ``cover_all_ports_charge``               34,483
+``ask_stat``       ``cover_command_before_init``            4
+``ask_stat``       ``cover_agg_command_meets_update``       2,512
+``ask_stat``       ``cover_agg_clear_meets_update``         815
+``ask_stat``       ``cover_agg_clear_meets_row_neighbour``  785
+``ask_stat_grant`` ``cover_charge_held``                    407
+``ask_stat_grant`` ``cover_command_blocked``                4,008
+``ask_stat_grant`` ``cover_forward_from_write``             369,452
+``ask_stat_grant`` ``cover_forward_from_last_write``        304,770
+``ask_stat_grant`` ``cover_charge_at_command``              407
+``ask_tl``         ``cover_handover_cut``                   18
+``ask_tl``         ``cover_drift_dropped``                  234
+``ask_tl``         ``cover_drift_two_events``               0
+``ask_tl``         ``cover_drift_pop_meets_push_full``      142
+``ask_tl``         ``cover_ranging_dropped``                87
+``ask_tl``         ``cover_ranging_pop_meets_push_full``    170
+``ask_tl``         ``cover_fallback_handed``                25
+``ask_tl``         ``cover_delim_on_time``                  10,700
+``ask_tl``         ``cover_delim_out_of_window``            378
+``ask_tl``         ``cover_delim_missing``                  804
+``ask_tl``         ``cover_delim_on_edge``                  377
+``ask_tl``         ``cover_rate_switch_due``                49
+================== ======================================== =========
 
 Like lines and branches, a cover point counts once per source line, added up
 over every instance and build. Some instances of the checkers never hit their points. In the earlier
@@ -297,40 +301,31 @@ counted them again:
 What was not run
 ----------------
 
-- ``make coverage`` runs 26 of the 180 tests (see Choice of runs). The other
-  154 were run with coverage once, by ``make coverage-select``, on the tree
-  named above. On the current tree, besides the 26, only the 31 skipped unit
-  tests of ``dba``, ``ing``, ``pol``, ``stat`` and ``tl`` and
-  ``unit-mapdem-report-age-macros`` were run with coverage, each outside the
-  make targets, to look for the missed points (see Results).
-  ``make coverage-select`` was not run again, because no missed point was
-  found in a skipped test, so ``dv/coverage/skipped.txt`` is unchanged.
+- ``make coverage`` runs 26 of the 204 tests (see Choice of runs). The other
+  178 were run with coverage once, by ``make coverage-select`` on the current
+  tree, and all passed, so every point not hit above was looked for in every
+  test. The top-level aggregate tests (``top-agg-*``,
+  ``top-layout-agg-line-rate`` and ``top-commit-aggregate``) ran with
+  coverage only there.
+- Cover points were not counted per instance on this tree. The per-instance
+  misses listed under Cover points are those of the earlier run, and we do
+  not know whether the layout-size checkers hit the five aggregate points.
 - ``top-grant-drift-corners``, ``top-grant-event-wrap`` and
-  ``top-layout-event-wrap`` were written for the missed points. They send
-  on-time, window-edge, out-of-window and missing delimiters on every port,
-  fill and overflow both event queues of every port with reads meeting a
-  push, move ports 2 and 3 and the layout build's port to the low rate with
-  bursts of the old map due, and make two drift events arrive in one cycle
-  on port 0. ``top-grant-drift-corners`` and ``top-grant-event-wrap`` were
-  run alone with the coverage build of the full size and counted per
+  ``top-layout-event-wrap`` were written for the missed timeline points. On
+  an earlier tree ``top-grant-drift-corners`` and ``top-grant-event-wrap``
+  were run alone with the coverage build of the full size and counted per
   instance from their data files. Between them every timeline checker of
   ports 0 to 3 hits the on-time, out-of-window, missing and window-edge
   points, the dropped and pop-meets-push points of both queues, and ports 2
   and 3 hit the rate switch. ``cover_drift_two_events`` is hit on port 0
   only, and ``cover_fallback_handed`` and ``cover_handover_cut`` are left to
-  the other tests. That coverage build was made from the test sources
-  before the register model took the new replay order, so both tests
-  passed on the design in it. All three were in the full coverage run
-  above, which counts points over instances, not per instance.
+  the other tests.
 - Three layout-size points of ``ask_pol`` cannot be reached at the top
   level. Their reasons are kept as comments in
   ``dv/coverage/exclusions.txt``, because the report adds up every instance
   and build and reads no per-instance entry.
-- ``top-layout-pass-time`` and ``top-layout-report-sweep`` were each run
-  alone with the coverage build of the layout size (the rule of ``make
-  coverage`` for that one target) and counted from their data files. The
-  first hits ``cover_clipped_map`` of the layout-size allocation engine 6
-  times, and the second hits ``cover_report_meets_read`` of the layout-size
-  demand tracker 3 times. Neither was in the full coverage run above.
-- ``unit-tl-drift-wrap`` was run with coverage on the current tree among
-  the 31 unit tests above, and passed.
+- On an earlier tree ``top-layout-pass-time`` and ``top-layout-report-sweep``
+  were each run alone with the coverage build of the layout size and counted
+  from their data files. The first hits ``cover_clipped_map`` of the
+  layout-size allocation engine 6 times, and the second hits
+  ``cover_report_meets_read`` of the layout-size demand tracker 3 times.
