@@ -211,12 +211,18 @@ slack by the layout estimate       +358 ps
 
 The worst path is the VLAN update's bytes add into the written row. The grant
 banks keep more than 900 ps. These figures were measured before the
-per-aggregate counters were added, and synthesis has not been run since. The
-aggregate add has the same structure as the VLAN add, from a registered half
-into the written row, so we expect a similar slack, but the unit's layout
-(``make pnr``) with its extra macro has not been run either. The port budgets
-of the constraints stand in for the neighbouring units here, so the figures of
-the whole block come from ``make synth``.
+per-aggregate counters were added. The port budgets of the constraints stand
+in for the neighbouring units here, so the figures of the whole block come
+from ``make synth``.
+
+The aggregate add first had the VLAN add's structure. In ``make synth`` it
+became the slowest path of the whole block, at +63 ps in the layout build and
++315 ps in the full build, because synthesis built the 64-bit add from the
+registered half as one ripple into the snapshot and the written row. The
+aggregate block therefore adds the low halves and increments the high halves
+in ``A - 1``, as the row leaves the RAM, and registers both high candidates,
+so stage ``A`` only selects the high half by the carry. After the change no
+``u_stat`` path is among the worst of either build in ``make synth``.
 
 Verification
 ------------

@@ -248,7 +248,7 @@ bind ask_stat ask_stat_check #(
     .agg_index_am1          (agg_index_am1),
     .agg_phase_q            (u_agg.phase_q),
     .agg_update_a1          (u_agg.update_a1),
-    .agg_update_index_a1    (u_agg.update_info_a1.index),
+    .agg_update_index_a1    (u_agg.update_index_a1),
     .agg_command_a1         (u_agg.command_a1),
     .agg_command_index_a1   (u_agg.command_index_a1),
     .agg_command_clear_a1   (u_agg.command_clear_a1),

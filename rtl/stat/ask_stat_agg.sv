@@ -30,6 +30,26 @@ module ask_stat_agg
     logic [LEN_W-1:0] length;
   } agg_update_t;
 
+  localparam int unsigned HIGH_W = STAT_COUNT_W - STAT_INC_W;
+
+  // A counter add split at the carry between its halves
+  typedef struct packed {
+    logic [HIGH_W-1:0]   high;
+    logic [HIGH_W-1:0]   high_next;
+    logic [STAT_INC_W:0] low;
+  } split_sum_t;
+
+  function automatic split_sum_t split_add(input logic [STAT_COUNT_W-1:0] count,
+                                           input logic [STAT_INC_W-1:0] amount);
+    split_add.low = {1'b0, count[STAT_INC_W-1:0]} + {1'b0, amount};
+    split_add.high = count[STAT_COUNT_W-1:STAT_INC_W];
+    split_add.high_next = count[STAT_COUNT_W-1:STAT_INC_W] + 1'b1;
+  endfunction
+
+  function automatic logic [STAT_COUNT_W-1:0] split_join(input split_sum_t sum);
+    return {sum.low[STAT_INC_W] ? sum.high_next : sum.high, sum.low[STAT_INC_W-1:0]};
+  endfunction
+
   // The slots are those of the per-VLAN RAMs: update read in A - 1, command
   // read in A, clear in A + 1 and update write in A + 2.
   localparam logic [1:0] PHASE_COMMAND_READ = 2'd0;
@@ -73,9 +93,11 @@ module ask_stat_agg
   logic                        update_a1;
   logic                        update_a2;
   agg_update_t                 update_info_a0;
-  agg_update_t                 update_info_a1;
+  logic        [    AGG_W-1:0] update_index_a1;
   logic        [RAM_ROW_W-1:0] update_row_a2;
-  stat_pair_t                  pair_a1;
+  stat_pair_t                  pair_a0;
+  split_sum_t                  frames_sum_a1;
+  split_sum_t                  amount_sum_a1;
   stat_pair_t                  other_a1;
   logic                        meet_index_a1;
   logic                        meet_row_clear_a1;
@@ -167,6 +189,11 @@ module ask_stat_agg
   );
 
   // STAGE A: ROW READ FOR THE UPDATE
+  // Both halves of each counter are summed as the row leaves the RAM, so the
+  // next stage only picks the upper half by the carry. A whole 64-bit add
+  // there was the slowest path of the block.
+  assign pair_a0 = ram_rdata[update_info_a0.index[0]];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meet_index_a1 <= 1'b0;
@@ -186,8 +213,9 @@ module ask_stat_agg
       update_info_a0 <= '{index: intake_agg_update_index, length: intake_agg_update_length};
     end
     if (update_a0) begin
-      update_info_a1 <= update_info_a0;
-      pair_a1 <= ram_rdata[update_info_a0.index[0]];
+      update_index_a1 <= update_info_a0.index;
+      frames_sum_a1 <= split_add(pair_a0.frames, STAT_INC_W'(1));
+      amount_sum_a1 <= split_add(pair_a0.amount, STAT_INC_W'(update_info_a0.length));
       other_a1 <= ram_rdata[!update_info_a0.index[0]];
     end
   end
@@ -195,19 +223,16 @@ module ask_stat_agg
   // STAGE A+1: SUM, CLEAR MERGE AND SNAPSHOT
   // The clear of this window's command is written before the update, so the
   // update row carries that clear, whichever half of the row it names.
-  assign sum_pair_a1 = '{
-          frames: stat_add(pair_a1.frames, STAT_INC_W'(1)),
-          amount: stat_add(pair_a1.amount, STAT_INC_W'(update_info_a1.length))
-      };
+  assign sum_pair_a1 = '{frames: split_join(frames_sum_a1), amount: split_join(amount_sum_a1)};
 
   always_comb begin
-    new_row_a1[update_info_a1.index[0]]  = (meet_row_clear_a1 && meet_index_a1) ? '0 : sum_pair_a1;
-    new_row_a1[!update_info_a1.index[0]] = (meet_row_clear_a1 && !meet_index_a1) ? '0 : other_a1;
+    new_row_a1[update_index_a1[0]]  = (meet_row_clear_a1 && meet_index_a1) ? '0 : sum_pair_a1;
+    new_row_a1[!update_index_a1[0]] = (meet_row_clear_a1 && !meet_index_a1) ? '0 : other_a1;
   end
 
   always_ff @(posedge clk) begin
     if (update_a1) begin
-      update_row_a2 <= row_of(update_info_a1.index);
+      update_row_a2 <= row_of(update_index_a1);
       new_row_a2 <= new_row_a1;
     end
   end
