@@ -220,8 +220,8 @@ became the slowest path of the whole block, at +63 ps in the layout build and
 +315 ps in the full build, because synthesis built the 64-bit add from the
 registered half as one ripple into the snapshot and the written row. The
 aggregate block therefore adds the low halves and increments the high halves
-in ``A - 1``, as the row leaves the RAM, and registers both high candidates,
-so stage ``A`` only selects the high half by the carry. After the change no
+in ``A``, as the row leaves the RAM, and registers both high candidates, so
+stage ``A + 1`` only selects the high half by the carry. After the change no
 ``u_stat`` path is among the worst of either build in ``make synth``.
 
 Verification
