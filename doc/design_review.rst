@@ -368,7 +368,7 @@ against the model.
        VID V (CIR = PIR = 1 Gb/s, drop) is shared by T1 on port 0 (aggregate
        PIR 100 Mb/s, drop) and T2 on port 1 (aggregate PIR 1 Gb/s), and with
        T1 at 2 Gb/s T2 lost part of its 500 Mb/s.
-     - high
+     - medium
      - The policer is debited by the final colour ``f`` and the aggregate by
        ``c2``, so a frame the aggregate drops costs the VLAN nothing.
      - ``top-agg-h2`` (the case itself, every frame of T2 out, both lanes'
@@ -377,7 +377,7 @@ against the model.
      - A serial aggregate stage lengthened the decision path beyond what the
        admission reserve covers, so frames could be truncated while
        admission still accepted.
-     - high
+     - low
      - The aggregates are a second lane of the policer pipeline in lockstep
        with the VLAN lane, and admission stays at ``S + 12``.
      - ``top-agg-h3`` (stalled uplink, admitted cells at the limit, no
@@ -387,7 +387,7 @@ against the model.
      - An aggregate row applied in the maintenance slot just before or just
        after a frame op on that aggregate, with frames of other ports'
        terminals on the same VID in the neighbouring slots.
-     - medium
+     - low
      - A row is applied by the aggregate maintenance op at ``M``, and every
        later op on the aggregate, a frame op at ``M + 2`` included, sees the
        new row.

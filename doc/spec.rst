@@ -33,7 +33,8 @@ parameter           full build layout build
 =================== ========== ============
 
 VLANs (4,096), queues (256), congestion groups (32) and terminals per port
-(128) are fixed. The file lists ``rtl/ask_full.f`` and ``rtl/ask_layout.f``
+(128) are fixed. The policer's aggregates follow the ports, one per terminal
+of each port (512 in the full build, 128 in the layout build). The file lists ``rtl/ask_full.f`` and ``rtl/ask_layout.f``
 name the sources and, for the layout build, the parameters.
 
 Units
@@ -159,8 +160,9 @@ configuration) serve them at fixed cycles.
 
 Configuration changes reach the block at a frame boundary. The run-time
 registers are held twice, as a shadow that firmware writes and reads and an
-active copy that the units use. Rows for the four tables that the pass or a
-run-time mode reads (policer config, profile, group scaling and terminal) are
+active copy that the units use. Rows for the five tables that the pass or a
+run-time mode reads (policer config, aggregate config, profile, group scaling
+and terminal) are
 appended to a 256-row staged-write queue instead of going to their owner.
 Writing ``COMMIT`` arms the apply. In the last cycle before the next frame
 starts, the shadows are copied to the active registers, and from the frame's
@@ -168,11 +170,12 @@ first cycle the queue is replayed over the configuration bus in fixed slots.
 Profile, group scaling and terminal rows, which the pass reads, go first in
 4-cycle slots, and the allocation pass starts when they are done, so it sees
 them all, while the group yellow depths are still sampled in the frame's
-first cycle. Policer rows follow in 16-cycle slots while the pass runs. A
+first cycle. Policer and aggregate rows follow in 16-cycle slots, in the
+order they were staged, while the pass runs. A
 group scaling row gets its reciprocal from a serial divider when it is
 staged, so its replay needs no divide. Fixed slots keep every replayed row's
 cycle a function of the commit alone, which the model needs for the policer
-rows. The tables that only the frame path reads (membership, VLAN, admission
+and aggregate rows. The tables that only the frame path reads (membership, VLAN, admission
 and scheduling) stay immediate, because no mode or pass decision depends on
 them.
 

@@ -92,6 +92,16 @@ Frame path:
   with lazy refill, 32 fractional bits, forwarding between back-to-back ops,
   configuration rows in maintenance slots and a refresh walk. A VLAN row that
   names a policer beyond the build is refused.
+- Hierarchical policing: an aggregate trTCM for each terminal of each port
+  (512, or 128 in the layout build) caps the sum of the terminal's VLANs. It
+  is a second lane of the policer pipeline, in lockstep with the VLAN lane,
+  with its own configuration and state RAMs, maintenance slots and refresh
+  walk, and one colour stage decides both lanes, so the decision latency is
+  unchanged. The aggregate is colour-aware with the VLAN's colour as its
+  pre-colour (re-marked VLAN-red frames enter it as yellow), the final colour
+  is the worse of the two, the aggregate is debited by its own colour and the
+  VLAN by the final one, and a VLAN row's aggregate bit and the aggregate's
+  enable choose which frames take it.
 - A 1 MiB buffer in two 256-bit banks with per-bank free lists, cell chains,
   reclaim of bad and dropped frames through a list linked in the cells
   themselves, so no reclaim waits or is lost, and a prefetching egress reader
@@ -133,17 +143,19 @@ Grant path:
 Control:
 - AXI4-Lite with all five channels, indirect access to every table over one
   configuration bus, per-port drop counters and interrupts.
-- Shadow registers and a 256-row staged-write queue for the policer, profile,
-  group scaling and terminal tables. Writing `COMMIT` applies them at the next
+- Shadow registers and a 256-row staged-write queue for the policer,
+  aggregate, profile, group scaling and terminal tables. Writing `COMMIT` applies them at the next
   frame start: the shadows are copied in one cycle, the profile, group scaling
   and terminal rows are replayed in 4-cycle slots before the allocation pass
-  starts, and the policer rows in 16-cycle slots beside it. Scaling
+  starts, and the policer and aggregate rows in 16-cycle slots beside it. Scaling
   reciprocals are computed when a row is staged. Port rate,
   quiet window, burst overhead, uplink rate, demand mode, marking, red action,
   thresholds and profiles all change this way, and maps built at an old port
   rate are still honoured at it.
-- 64-bit green, yellow and red byte and frame counters for every VLAN, and
-  granted-word and granted-frame counters for every allocation ID, read as a
+- 64-bit green, yellow and red byte and frame counters for every VLAN (by the
+  final colour), red byte and frame counters for every aggregate of the
+  frames it turned red, and granted-word and granted-frame counters for every
+  allocation ID, read as a
   whole-row snapshot through an index window, with an optional clear.
 
 ## Release status
