@@ -357,7 +357,7 @@ Which tool runs each step is in ``tools/README.rst``.
 the free memory holds at 3 GiB each (``PNR_JOBS``). Each gets ``nproc``
 divided by the number of jobs as threads unless ``PNR_CORES`` is given. The
 peak memory of a block was 1.8 GiB (``tl`` and ``stat``). The top needs about
-6.3 GiB and takes its cores alone.
+6.7 GiB and takes its cores alone.
 
 Each layout's folder under ``build/pnr`` keeps these files at fixed paths:
 
@@ -400,7 +400,7 @@ variable ``UNIT``, and the blocks, parts and their parameters are in
 - The core is square at 45% utilization. Some blocks get a larger core:
   those whose macros are tall next to their logic, so that the macros fit
   with their halos (``cls`` 17%, ``ing`` and ``csr`` 30%, ``pol`` 28%). The
-  top runs at 35%, because its 124 macros with their halos need about
+  top runs at 35%, because its 127 macros with their halos need about
   390,000 um2 of the core, and its macros keep a halo of 12 um.
 - Hold repair keeps a margin of 10 ps.
 - ``buf`` alone gets two hooks around global routing. Every input bit of
@@ -466,22 +466,22 @@ block        parameters                                    cells   macros
 ``tl``       ``PORT=0 ALLOCS_PER_PORT=256``                90,034  8 ``fakeram7_256x32``
 ``dba``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           73,182  7 ``fakeram7_256x32``,
                                                                    2 ``fakeregfile_128x64``
-``qm``       ``NUM_CELLS=1024``                            46,050  14 ``fakeram7_256x32``,
+``qm``       ``NUM_CELLS=1024``                            46,067  14 ``fakeram7_256x32``,
                                                                    2 ``fakeregfile_128x64``
 ``map``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           34,852  1 ``fakeram7_256x256``,
                                                                    2 ``fakeregfile_128x64``
 ``sch``                                                    26,719  2 ``fakeram7_256x32``
-``pol``      ``NUM_POLICERS=512``                          16,480  4 ``fakeram7_256x256``
+``pol``      ``NUM_POLICERS=512 NUM_AGGREGATES=128``       33,004  6 ``fakeram7_256x256``
 ``dem``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           16,277  24 ``fakeregfile_128x64``,
                                                                    2 ``fakeregfile_32x46``
-``stat``     ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           10,776  24 ``fakeram7_256x256``,
+``stat``     ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           13,760  25 ``fakeram7_256x256``,
                                                                    4 ``fakeregfile_128x64``
 ``buf``      ``NUM_PORTS=1 NUM_CELLS=1024``                7,802   16 ``fakeram7_256x256``,
                                                                    8 ``fakeregfile_128x64``
-``csr``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           7,183   1 ``fakeram7_256x256``
+``csr``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           7,178   1 ``fakeram7_256x256``
              ``NUM_POLICERS=512 NUM_CELLS=1024``
 ``ing``      ``PORT=0``                                    6,005   1 ``fakeram7_256x256``
-``cls``      ``NUM_PORTS=1 NUM_POLICERS=512``              953     2 ``fakeram7_2048x39``
+``cls``      ``NUM_PORTS=1 NUM_POLICERS=512``              1,026   2 ``fakeram7_2048x39``
 ``tl_timer``                                               322
 ============ ============================================= ======= ===================================
 
@@ -489,19 +489,19 @@ The three largest blocks are past 40,000 cells and are laid out whole all the
 same, so that their own logic (the timeline's burst tables, walkers, handover
 and grant stream, the allocation engine's sequencer, request store and
 tallies, and the queue manager's glue) is placed and routed with the rest. The
-13 blocks hold the 124 macros of the layout build. Synthesized alone, they add
-up to 336,635 cells, against 335,034 in the layout build of ``make synth``,
+13 blocks hold the 127 macros of the layout build. Synthesized alone, they add
+up to 356,228 cells, against 355,669 in the layout build of ``make synth``,
 which optimizes across block borders.
 
 Results
 ~~~~~~~
 
 The figures below are from one run of ``make pnr`` on the tree of the README,
-on the 8-core machine with the run held to six of its cores. ``make
-pnr-units`` ran three blocks at a time on two cores each and took about 8
-minutes,
-and the top then ran alone on six cores in 6 min 32 s after 27 s of
-synthesis, with a peak of 6.3 GiB. The table is the output of ``make
+on the 8-core machine with the run held to six of its cores, while coverage
+and mutant runs used up to three cores beside it. ``make pnr-units`` ran
+three blocks at a time on two cores each, and the top then ran alone on six
+cores in 7 min 37 s after its synthesis, with a peak of 6.7 GiB. The whole
+of ``make pnr``, netlist checks included, took 35 minutes. The table is the output of ``make
 pnr-table``. Cells are counted after layout, with the clock tree, the repair
 and hold buffers and the tie cells, and without fillers, decaps and taps.
 Area is theirs and the macros', in square microns, and utilization is that
@@ -515,18 +515,18 @@ layout   cells   area um2 util % WC setup WNS WC setup TNS WC hold WNS WC hold T
 ======== ======= ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
 tl       116,956 18,274   51.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dba      81,363  14,972   47.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-qm       64,002  14,958   50.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+qm       62,364  14,748   50.0   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 map      52,389  10,400   53.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 sch      32,586  5,641    49.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dem      23,269  9,941    47.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-pol      20,592  13,863   28.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-stat     19,177  70,465   45.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+pol      41,640  22,227   29.0   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+stat     22,583  73,792   45.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 buf      23,719  49,459   46.4   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-csr      10,730  4,153    32.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+csr      10,856  4,162    32.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 ing      8,666   3,983    31.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-cls      1,808   6,973    17.2   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+cls      2,263   7,014    17.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 tl_timer 431     58       53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-top      395,324 217,479  35.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+top      414,992 228,606  35.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 ======== ======= ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
 
 Every layout met every criterion in this run. The worst slack of each, from
@@ -539,28 +539,30 @@ layout   setup at WC hold at BC worst setup path
 ======== =========== ========== ====================================================================
 tl       +697.8      +20.7      input ``ing_tl_delim_valid`` to ``u_delim.s1_key_q``
 dba      +1,070.7    +11.7      ``u_share.u_fill.last_maximum_q`` to ``fill_share_extend_size``
-qm       +891.4      +15.5      input ``sch_qm_release`` to ``u_adm.group_green_q``
+qm       +952.7      +23.5      input ``sch_qm_release`` to ``u_adm.group_yellow_q``
 map      +559.7      +16.6      input ``timer_map_frame_start`` to ``u_scale`` multiply stage
 sch      +583.5      +31.2      input ``csr_sch_uplink_25g`` to ``u_tx.credit_q``
 dem      +214.4      +32.3      input ``timer_dem_frame_number[0]`` to ``charge_frame_s1``
-pol      +915.5      +28.5      ``u_mul_c.part_lo_s2`` to ``u_mul_c.sum_low_s3``
-stat     +1,028.7    +33.5      input ``csr_stat_cmd_valid`` to ``g_bank[0].u_grant.op_s1``
+pol      +1,021.0    +31.4      input ``csr_pol_cfg_req[97]`` to ``u_vlan.rsp_rdata``
+stat     +321.3      +32.4      input ``csr_stat_cmd_valid`` to a ``g_bank[0].u_grant`` RAM macro
 buf      +435.0      +35.1      input ``sch_buf_read[3]`` to ``u_reader.rows_left``
-csr      +1,458.8    +16.2      input ``unit_csr_status[10]`` to ``vlan_invalid_drops``
+csr      +1,471.2    +12.8      input ``unit_csr_status[8]`` to ``red_drops``
 ing      +1,344.8    +23.2      input ``framer_ing_word[53]`` to ``close_s1``
-cls      +2,129.5    +25.9      input ``csr_cls_cfg_req[143]`` to the VLAN table macro
+cls      +2,036.5    +30.5      input ``csr_cls_cfg_req[146]`` to the VLAN table macro
 tl_timer +1,976.3    +35.4      ``timer_all_frame_cycle[0]`` to ``timer_all_frame_number[31]``
-top      +496.5      +12.1      input ``s_axil_awaddr[7]`` to ``u_csr.u_ports.port_regs``
+top      +540.7      +10.4      input ``s_axil_awaddr[3]`` to ``u_csr.table_data``
 ======== =========== ========== ====================================================================
 
 The top's tightest setup paths run from the register block's write address
-port, with its port budget, and its tightest hold path from the buffer's link
-write cell register to a link RAM macro (``u_buf.u_link``). None of the paths
-that its report lists crosses from one block to another. The tightest block is ``dem``, whose input
+port, with its port budget, and its tightest hold path from a class-words
+register of the allocation engine's share unit to its RAM macro
+(``u_dba.u_share``). None of the setup paths that its report lists crosses
+from one block to another. One of its ten hold paths does, from the
+allocation engine's sweep register to the mapper's budget RAM. The tightest block is ``dem``, whose input
 ``timer_dem_frame_number[0]`` carries the port budget of a fifth of the period
 where in the top it comes from a flop of the timer. The thinnest hold margins
 are those of ``dba`` (+11.7 ps, a class RAM's write data) and the top
-(+12.1 ps), just above the repair's margin of 10 ps.
+(+10.4 ps), just above the repair's margin of 10 ps.
 
 The final report of ``buf`` alone counts 220 pins above the library's slew
 limit of 320 ps, the worst at 883 ps, all at pins of hold buffers (138
@@ -571,8 +573,11 @@ layout has a slew or capacitance violation.
 Routing the top
 ~~~~~~~~~~~~~~~
 
-The top took four runs, each of the flow from synthesis on, before it routed
-clean. Timing met in every run that reached the final report.
+On the release tree, before the policer's aggregate lane, the top took four
+runs, each of the flow from synthesis on, before it routed clean. Timing met
+in every run that reached the final report. On this tree, with three more
+macros, the top routed clean in its first run with the settings of the last
+row.
 
 ======================================== ========================================================
 settings                                 router's result

@@ -160,8 +160,11 @@ Control:
 
 ## Release status
 
-This tree is release 1.0. Every feature of the specification is built and
-tested at the top level, CI passes, `make pnr` passes (every block and the
+Release 1.0 was stated on the tree before hierarchical policing. This tree
+is release 1.0 with hierarchical policing added: a per-terminal aggregate
+lane in the policer, its tables, staged rows and counters. Every feature of
+the specification is built and tested at the top level, CI passes, `make pnr`
+passes on this tree (every block and the
 whole layout build meet every layout criterion, every routed netlist is
 proved to implement its RTL, and the synthesized netlist passes three
 top-level cases and leaves reset with every control output known), and `make synth`
@@ -176,7 +179,7 @@ limits, each listed below with its reason:
   time that the uplink's `tready` and the pacer hold rows back;
 - the layout has no KLayout DRC or LVS, and the macros are timed at one
   typical corner;
-- the mapper's scaling unit keeps 291 ps of setup slack in the full build's
+- the mapper's scaling unit keeps 301 ps of setup slack in the full build's
   synthesis, short of the 320 ps design margin, and the worst path of
   synthesis still moves by 100 ps or more between runs.
 
@@ -193,7 +196,7 @@ limits, each listed below with its reason:
 | VLAN and aggregate buckets at the top against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.40e-4 bytes in each lane (at 300 Mb/s), over 22 contexts a lane at 11 rates, each rate as CIR and as PIR | `make test` (`top-agg-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +166 ps full build, +298 ps layout build, both on the timeline's delimiter on-time compare; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (queue manager through the scheduler into the buffer, policer multiply and refill, register block's commit divider, share divider), and the mapper's scaling unit has +291 ps in the full build and +373 ps in the layout build | `make synth` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +268 ps full build, +279 ps layout build, both on the timeline's delimiter on-time compare; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (queue manager through the scheduler into the buffer +750 / +765 ps, policer +601 / +629 ps with both lanes, register block +563 / +534 ps, allocation engine +521 / +409 ps), and the mapper's scaling unit has +301 ps in the full build and +375 ps in the layout build; the counters, per-aggregate counters included, keep at least +738 ps | `make synth` |
 | lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 70 RTL files as the formatter writes them | `make lint` |
 | elaboration | no latch, combinational loop, undriven or multiply driven net | none at either size | `make elab` |
 | tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 180 of 180 unit and top-level tests pass | `make test` |
@@ -201,8 +204,8 @@ limits, each listed below with its reason:
 | mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
-| layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion in one run (table below): no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +496.5 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +12.1 ps in the top | `make pnr` (`make pnr-units`, `make pnr-top`, `make pnr-table`) |
-| synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 335,034-cell netlist of this tree, and no control output is unknown in 40,000 cycles after reset; the routed netlists of the 13 blocks and of the top are proved equal to the RTL of this tree (14 of 14) | `make netlist-checks` as one target, the last step of `make pnr` |
+| layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion in one run of `make pnr` on this tree (table below), the top in its first run: no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +540.7 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +10.4 ps in the top; the policer with both lanes +1,021.0 ps setup and +31.4 ps hold | `make pnr` (`make pnr-units`, `make pnr-top`, `make pnr-table`) |
+| synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 355,669-cell netlist of this tree, and no control output is unknown in 40,000 cycles after reset; the routed netlists of the 13 blocks and of the top are proved equal to the RTL of this tree (14 of 14) | `make netlist-checks` as one target, the last step of `make pnr` |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 19 minutes 25 s for `.ci/run` held to two cores (`taskset -c 0,1`, in a clean clone with an empty environment, while layout ran on the other six cores), with 214 checks passed and the listed `formal-grant-map` failed; 8 minutes 17 s for `.ci/run` on 8 cores, with the same counts; 1 minute 30 s for `make lint test elab` on 8 cores (180 tests) | `.ci/run` and `make lint test elab` in clean clones with an empty environment |
 
 The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in ÂµmÂ² with the macros, slack in ps, WNS and TNS 0 where every path meets; worst slacks and settings in the synthesis note):
@@ -211,24 +214,24 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 |---|---|---|---|---|---|---|---|---|---|
 | `tl` | 116,956 | 18,274 | 51.6% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `dba` | 81,363 | 14,972 | 47.5% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
-| `qm` | 64,002 | 14,958 | 50.7% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `qm` | 62,364 | 14,748 | 50.0% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `map` | 52,389 | 10,400 | 53.3% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `sch` | 32,586 | 5,641 | 49.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `dem` | 23,269 | 9,941 | 47.9% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
-| `pol` | 20,592 | 13,863 | 28.7% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
-| `stat` | 19,177 | 70,465 | 45.5% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `pol` | 41,640 | 22,227 | 29.0% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `stat` | 22,583 | 73,792 | 45.6% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `buf` | 23,719 | 49,459 | 46.4% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
-| `csr` | 10,730 | 4,153 | 32.2% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `csr` | 10,856 | 4,162 | 32.3% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `ing` | 8,666 | 3,983 | 31.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
-| `cls` | 1,808 | 6,973 | 17.2% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `cls` | 2,263 | 7,014 | 17.3% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `tl_timer` | 431 | 58 | 53.7% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
-| `top` | 395,324 | 217,479 | 35.9% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `top` | 414,992 | 228,606 | 35.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| Setup timing | `make synth` meets the clock with 166 ps to spare in the full build and 298 ps in the layout build, both on the timeline's delimiter compare, which was not given the 320 ps design margin. On the tree before, whose RTL differs only in white space and two grant-counter registers that could never load, the full build had +280 ps on another path, so the worst path still moves by 100 ps or more between runs. The mapper's scaling unit keeps +291 ps in the full build, 29 ps short of that margin (it had +321 ps on the tree before); its group scale multiply ends in a ripple of full adders that no change has yet split. The synthesis tool's own layout estimate meets with only 10 ps and 36 ps. Hold timing and the fast corner are not run in synthesis; layout times both, and every block and the top meet after layout |
+| Setup timing | `make synth` meets the clock with 268 ps to spare in the full build and 279 ps in the layout build, both on the timeline's delimiter compare, which was not given the 320 ps design margin, and the worst path still moves by 100 ps or more between trees whose RTL differs elsewhere (+166 ps and +280 ps in the full build on the two trees before). The mapper's scaling unit keeps +301 ps in the full build, 19 ps short of that margin (+291 ps and +321 ps on the two trees before, with its RTL unchanged); its group scale multiply ends in a ripple of full adders that no change has yet split. The per-aggregate counter add first came out at +63 ps in the layout build and was split at the RAM output (see the statistics note). The synthesis tool's own layout estimate meets with only 22 ps and 23 ps. Hold timing and the fast corner are not run in synthesis; layout times both, and every block and the top meet after layout |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof took 252 to 479 s alone in the runs that the formal note lists (123 s in the 2-core CI run of this tree) and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
@@ -238,5 +241,5 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see the tools note, `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
-| Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +12.1 ps (top) against the repair's margin of 10 ps. `buf` alone leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps (slew is not a layout criterion; the top has none). The top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um; the third run had left 3 violations at one pin column and the first 50 (see the synthesis note) |
+| Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +10.4 ps (top) against the repair's margin of 10 ps. `buf` alone leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps (slew is not a layout criterion; the top has none). On the release tree the top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um (the third run had left 3 violations at one pin column and the first 50, see the synthesis note); on this tree, with the policer's two more macros, it routed clean in its first run with those settings |
 | Netlist checks | the netlist tests run in two states without the checkers, on the synthesized netlist rather than the routed one, and the reset run is idle (no frames, one grant record). The equivalence proof is one way (the netlist implements the RTL), and `tl`, `dba`, `qm`, `map`, `sch`, `csr`, `ing` and the top are proved with the RTL's unknown values as don't-care |
