@@ -369,8 +369,17 @@ configuration write. The elapsed time is no longer near the top (+657 ps to
 we aim for. The engine has 33,790 cells and 6,681 flops in the full build and
 31,306 cells and 6,613 flops in the layout build, about twice the
 single-lane engine. The aggregate RAMs add four ``fakeram7_256x256`` macros in
-the full build and two in the layout build. We have not laid the unit out
-again, so its layout settings (utilization 28%) are untried at this size.
+the full build and two in the layout build.
+
+In ``make synth`` on the tree of the README, the worst ``u_pol`` path has
++601 ps in the full build and +629 ps in the layout build. The unit's layout
+at the layout size (``make pnr-pol``, part of ``make pnr``) met every
+criterion with its settings unchanged (utilization 28%): 41,640 cells after
+layout, 22,227 um2 with the six macros, no DRC violation or unrouted net,
+worst setup slack +1,021.0 ps at WC (a configuration bus input to the VLAN
+lane's table response) and worst hold slack +31.4 ps at BC. The equivalence
+check (``make equiv-pol``) proved the routed netlist equal to the RTL in
+8 s.
 
 Not built yet
 -------------
