@@ -222,7 +222,14 @@ registered half as one ripple into the snapshot and the written row. The
 aggregate block therefore adds the low halves and increments the high halves
 in ``A``, as the row leaves the RAM, and registers both high candidates, so
 stage ``A + 1`` only selects the high half by the carry. After the change no
-``u_stat`` path is among the worst of either build in ``make synth``.
+``u_stat`` path is among the worst of either build in ``make synth``: the
+worst has +807 ps or more in the full build and +738 ps in the layout build.
+
+The unit's layout at the layout size (``make pnr-stat``, part of ``make pnr``)
+met every criterion with the extra macro: 22,583 cells after layout, 73,792
+um2 with the macros, worst setup slack +321.3 ps at WC (the command input to a
+grant counter RAM, on its port budget) and worst hold slack +32.4 ps at BC,
+and ``make equiv-stat`` proved the routed netlist equal to the RTL.
 
 Verification
 ------------
