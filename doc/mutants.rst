@@ -457,11 +457,11 @@ M56 pol  data    ``ask_pol.sv:182``          swap-mux            unit-pol-agg-ra
 M57 pol  control ``ask_pol_lane.sv:217``     drop-term           unit-pol-agg-random     killed
 M58 pol  data    ``ask_pol_lane.sv:594``     swap-mux            unit-pol-agg-random     killed
 M59 csr  control ``ask_csr_table.sv:54``     lt-to-le            unit-csr-table-commands killed
-M60 stat data    ``ask_stat_agg.sv:38``      shift-right-to-left unit-stat-agg-line-rate killed
-M61 stat data    ``ask_stat_agg.sv:48``      constant-plus-one   unit-stat-agg-line-rate killed
-M62 stat control ``ask_stat_agg.sv:62``      invert-condition    unit-stat-agg-rows      killed
-M63 stat control ``ask_stat_agg.sv:175``     eq-to-ne            unit-stat-agg-line-rate killed
-M64 stat data    ``ask_stat_agg.sv:191``     drop-not            unit-stat-agg-line-rate killed
+M60 stat data    ``ask_stat_agg.sv:58``      shift-right-to-left unit-stat-agg-line-rate killed
+M61 stat data    ``ask_stat_agg.sv:68``      constant-plus-one   unit-stat-agg-line-rate killed
+M62 stat control ``ask_stat_agg.sv:82``      invert-condition    unit-stat-agg-rows      killed
+M63 stat control ``ask_stat_agg.sv:202``     eq-to-ne            unit-stat-agg-line-rate killed
+M64 stat data    ``ask_stat_agg.sv:219``     drop-not            unit-stat-agg-line-rate killed
 === ==== ======= =========================== =================== ======================= ========
 
 The first run of the third draw left three rows alive besides the waived M19:
@@ -500,6 +500,12 @@ The first run of the fifth draw left one row alive:
 
 The nine moved rows were also run alone on the current tree after the draw,
 through ``dv/mutants/mutant.py run``, and all were killed.
+
+After the run the per-aggregate counter add was split at the RAM output,
+which moved M60 to M64 down by 20 to 28 lines with their text unchanged. The
+table gives the new lines. M44 and M60 to M64 were run again alone on that
+tree, after an unmutated copy passed their three tests, and all six were
+killed.
 
 Waived rows
 -----------
