@@ -81,7 +81,8 @@ figures fall, and ``make coverage-select`` is run again. ``make test`` runs
 every test.
 
 The current file was chosen on the tree with hierarchical policing and its
-unit and top-level tests. Its full run (204 tests, all passed) reached 6,432
+unit and top-level tests, just before the per-aggregate counter add was split
+at the RAM output. Its full run (204 tests, all passed) reached 6,432
 points. 26 runs keep all of them, in 121 of the 5,537 processor seconds:
 ``top-grant-drift-corners``, ``top-layout-regs``, ``top-layout-random`` and
 23 unit tests. Two of these are aggregate tests (``unit-pol-agg-clamp`` and
@@ -109,11 +110,13 @@ started always fails the target.
 Results
 -------
 
-These figures come from ``make coverage JOBS=2`` in the working tree, run
-right after ``make coverage-select JOBS=2`` on the same tree. It ran the 26
-kept tests, all of them passing, with the exclusions below in place. ``make
-coverage-report COVERAGE_SKIP=`` on the data of the full run of all 204 tests
-gave the same figures.
+These figures come from ``make coverage JOBS=2`` in the working tree on the
+current tree, with the split counter add. It ran the 26 tests kept by the
+choice above, all of them passing, with the exclusions below in place. On the
+tree of the choice, ``make coverage`` and ``make coverage-report
+COVERAGE_SKIP=`` on the data of the full run of all 204 tests gave the same
+figures except for ``stat``, which had 300 lines, and the total of 4554/4555
+lines.
 
 ======== ================== =================
 unit     lines              branches
@@ -129,10 +132,10 @@ pol      259/259 (100%)     127/127 (100%)
 qm       285/285 (100%)     125/125 (100%)
 ram      31/32 (96.9%)      17/18 (94.4%)
 sch      232/232 (100%)     109/109 (100%)
-stat     300/300 (100%)     113/113 (100%)
+stat     307/307 (100%)     113/113 (100%)
 tl       622/622 (100%)     220/221 (99.5%)
 top      25/25 (100%)       none
-total    4554/4555 (99.98%) 1809/1815 (99.7%)
+total    4561/4562 (99.98%) 1809/1815 (99.7%)
 ======== ================== =================
 
 On the tree before hierarchical policing the same target gave 4446/4447 lines
@@ -172,7 +175,7 @@ refuses a ``REPORT_LAG`` above 1,024, but the unit testbench drives the
 registers directly and could reach it. It is therefore not excluded. No test
 of the full run hit any of these points.
 
-Every one of the 69 cover properties was hit in both runs.
+Every one of the 69 cover properties was hit in all three runs.
 ``coverage-target`` is not listed in ``dv/known_failures.txt``.
 
 Exclusions
