@@ -110,8 +110,8 @@ started always fails the target.
 Results
 -------
 
-These figures come from ``make coverage JOBS=2`` in the working tree on the
-current tree, with the split counter add. It ran the 26 tests kept by the
+These figures come from ``make coverage JOBS=2`` on the current tree, which
+has the split counter add. It ran the 26 tests kept by the
 choice above, all of them passing, with the exclusions below in place. On the
 tree of the choice, ``make coverage`` and ``make coverage-report
 COVERAGE_SKIP=`` on the data of the full run of all 204 tests gave the same
