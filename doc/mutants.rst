@@ -494,9 +494,13 @@ The first run of the fifth draw left one row alive:
   applied before the model is built (tried in a scratch copy of the bench),
   the same test fails on 2,052 row reads and passes on the unmutated tree.
   The row now names ``unit-stat-agg-rows`` (see Directed tests), whose driver
-  reads the arguments first. The policer and register benches build their
-  models in the same order, so their random-initial-state runs start from
-  zeros as well.
+  reads the arguments first. The policer and register benches built their
+  models in the same order, so their random-initial-state runs started from
+  zeros as well. All three benches now apply the arguments before the model
+  is built. From a random state the register bench then needed every input
+  driven to zero in its reset (an undriven event input latched interrupts),
+  and the policer bench a falling edge of ``rst_n`` before its first check in
+  reset. Every test of the three benches passes after those changes.
 
 The nine moved rows were also run alone on the current tree after the draw,
 through ``dv/mutants/mutant.py run``, and all were killed.

@@ -88,9 +88,18 @@ struct StagedRow {
   std::array<uint32_t, 4> data;
 };
 
+// The arguments go to the context before the model is built, because the
+// model takes its random initial values when it is constructed.
+VerilatedContext* with_arguments(VerilatedContext* context, int argc, char** argv) {
+  context->commandArgs(argc, argv);
+  return context;
+}
+
 struct Bench {
+  Bench(int argc, char** argv) : top{with_arguments(&context, argc, argv)} {}
+
   VerilatedContext context;
-  Vask_csr top{&context};
+  Vask_csr top;
   uint64_t cycle = 0;
   int checks = 0;
   int failures = 0;
@@ -331,6 +340,15 @@ struct Bench {
     top.rst_n = 0;
     top.s_axil_awvalid = top.s_axil_wvalid = top.s_axil_arvalid = 0;
     top.s_axil_bready = top.s_axil_rready = 1;
+    top.s_axil_awprot = top.s_axil_arprot = 0;
+
+    // Inputs that only some tests drive start from zero, not from random initial values
+    top.unit_csr_status = 0;
+    top.ing_csr_event = 0;
+    top.dem_csr_report_ignored = 0;
+    top.buf_csr_free_cells = 0;
+    top.dba_csr_pass_cycles = 0;
+    top.timer_csr_frame_number = 0;
     top.clk = 0;
     top.eval();
     for (int i = 0; i < 2; ++i) {
@@ -1438,8 +1456,7 @@ void commit_tests(Bench& bench) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Bench bench;
-  bench.context.commandArgs(argc, argv);
+  Bench bench(argc, argv);
   bench.reset();
   std::string test = bench.context.commandArgsPlusMatch("test=");
   if (test == "+test=commit") {

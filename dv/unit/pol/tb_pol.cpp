@@ -197,9 +197,18 @@ struct Worst {
   int reads = 0;
 };
 
+// The arguments go to the context before the model is built, because the
+// model takes its random initial values when it is constructed.
+VerilatedContext* with_arguments(VerilatedContext* context, int argc, char** argv) {
+  context->commandArgs(argc, argv);
+  return context;
+}
+
 struct Bench {
+  Bench(int argc, char** argv) : top{with_arguments(&context, argc, argv)} {}
+
   VerilatedContext context;
-  Vask_pol top{&context};
+  Vask_pol top;
   std::mt19937_64 rng{1};
   uint64_t cycle = 0;
   uint32_t now = 0;
@@ -484,6 +493,10 @@ struct Bench {
 
   // Reset from any state; the first cycle after it may already carry a command
   void reset() {
+    // Reset is asserted with a falling edge, so that flops whose random initial
+    // state has rst_n low still see the asynchronous reset
+    top.rst_n = 1;
+    top.eval();
     top.rst_n = 0;
     top.clk = 0;
     top.timer_pol_now = 0;
@@ -1114,8 +1127,7 @@ int test_agg_clamp(Bench& b) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Bench bench;
-  bench.context.commandArgs(argc, argv);
+  Bench bench(argc, argv);
   std::string test = "random";
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;

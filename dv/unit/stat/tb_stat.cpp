@@ -99,9 +99,18 @@ uint32_t* words_of(VlWide<N>& value) {
   return value.data();
 }
 
+// The arguments go to the context before the model is built, because the
+// model takes its random initial values when it is constructed.
+VerilatedContext* with_arguments(VerilatedContext* context, int argc, char** argv) {
+  context->commandArgs(argc, argv);
+  return context;
+}
+
 struct Bench {
+  Bench(int argc, char** argv) : top{with_arguments(&context, argc, argv)} {}
+
   VerilatedContext context;
-  Vask_stat top{&context};
+  Vask_stat top;
   std::mt19937_64 rng{1};
   uint64_t cycle = 0;
   int checks = 0;
@@ -723,8 +732,7 @@ int test_agg_carry(Bench& b) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Bench bench;
-  bench.context.commandArgs(argc, argv);
+  Bench bench(argc, argv);
   std::string test = "random";
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
