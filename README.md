@@ -197,11 +197,11 @@ limits, each listed below with its reason:
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +268 ps full build, +279 ps layout build, both on the timeline's delimiter on-time compare; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (queue manager through the scheduler into the buffer +750 / +765 ps, policer +601 / +629 ps with both lanes, register block +563 / +534 ps, allocation engine +521 / +409 ps), and the mapper's scaling unit has +301 ps in the full build and +375 ps in the layout build; the counters, per-aggregate counters included, keep at least +738 ps | `make synth` |
-| lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 70 RTL files as the formatter writes them | `make lint` |
+| lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 72 RTL files as the formatter writes them | `make lint` |
 | elaboration | no latch, combinational loop, undriven or multiply driven net | none at either size | `make elab` |
-| tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 180 of 180 unit and top-level tests pass | `make test` |
-| line and branch coverage | 90% each, every cover point | 99.98% of lines (4,446 of 4,447), 99.6% of branches (1,762 of 1,769); all 64 cover points hit, counted over every instance; measured on this tree by the 26 runs that `make coverage-select` kept on an earlier tree, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
-| mutation table | every row killed, at most two waived | 47 rows: 46 killed, M19 waived as equivalent (M39 left the table when its line left the mapper) | `make mutants` |
+| tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 204 of 204 unit and top-level tests pass, 24 of them for hierarchical policing | `make test` |
+| line and branch coverage | 90% each, every cover point | 99.98% of lines (4,561 of 4,562), 99.7% of branches (1,809 of 1,815), every line and branch of the aggregate lane, its tables and counters hit; all 69 cover points hit, counted over every instance; measured on this tree's RTL by the 26 runs that `make coverage-select` kept on the tree with hierarchical policing, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
+| mutation table | every row killed, at most two waived | 57 rows: 56 killed, M19 waived as equivalent (M39 left the table when its line left the mapper); the fifth draw added M55 to M64 from the lines of hierarchical policing, and M62 first survived, until a directed test of the aggregate counter rows was added | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
 | layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion in one run of `make pnr` on this tree (table below), the top in its first run: no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +540.7 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +10.4 ps in the top; the policer with both lanes +1,021.0 ps setup and +31.4 ps hold | `make pnr` (`make pnr-units`, `make pnr-top`, `make pnr-table`) |
