@@ -197,6 +197,24 @@ struct Worst {
   int reads = 0;
 };
 
+// Distance to the previous op on the same row, in op slots
+struct OpAges {
+  explicit OpAges(int rows) : last(rows, 0), seen(rows, false) {}
+
+  std::vector<uint32_t> last;
+  std::vector<bool> seen;
+  uint64_t hits[5] = {0, 0, 0, 0, 0};
+
+  void note(int row, uint32_t t) {
+    if (seen[row]) {
+      uint32_t age = t - last[row];
+      if (age <= 8 && age % 2 == 0) ++hits[age / 2];
+    }
+    seen[row] = true;
+    last[row] = t;
+  }
+};
+
 // The arguments go to the context before the model is built, because the
 // model takes its random initial values when it is constructed.
 VerilatedContext* with_arguments(VerilatedContext* context, int argc, char** argv) {
@@ -243,13 +261,8 @@ struct Bench {
   bool frame_aggregate = false;
   int frame_agg = 0;
 
-  // Distance to the previous op on the same context, in op slots, per lane
-  std::vector<uint32_t> last_op = std::vector<uint32_t>(kPolicers, 0);
-  std::vector<bool> seen_op = std::vector<bool>(kPolicers, false);
-  uint64_t age_hits[5] = {0, 0, 0, 0, 0};
-  std::vector<uint32_t> agg_last_op = std::vector<uint32_t>(kAggregates, 0);
-  std::vector<bool> agg_seen_op = std::vector<bool>(kAggregates, false);
-  uint64_t agg_age_hits[5] = {0, 0, 0, 0, 0};
+  OpAges vlan_ages{kPolicers};
+  OpAges agg_ages{kAggregates};
 
   // Decisions of the aggregate lane
   int taken_count = 0;
@@ -304,24 +317,6 @@ struct Bench {
     return !((r.table == kTblPolState || r.table == kTblAggState) && r.write);
   }
 
-  void note_op(int policer, uint32_t t) {
-    if (seen_op[policer]) {
-      uint32_t age = t - last_op[policer];
-      if (age <= 8 && age % 2 == 0) ++age_hits[age / 2];
-    }
-    seen_op[policer] = true;
-    last_op[policer] = t;
-  }
-
-  void note_agg_op(int agg, uint32_t t) {
-    if (agg_seen_op[agg]) {
-      uint32_t age = t - agg_last_op[agg];
-      if (age <= 8 && age % 2 == 0) ++agg_age_hits[age / 2];
-    }
-    agg_seen_op[agg] = true;
-    agg_last_op[agg] = t;
-  }
-
   void drive() {
     top.timer_pol_now = now;
     if (!bus_busy && !queue.empty() && cycle >= idle_until) {
@@ -356,11 +351,7 @@ struct Bench {
       applied = true;
       int p = (int)current.index;
       bool agg = agg_table(current.table);
-      if (agg) {
-        note_agg_op(p, now);
-      } else {
-        note_op(p, now);
-      }
+      (agg ? agg_ages : vlan_ages).note(p, now);
       Context& c = agg ? model.aggs[p] : model.contexts[p];
       if (cfg_table(current.table) && current.write) {
         if (agg) {
@@ -385,8 +376,8 @@ struct Bench {
       }
     }
     if (frame_valid) {
-      note_op(frame_policer, now);
-      if (frame_aggregate) note_agg_op(frame_agg, now);
+      vlan_ages.note(frame_policer, now);
+      if (frame_aggregate) agg_ages.note(frame_agg, now);
       Outcome out = model.frame(frame_policer, frame_aggregate, frame_agg, now, frame_length,
                                 frame_dei);
       expected.push_back({cycle + kResultLatency, out.color, out.drop, out.agg_red, frame_agg});
@@ -523,8 +514,8 @@ struct Bench {
     expected.clear();
     bus_busy = false;
     init_seen = false;
-    seen_op.assign(kPolicers, false);
-    agg_seen_op.assign(kAggregates, false);
+    vlan_ages.seen.assign(kPolicers, false);
+    agg_ages.seen.assign(kAggregates, false);
     agg_frame_seen.assign(kAggregates, false);
     agg_write_rise.assign(kAggregates, -1);
     frame_valid = false;
@@ -553,45 +544,37 @@ struct Bench {
     for (int i = 0; i < 4; ++i) tick();
   }
 
-  void write_cfg(int policer, const CfgRow& row) {
+  void request(uint32_t table, uint32_t index, bool write = false, const CfgRow& row = CfgRow()) {
     Request r;
-    r.table = kTblPolCfg;
-    r.write = true;
-    r.index = (uint32_t)policer;
+    r.table = table;
+    r.write = write;
+    r.index = index;
     r.row = row;
     queue.push_back(r);
   }
-  void read_cfg(int policer) {
-    Request r;
-    r.table = kTblPolCfg;
-    r.index = (uint32_t)policer;
-    queue.push_back(r);
+  void write_cfg(int policer, const CfgRow& row) { request(kTblPolCfg, policer, true, row); }
+  void read_cfg(int policer) { request(kTblPolCfg, policer); }
+  void read_state(int policer) { request(kTblPolState, policer); }
+  void write_agg(int agg, const CfgRow& row) { request(kTblAggCfg, agg, true, row); }
+  void read_agg_cfg(int agg) { request(kTblAggCfg, agg); }
+  void read_agg_state(int agg) { request(kTblAggState, agg); }
+
+  void check_ages(const OpAges& ages, const char* what) {
+    for (int age = 1; age <= 4; ++age) {
+      char text[32];
+      std::snprintf(text, sizeof text, "%llu", (unsigned long long)ages.hits[age]);
+      check(ages.hits[age] > 0, what, "some", text);
+    }
   }
-  void read_state(int policer) {
-    Request r;
-    r.table = kTblPolState;
-    r.index = (uint32_t)policer;
-    queue.push_back(r);
-  }
-  void write_agg(int agg, const CfgRow& row) {
-    Request r;
-    r.table = kTblAggCfg;
-    r.write = true;
-    r.index = (uint32_t)agg;
-    r.row = row;
-    queue.push_back(r);
-  }
-  void read_agg_cfg(int agg) {
-    Request r;
-    r.table = kTblAggCfg;
-    r.index = (uint32_t)agg;
-    queue.push_back(r);
-  }
-  void read_agg_state(int agg) {
-    Request r;
-    r.table = kTblAggState;
-    r.index = (uint32_t)agg;
-    queue.push_back(r);
+
+  // New rates for a row, all low or all high, and new bucket sizes
+  CfgRow swing_row(const CfgRow& row, bool high, const uint64_t* lows, const uint64_t* highs) {
+    CfgRow next = row;
+    next.cir = high ? highs[rng() % 3] : lows[rng() % 3];
+    next.pir = high ? highs[rng() % 3] : lows[rng() % 3];
+    next.cbs = 500 + (uint32_t)(rng() % 8000);
+    next.pbs = 500 + (uint32_t)(rng() % 8000);
+    return next;
   }
 
   CfgRow random_row() {
@@ -622,20 +605,22 @@ struct Bench {
     return row;
   }
 
+  static void print_ages(const char* what, const OpAges& ages) {
+    std::printf("%s at distance 2, 4, 6, 8 cycles: %llu %llu %llu %llu\n", what,
+                (unsigned long long)ages.hits[1], (unsigned long long)ages.hits[2],
+                (unsigned long long)ages.hits[3], (unsigned long long)ages.hits[4]);
+  }
+
   int finish(const char* name) {
     std::printf("colors: %d green, %d yellow, %d red\n", color_count[0], color_count[1],
                 color_count[2]);
-    std::printf("ops on one context at distance 2, 4, 6, 8 cycles: %llu %llu %llu %llu\n",
-                (unsigned long long)age_hits[1], (unsigned long long)age_hits[2],
-                (unsigned long long)age_hits[3], (unsigned long long)age_hits[4]);
+    print_ages("ops on one context", vlan_ages);
     if (taken_count > 0) {
       std::printf("aggregate: %d frames taken, %d turned red, %d dropped by it alone, "
                   "%d made yellow and %d made red\n",
                   taken_count, agg_red_count, agg_drop_count, worsened_count[kYellow],
                   worsened_count[kRed]);
-      std::printf("aggregate ops at distance 2, 4, 6, 8 cycles: %llu %llu %llu %llu\n",
-                  (unsigned long long)agg_age_hits[1], (unsigned long long)agg_age_hits[2],
-                  (unsigned long long)agg_age_hits[3], (unsigned long long)agg_age_hits[4]);
+      print_ages("aggregate ops", agg_ages);
     }
     std::printf("%s: %d checks, %d failures\n", name, checks, failures);
     if (checks == 0) return 1;
@@ -717,12 +702,8 @@ int test_hazard(Bench& b) {
     while (b.cycle - start < 2000) {
       if (b.frame_slot()) b.frame(x, 64 + (uint32_t)(b.rng() % 200), b.rng() & 1);
       if (b.queue.empty() && !b.bus_busy) {
-        CfgRow next = row;
         high = !high;
-        next.cir = high ? highs[b.rng() % 3] : lows[b.rng() % 3];
-        next.pir = high ? highs[b.rng() % 3] : lows[b.rng() % 3];
-        next.cbs = 500 + (uint32_t)(b.rng() % 8000);
-        next.pbs = 500 + (uint32_t)(b.rng() % 8000);
+        CfgRow next = b.swing_row(row, high, lows, highs);
         next.color_aware = burst & 1;
         next.red_drop = (burst >> 1) & 1;
         next.fill = b.rng() % 8 == 0;
@@ -765,24 +746,12 @@ int test_hazard(Bench& b) {
   b.drain();
 
   // Refused commands
-  Request bad;
-  bad.table = kTblPolState;
-  bad.write = true;
-  bad.index = x;
-  b.queue.push_back(bad);
-  bad.table = kTblPolCfg;
-  bad.index = kPolicers;
-  b.queue.push_back(bad);
-  bad.write = false;
-  bad.index = 0xFFFF;
-  b.queue.push_back(bad);
+  b.request(kTblPolState, x, true);
+  b.request(kTblPolCfg, kPolicers, true);
+  b.request(kTblPolCfg, 0xFFFF);
   b.drain();
 
-  for (int age = 1; age <= 4; ++age) {
-    char text[32];
-    std::snprintf(text, sizeof text, "%llu", (unsigned long long)b.age_hits[age]);
-    b.check(b.age_hits[age] > 0, "ops on one context at this distance", "some", text);
-  }
+  b.check_ages(b.vlan_ages, "ops on one context at this distance");
   return b.finish("hazard");
 }
 
@@ -802,14 +771,7 @@ int test_random(Bench& b) {
         case 0: b.read_cfg(target); break;
         case 1:
         case 2: b.read_state(target); break;
-        case 3: {
-          Request other;
-          other.table = kTblVlan;
-          other.write = true;
-          other.index = (uint32_t)target;
-          b.queue.push_back(other);
-          break;
-        }
+        case 3: b.request(kTblVlan, target, true); break;
         default: b.write_cfg(target, b.random_row());
       }
     }
@@ -820,38 +782,52 @@ int test_random(Bench& b) {
 }
 
 // IDLE PAST THE TIME-STAMP RANGE
-int test_clamp(Bench& b) {
-  const int c = 3;
-  CfgRow row;
-  row.cir = 1000;
-  row.pir = 3000;
-  row.cbs = 100000;
-  row.pbs = 100000;
-  b.write_cfg(c, row);
-  b.drain();
+// The row under test is a VLAN context, or an aggregate behind an open VLAN.
+struct ClampLane {
+  bool aggregate;
+  int vlan;
+  int agg;
+};
 
+void write_lane(Bench& b, const ClampLane& lane, const CfgRow& row) {
+  if (lane.aggregate) {
+    b.write_agg(lane.agg, row);
+  } else {
+    b.write_cfg(lane.vlan, row);
+  }
+}
+
+void read_lane_state(Bench& b, const ClampLane& lane) {
+  if (lane.aggregate) {
+    b.read_agg_state(lane.agg);
+  } else {
+    b.read_state(lane.vlan);
+  }
+}
+
+int run_clamp(Bench& b, const ClampLane& lane, const CfgRow& row, const char* name) {
   const uint32_t jumps[] = {3u << 30, 0xFFF00000u, 0u, 1u << 31, (1u << 31) + 4};
   for (uint32_t jump : jumps) {
-    // Empty both buckets, then leave the context idle across the jump
+    // Empty both buckets, then leave the row idle across the jump
     CfgRow empty = row;
     empty.cbs = 0;
     empty.pbs = 0;
-    b.write_cfg(c, empty);
-    b.write_cfg(c, row);
+    write_lane(b, lane, empty);
+    write_lane(b, lane, row);
     b.drain();
     while (!b.frame_slot()) b.tick();
-    b.frame(c, 64, false);
+    b.frame(lane.vlan, 64, false, lane.aggregate, lane.agg);
     b.tick();
     b.jump = jump;
     b.tick();
     for (int n = 0; n < 8;) {
       if (b.frame_slot()) {
-        b.frame(c, 300, false);
+        b.frame(lane.vlan, 300, false, lane.aggregate, lane.agg);
         ++n;
       }
       b.tick();
     }
-    b.read_state(c);
+    read_lane_state(b, lane);
     b.drain();
   }
 
@@ -868,16 +844,33 @@ int test_clamp(Bench& b) {
     CfgRow empty = wide;
     empty.cbs = 0;
     empty.pbs = 0;
-    b.write_cfg(c, empty);
-    b.write_cfg(c, wide);
+    write_lane(b, lane, empty);
+    write_lane(b, lane, wide);
     b.drain();
     // A multiple of 4 keeps the phase
     b.jump = ((1u << 16) + (uint32_t)(b.rng() % ((1u << 20) - (1u << 16)))) & ~3u;
     b.tick();
-    b.read_state(c);
+    read_lane_state(b, lane);
     b.drain();
   }
-  return b.finish("clamp");
+  return b.finish(name);
+}
+
+CfgRow clamp_row() {
+  CfgRow row;
+  row.cir = 1000;
+  row.pir = 3000;
+  row.cbs = 100000;
+  row.pbs = 100000;
+  return row;
+}
+
+int test_clamp(Bench& b) {
+  const ClampLane lane{false, 3, 0};
+  CfgRow row = clamp_row();
+  b.write_cfg(lane.vlan, row);
+  b.drain();
+  return run_clamp(b, lane, row, "clamp");
 }
 
 // RESET IN MID-TRAFFIC
@@ -938,14 +931,7 @@ int test_agg_random(Bench& b) {
         case 3: b.read_agg_cfg(agg); break;
         case 4:
         case 5: b.read_agg_state(agg); break;
-        case 6: {
-          Request other;
-          other.table = kTblVlan;
-          other.write = true;
-          other.index = (uint32_t)vlan;
-          b.queue.push_back(other);
-          break;
-        }
+        case 6: b.request(kTblVlan, vlan, true); break;
         default: b.write_agg(agg, agg_row());
       }
     }
@@ -954,18 +940,9 @@ int test_agg_random(Bench& b) {
   b.drain();
 
   // Refused commands of the aggregate tables
-  Request bad;
-  bad.table = kTblAggState;
-  bad.write = true;
-  bad.index = aggs[1];
-  b.queue.push_back(bad);
-  bad.table = kTblAggCfg;
-  bad.index = kAggregates;
-  b.queue.push_back(bad);
-  bad.write = false;
-  bad.table = kTblAggState;
-  bad.index = 0xFFFF;
-  b.queue.push_back(bad);
+  b.request(kTblAggState, aggs[1], true);
+  b.request(kTblAggCfg, kAggregates, true);
+  b.request(kTblAggState, 0xFFFF);
   b.drain();
 
   b.check(b.agg_red_count > 0, "frames turned red by the aggregate", "some", "none");
@@ -1021,12 +998,8 @@ int test_agg_hazard(Bench& b) {
                 b.rng() % 8 != 0, agg);
       }
       if (b.queue.empty() && !b.bus_busy) {
-        CfgRow next = row;
         high = !high;
-        next.cir = high ? highs[b.rng() % 3] : lows[b.rng() % 3];
-        next.pir = high ? highs[b.rng() % 3] : lows[b.rng() % 3];
-        next.cbs = 500 + (uint32_t)(b.rng() % 8000);
-        next.pbs = 500 + (uint32_t)(b.rng() % 8000);
+        CfgRow next = b.swing_row(row, high, lows, highs);
         next.color_aware = b.rng() % 6 != 0;
         next.red_drop = (burst >> 1) & 1;
         next.fill = b.rng() % 8 == 0;
@@ -1044,11 +1017,7 @@ int test_agg_hazard(Bench& b) {
   }
   b.drain();
 
-  for (int age = 1; age <= 4; ++age) {
-    char text[32];
-    std::snprintf(text, sizeof text, "%llu", (unsigned long long)b.agg_age_hits[age]);
-    b.check(b.agg_age_hits[age] > 0, "aggregate ops at this distance", "some", text);
-  }
+  b.check_ages(b.agg_ages, "aggregate ops at this distance");
   const char* direction[] = {"falling", "rising"};
   for (int rise = 0; rise < 2; ++rise) {
     std::printf("%s PIR: %llu rows two cycles after a frame, %llu two cycles before one\n",
@@ -1062,66 +1031,19 @@ int test_agg_hazard(Bench& b) {
 
 // AGGREGATE IDLE PAST THE TIME-STAMP RANGE
 int test_agg_clamp(Bench& b) {
-  const int vlan = 4;
-  const int agg = 77;
+  const ClampLane lane{true, 4, 77};
   CfgRow open;
   open.cir = kRateMax;
   open.pir = kRateMax;
   open.cbs = kBurstMax;
   open.pbs = kBurstMax;
   open.fill = true;
-  b.write_cfg(vlan, open);
-  CfgRow row;
-  row.cir = 1000;
-  row.pir = 3000;
-  row.cbs = 100000;
-  row.pbs = 100000;
+  b.write_cfg(lane.vlan, open);
+  CfgRow row = clamp_row();
   row.color_aware = true;
-  b.write_agg(agg, row);
+  b.write_agg(lane.agg, row);
   b.drain();
-
-  const uint32_t jumps[] = {3u << 30, 0xFFF00000u, 0u, 1u << 31, (1u << 31) + 4};
-  for (uint32_t jump : jumps) {
-    CfgRow empty = row;
-    empty.cbs = 0;
-    empty.pbs = 0;
-    b.write_agg(agg, empty);
-    b.write_agg(agg, row);
-    b.drain();
-    while (!b.frame_slot()) b.tick();
-    b.frame(vlan, 64, false, true, agg);
-    b.tick();
-    b.jump = jump;
-    b.tick();
-    for (int n = 0; n < 8;) {
-      if (b.frame_slot()) {
-        b.frame(vlan, 300, false, true, agg);
-        ++n;
-      }
-      b.tick();
-    }
-    b.read_agg_state(agg);
-    b.drain();
-  }
-
-  CfgRow wide = row;
-  wide.cbs = kBurstMax;
-  wide.pbs = kBurstMax;
-  for (int trial = 0; trial < 200; ++trial) {
-    wide.cir = b.rng() & kRateMax;
-    wide.pir = b.rng() & kRateMax;
-    CfgRow empty = wide;
-    empty.cbs = 0;
-    empty.pbs = 0;
-    b.write_agg(agg, empty);
-    b.write_agg(agg, wide);
-    b.drain();
-    b.jump = ((1u << 16) + (uint32_t)(b.rng() % ((1u << 20) - (1u << 16)))) & ~3u;
-    b.tick();
-    b.read_agg_state(agg);
-    b.drain();
-  }
-  return b.finish("agg-clamp");
+  return run_clamp(b, lane, row, "agg-clamp");
 }
 
 }  // namespace
