@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "stat_window.h"
 #include "stats_model.h"
 #include "stimulus.h"
 #include "tests.h"
@@ -63,76 +64,21 @@ bool check_state(Harness& harness, bool aggregate_lane, int index) {
 }
 
 // COUNTER WINDOW
-// Accesses bypass the register model, which does not follow the counters.
-class CounterWindow {
+class CounterWindow : public StatAccess {
  public:
-  explicit CounterWindow(Harness& harness) : harness_(harness) {}
+  explicit CounterWindow(Harness& harness) : StatAccess(harness) {}
 
   uint32_t command(uint32_t table, uint32_t row, bool clear, uint64_t* write_cycle) {
     write(kRegStatIndex, row);
     auto command = post(kRegStatCommand, table | (clear ? kStatClear : 0));
     harness_.wait_until([&] { return command->done; }, 2000, "STAT_CMD");
     *write_cycle = command->write_cycle;
-    if (command->response == 0) wait_idle(command->write_cycle);
+    if (command->response == 0) wait_idle(command->write_cycle, kIdleBy);
     return command->response;
   }
 
-  StatRow snapshot(int counters) {
-    StatRow row;
-    for (int i = 0; i < counters; i++) {
-      uint64_t low = read(kRegStatData0 + 8 * uint32_t(i));
-      uint64_t high = read(kRegStatData0 + 8 * uint32_t(i) + 4);
-      row.value[i] = low | (high << 32);
-    }
-    for (int i = 2 * counters; i < kStatDataRegisters; i++) {
-      uint32_t unused = read(kRegStatData0 + 4 * uint32_t(i));
-      harness_.check(unused == 0, "STAT_DATA%d of a per-aggregate snapshot reads 0x%x", i,
-                     unused);
-    }
-    return row;
-  }
-
-  uint32_t read(uint32_t address) {
-    auto read = harness_.axil().post_read(address);
-    read->check = false;
-    harness_.wait_until([&] { return read->done; }, 2000, "a counter read");
-    harness_.check(read->response == 0, "read 0x%04x: SLVERR", address);
-    last_read_cycle_ = read->read_cycle;
-    return read->data;
-  }
-
-  void write(uint32_t address, uint32_t data) {
-    auto write = post(address, data);
-    harness_.wait_until([&] { return write->done; }, 2000, "a counter window write");
-    harness_.check(write->response == 0, "write 0x%04x data 0x%x: SLVERR", address, data);
-  }
-
  private:
-  std::shared_ptr<AxiWrite> post(uint32_t address, uint32_t data) {
-    auto write = std::make_shared<AxiWrite>();
-    write->address = address;
-    write->data = data;
-    write->check = false;
-    harness_.axil().post(write);
-    return write;
-  }
-
-  void wait_idle(uint64_t write_cycle) {
-    for (int i = 0; i < 400; i++) {
-      bool busy = read(kRegStatus) & kStatusStatBusy;
-      if (busy && last_read_cycle_ >= write_cycle + 6) {
-        harness_.fail(last_read_cycle_, "stat_busy still set in W + %llu after the command in %llu",
-                      (unsigned long long)(last_read_cycle_ - write_cycle),
-                      (unsigned long long)write_cycle);
-      }
-      if (!busy) return;
-    }
-    harness_.fail(harness_.cycle(), "stat_busy never fell after the command in cycle %llu",
-                  (unsigned long long)write_cycle);
-  }
-
-  Harness& harness_;
-  uint64_t last_read_cycle_ = 0;
+  static constexpr uint64_t kIdleBy = 6;  // cycles after W, for VLAN and aggregate rows alike
 };
 
 const char* kVlanNames[kVlanCounters] = {"green bytes",  "green frames", "yellow bytes",
@@ -206,7 +152,7 @@ void check_stat_rows(Harness& harness, FrameLog& log, StatsModel& stats, bool cl
     harness.check(response == 0, "per-VLAN STAT_CMD for VID %d refused", vid);
     StatRow expected = stats.vlan_row(vid, write_cycle + kStatVlanLag);
     if (clear) stats.clear_vlan(vid, write_cycle + kStatVlanLag);
-    StatRow seen = window.snapshot(kVlanCounters);
+    StatRow seen = window.data(kVlanCounters);
     for (int i = 0; i < kVlanCounters; i++) {
       harness.check(seen.value[i] == expected.value[i], "VID %d %s: expected %llu, seen %llu",
                     vid, kVlanNames[i], (unsigned long long)expected.value[i],
@@ -220,7 +166,7 @@ void check_stat_rows(Harness& harness, FrameLog& log, StatsModel& stats, bool cl
     harness.check(response == 0, "per-aggregate STAT_CMD for row %d refused", aggregate);
     StatRow expected = stats.aggregate_row(aggregate, write_cycle + kStatVlanLag);
     if (clear) stats.clear_aggregate(aggregate, write_cycle + kStatVlanLag);
-    StatRow seen = window.snapshot(kAggregateCounters);
+    StatRow seen = window.data(kAggregateCounters);
     for (int i = 0; i < kAggregateCounters; i++) {
       harness.check(seen.value[i] == expected.value[i],
                     "aggregate %d %s: expected %llu, seen %llu", aggregate, kAggregateNames[i],

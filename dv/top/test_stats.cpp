@@ -10,6 +10,7 @@
 #include "grant_framer.h"
 #include "harness.h"
 #include "stats_model.h"
+#include "stat_window.h"
 #include "stats_tests.h"
 #include "stimulus.h"
 #include "traffic.h"
@@ -22,11 +23,9 @@ constexpr uint64_t kBytesPerCycle = uint64_t(1) << 32;
 constexpr uint32_t kLargeDemand = 1000000;  // words
 constexpr uint64_t kDeadlineCap = 38280;
 
-// Snapshot window: STAT_INDEX, STAT_CMD and STAT_DATA0 to STAT_DATA11.
-// Accesses bypass the register model, which does not follow the counters.
-class StatWindow {
+class StatWindow : public StatAccess {
  public:
-  explicit StatWindow(Harness& harness) : harness_(harness) {}
+  explicit StatWindow(Harness& harness) : StatAccess(harness) {}
 
   // Writes STAT_INDEX, then STAT_CMD once the harness reaches the cycle
   // given, waits for stat_busy to fall and returns the write cycle W.
@@ -40,20 +39,6 @@ class StatWindow {
     if (post_cycle > 0) last_post_delay_ = command->write_cycle - post_cycle;
     wait_idle(command->write_cycle, id_table ? kStatIdDone : kStatVlanDone);
     return command->write_cycle;
-  }
-
-  StatRow data(int counters) {
-    StatRow row;
-    for (int i = 0; i < counters; i++) {
-      uint64_t low = read(kRegStatData0 + 8 * uint32_t(i));
-      uint64_t high = read(kRegStatData0 + 8 * uint32_t(i) + 4);
-      row.value[i] = low | (high << 32);
-    }
-    for (int i = 2 * counters; i < kStatDataRegisters; i++) {
-      uint32_t unused = read(kRegStatData0 + 4 * uint32_t(i));
-      harness_.check(unused == 0, "STAT_DATA%d of a per-ID snapshot reads 0x%x", i, unused);
-    }
-    return row;
   }
 
   StatRow vlan(int vid, bool clear = false, uint64_t* write_cycle = nullptr) {
@@ -71,51 +56,7 @@ class StatWindow {
   static uint32_t id_row_number(int port, int alloc) { return uint32_t(512 * port + alloc); }
   uint64_t last_post_delay() const { return last_post_delay_; }
 
-  uint32_t read(uint32_t address) {
-    auto read = harness_.axil().post_read(address);
-    read->check = false;
-    harness_.wait_until([&] { return read->done; }, 2000, "a statistics read");
-    harness_.check(read->response == 0, "read 0x%04x: SLVERR", address);
-    last_read_cycle_ = read->read_cycle;
-    return read->data;
-  }
-
-  uint32_t write(uint32_t address, uint32_t data, bool expect_okay = true) {
-    auto write = post(address, data);
-    harness_.wait_until([&] { return write->done; }, 2000, "a statistics write");
-    harness_.check((write->response == 0) == expect_okay,
-                   "write 0x%04x data 0x%x: expected %s, seen bresp %u", address, data,
-                   expect_okay ? "OKAY" : "SLVERR", write->response);
-    return write->response;
-  }
-
  private:
-  std::shared_ptr<AxiWrite> post(uint32_t address, uint32_t data) {
-    auto write = std::make_shared<AxiWrite>();
-    write->address = address;
-    write->data = data;
-    write->check = false;
-    harness_.axil().post(write);
-    return write;
-  }
-
-  void wait_idle(uint64_t write_cycle, uint64_t done) {
-    for (int i = 0; i < 400; i++) {
-      bool busy = read(kRegStatus) & kStatusStatBusy;
-      if (busy && last_read_cycle_ >= write_cycle + done) {
-        harness_.fail(last_read_cycle_, "stat_busy still set %llu cycles after the command in "
-                      "cycle %llu, expected clear from W + %llu",
-                      (unsigned long long)(last_read_cycle_ - write_cycle),
-                      (unsigned long long)write_cycle, (unsigned long long)done);
-      }
-      if (!busy) return;
-    }
-    harness_.fail(harness_.cycle(), "stat_busy never fell after the command in cycle %llu",
-                  (unsigned long long)write_cycle);
-  }
-
-  Harness& harness_;
-  uint64_t last_read_cycle_ = 0;
   uint64_t last_post_delay_ = 1;
 };
 
