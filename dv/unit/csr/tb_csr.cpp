@@ -1191,19 +1191,7 @@ void commit_tests(Bench& bench) {
     // COMMIT_STATUS from F - 4 to past W_n, one read after another.
     bench.check(c.pass == c.frame + 16 && c.end == c.frame + 47,
                 "four rows ahead of the pass and two policer rows beside it", c.frame + 47, c.end);
-    int reads = 0;
-    while (bench.cycle < c.end + 3) {
-      uint32_t value = cb.commit_status();
-      uint64_t at = bench.last_read_cycle;
-      uint32_t fallen = 0;
-      for (uint64_t w : c.row_cycles) fallen += (w < at) ? 1 : 0;
-      uint32_t rows = (uint32_t)c.rows.size() - fallen;
-      uint32_t pending = (at >= c.written + 1 && at <= c.end) ? 1 : 0;
-      bench.check(value == ((rows << 16) | pending),
-                  "COMMIT_STATUS read in cycle " + std::to_string(at), (rows << 16) | pending,
-                  value);
-      ++reads;
-    }
+    int reads = cb.check_status_through(c);
     bench.check(reads > 20, "COMMIT_STATUS read through the replay", 20, reads);
     cb.check_replay(c);
     cb.check_shadow("after the apply");
