@@ -41,8 +41,7 @@ rtl/tl/ask_tl_timeline.sv
 rtl/tl/ask_tl_delim.sv
 rtl/tl/ask_tl_terminal.sv
 rtl/tl/ask_tl.sv
-rtl/stat/ask_stat_vlan.sv
-rtl/stat/ask_stat_agg.sv
+rtl/stat/ask_stat_bank.sv
 rtl/stat/ask_stat_grant.sv
 rtl/stat/ask_stat.sv
 rtl/csr/ask_csr_commit.sv

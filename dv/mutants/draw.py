@@ -56,9 +56,8 @@ TESTS = {
     "rtl/csr/ask_csr_ports.sv": "unit-csr",
     "rtl/csr/ask_csr_table.sv": "unit-csr-table-commands",
     "rtl/stat/ask_stat.sv": "unit-stat-random",
-    "rtl/stat/ask_stat_agg.sv": "unit-stat-agg-line-rate",
+    "rtl/stat/ask_stat_bank.sv": "unit-stat-agg-line-rate",
     "rtl/stat/ask_stat_grant.sv": "unit-stat-grant",
-    "rtl/stat/ask_stat_vlan.sv": "unit-stat-line-rate",
 }
 
 CONTROL_WORDS = {

@@ -35,7 +35,7 @@ MUTANT_CSR_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/csr/ask_csr_c
 MUTANT_TL_SOURCES := rtl/pkg/ask_pkg.sv rtl/tl/ask_tl_terminal.sv dv/mutants/tb_tl_terminal.sv
 MUTANT_ING_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ing/ask_ing_stage.sv \
 	rtl/ing/ask_ing_member.sv rtl/ing/ask_ing.sv rtl/check/ask_ing_check.sv dv/mutants/tb_ing_banks.sv
-MUTANT_STAT_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/stat/ask_stat_agg.sv \
+MUTANT_STAT_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/stat/ask_stat_bank.sv \
 	dv/mutants/tb_stat_agg_rows.sv
 
 $(MUTANT_TESTS_BUILD)/csr/Vtb: $(MUTANT_CSR_SOURCES) dv/mutants/tb_main.cpp

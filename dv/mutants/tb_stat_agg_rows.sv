@@ -34,20 +34,23 @@ module tb_stat_agg_rows
   stat_pair_t             snapshot;
   logic                   init_done;
 
-  ask_stat_agg #(
-      .NUM_AGGREGATES(AGGREGATES)
+  ask_stat_bank #(
+      .ENTRIES(AGGREGATES),
+      .INDEX_W(AGG_W),
+      .RAMS   (1)
   ) u_dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .intake_agg_update_valid (update_valid),
-      .intake_agg_update_index (update_index),
-      .intake_agg_update_length(update_length),
-      .cmd_agg_valid           (command_valid),
-      .cmd_agg_index           (command_index),
-      .cmd_agg_clear           (command_clear),
-      .agg_cmd_done            (command_done),
-      .agg_cmd_snapshot        (snapshot),
-      .agg_init_done           (init_done)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .intake_bank_update_valid (update_valid),
+      .intake_bank_update_index (update_index),
+      .intake_bank_update_ram   (1'b0),
+      .intake_bank_update_length(update_length),
+      .cmd_bank_valid           (command_valid),
+      .cmd_bank_index           (command_index),
+      .cmd_bank_clear           (command_clear),
+      .bank_cmd_done            (command_done),
+      .bank_cmd_snapshot        (snapshot),
+      .bank_init_done           (init_done)
   );
 
   // MODEL AND CHECKS

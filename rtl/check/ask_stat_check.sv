@@ -229,11 +229,11 @@ bind ask_stat ask_stat_check #(
     .update_color_am1       (update_info_am1.color),
     .update_row_am1         (update_info_am1.vid[VID_W-1:1]),
     .update_a1              (u_vlan.update_a1),
-    .update_color_a1        (u_vlan.update_info_a1.color),
-    .update_vid_a1          (u_vlan.update_info_a1.vid),
+    .update_color_a1        (color_e'(u_vlan.update_ram_a1)),
+    .update_vid_a1          (u_vlan.update_index_a1),
     .phase_q                (u_vlan.phase_q),
     .command_a1             (u_vlan.command_a1),
-    .command_vid_a1         (u_vlan.command_vid_a1),
+    .command_vid_a1         (u_vlan.command_index_a1),
     .command_clear_a1       (u_vlan.command_clear_a1),
     .ram_we                 (u_vlan.ram_we),
     .ram_en                 (u_vlan.ram_en),
@@ -252,7 +252,7 @@ bind ask_stat ask_stat_check #(
     .agg_command_a1         (u_agg.command_a1),
     .agg_command_index_a1   (u_agg.command_index_a1),
     .agg_command_clear_a1   (u_agg.command_clear_a1),
-    .agg_ram_en             (u_agg.ram_en),
-    .agg_ram_we             (u_agg.ram_we),
-    .agg_ram_addr           (u_agg.ram_addr)
+    .agg_ram_en             (u_agg.ram_en[0]),
+    .agg_ram_we             (u_agg.ram_we[0]),
+    .agg_ram_addr           (u_agg.ram_addr[0])
 );

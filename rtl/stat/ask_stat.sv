@@ -107,17 +107,23 @@ module ask_stat
   stat_pair_t [STAT_COLORS-1:0] vlan_cmd_snapshot;
   logic                         vlan_init_done;
 
-  ask_stat_vlan u_vlan (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .intake_vlan_update_valid(update_am1),
-      .intake_vlan_update      (update_info_am1),
-      .cmd_vlan_valid          (command_active && (command_now.table_id == STAT_VLAN)),
-      .cmd_vlan_vid            (command_now.row[VID_W-1:0]),
-      .cmd_vlan_clear          (command_now.clear),
-      .vlan_cmd_done           (vlan_cmd_done),
-      .vlan_cmd_snapshot       (vlan_cmd_snapshot),
-      .vlan_init_done          (vlan_init_done)
+  ask_stat_bank #(
+      .ENTRIES(NUM_VLANS),
+      .INDEX_W(VID_W),
+      .RAMS   (STAT_COLORS)
+  ) u_vlan (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .intake_bank_update_valid (update_am1),
+      .intake_bank_update_index (update_info_am1.vid),
+      .intake_bank_update_ram   (update_info_am1.color),
+      .intake_bank_update_length(update_info_am1.length),
+      .cmd_bank_valid           (command_active && (command_now.table_id == STAT_VLAN)),
+      .cmd_bank_index           (command_now.row[VID_W-1:0]),
+      .cmd_bank_clear           (command_now.clear),
+      .bank_cmd_done            (vlan_cmd_done),
+      .bank_cmd_snapshot        (vlan_cmd_snapshot),
+      .bank_init_done           (vlan_init_done)
   );
 
   // PER-ID COUNTERS, ONE BANK PER PORT
@@ -165,20 +171,23 @@ module ask_stat
   stat_pair_t agg_cmd_snapshot;
   logic       agg_init_done;
 
-  ask_stat_agg #(
-      .NUM_AGGREGATES(TERMS_PER_PORT * NUM_PORTS)
+  ask_stat_bank #(
+      .ENTRIES(TERMS_PER_PORT * NUM_PORTS),
+      .INDEX_W(AGG_W),
+      .RAMS   (1)
   ) u_agg (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .intake_agg_update_valid (agg_update_am1),
-      .intake_agg_update_index (agg_index_am1),
-      .intake_agg_update_length(update_info_am1.length),
-      .cmd_agg_valid           (command_active && (command_now.table_id == STAT_AGG)),
-      .cmd_agg_index           (command_now.row[AGG_W-1:0]),
-      .cmd_agg_clear           (command_now.clear),
-      .agg_cmd_done            (agg_cmd_done),
-      .agg_cmd_snapshot        (agg_cmd_snapshot),
-      .agg_init_done           (agg_init_done)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .intake_bank_update_valid (agg_update_am1),
+      .intake_bank_update_index (agg_index_am1),
+      .intake_bank_update_ram   (1'b0),
+      .intake_bank_update_length(update_info_am1.length),
+      .cmd_bank_valid           (command_active && (command_now.table_id == STAT_AGG)),
+      .cmd_bank_index           (command_now.row[AGG_W-1:0]),
+      .cmd_bank_clear           (command_now.clear),
+      .bank_cmd_done            (agg_cmd_done),
+      .bank_cmd_snapshot        (agg_cmd_snapshot),
+      .bank_init_done           (agg_init_done)
   );
 
   assign command_done = vlan_cmd_done || (|grant_cmd_done) || agg_cmd_done;

@@ -4,7 +4,7 @@ UNIT_TESTS += unit-stat-line-rate unit-stat-random unit-stat-grant unit-stat-res
 STAT_BUILD := $(BUILD)/unit-stat
 STAT_LAYOUT_BUILD := $(BUILD)/unit-stat-layout
 STAT_SOURCES := rtl/pkg/ask_pkg.sv rtl/ram/ask_ram_1p.sv rtl/ram/ask_ram_2p.sv \
-	rtl/stat/ask_stat_vlan.sv rtl/stat/ask_stat_agg.sv rtl/stat/ask_stat_grant.sv \
+	rtl/stat/ask_stat_bank.sv rtl/stat/ask_stat_grant.sv \
 	rtl/stat/ask_stat.sv \
 	rtl/check/ask_stat_check.sv rtl/check/ask_stat_grant_check.sv
 
