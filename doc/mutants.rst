@@ -223,7 +223,7 @@ test                          module                checks                      
                                                     preferred bank. A linked cell request must prefer
                                                     the bank other than its previous cell's, and
                                                     first-cell requests must alternate (2,442 checks).
-``unit-stat-agg-rows``        ``ask_stat_agg``      Started from a random initial state. Every         M62
+``unit-stat-agg-rows``        ``ask_stat_bank``     Started from a random initial state. Every         M62
                                                     aggregate row must read zero after the clear
                                                     walk. 3,000 red frames of 1 to 16,383 bytes on
                                                     random aggregates follow, then every row is read
@@ -457,11 +457,11 @@ M56 pol  data    ``ask_pol.sv:182``          swap-mux            unit-pol-agg-ra
 M57 pol  control ``ask_pol_lane.sv:217``     drop-term           unit-pol-agg-random     killed
 M58 pol  data    ``ask_pol_lane.sv:594``     swap-mux            unit-pol-agg-random     killed
 M59 csr  control ``ask_csr_table.sv:54``     lt-to-le            unit-csr-table-commands killed
-M60 stat data    ``ask_stat_agg.sv:58``      shift-right-to-left unit-stat-agg-line-rate killed
-M61 stat data    ``ask_stat_agg.sv:68``      constant-plus-one   unit-stat-agg-line-rate killed
-M62 stat control ``ask_stat_agg.sv:82``      invert-condition    unit-stat-agg-rows      killed
-M63 stat control ``ask_stat_agg.sv:202``     eq-to-ne            unit-stat-agg-line-rate killed
-M64 stat data    ``ask_stat_agg.sv:219``     drop-not            unit-stat-agg-line-rate killed
+M60 stat data    ``ask_stat_bank.sv:63``     shift-right-to-left unit-stat-agg-line-rate killed
+M61 stat data    ``ask_stat_bank.sv:73``     constant-plus-one   unit-stat-agg-line-rate killed
+M62 stat control ``ask_stat_bank.sv:87``     invert-condition    unit-stat-agg-rows      killed
+M63 stat control ``ask_stat_bank.sv:227``    eq-to-ne            unit-stat-agg-line-rate killed
+M64 stat data    ``ask_stat_bank.sv:249``    drop-not            unit-stat-agg-line-rate killed
 === ==== ======= =========================== =================== ======================= ========
 
 The first run of the third draw left three rows alive besides the waived M19:
@@ -510,6 +510,17 @@ which moved M60 to M64 down by 20 to 28 lines with their text unchanged. The
 table gives the new lines. M44 and M60 to M64 were run again alone on that
 tree, after an unmutated copy passed their three tests, and all six were
 killed.
+
+The per-VLAN and per-aggregate counters then became two instances of one
+counter bank (``ask_stat_bank.sv``), and ``ask_stat_agg.sv`` was removed. M60
+to M64 moved into the bank with the same faults. M63 and M64 name the bank's
+signals (``cmd_bank_index``, and ``row_a0`` for the row of the update's RAM),
+so their old and new text changed with them. A fault on a bank line now
+reaches the VLAN counters as well as the aggregate ones. The five rows were
+run again alone (``make mutant-M60`` to ``make mutant-M64``) and all were
+killed: M60 and M61 by the assertions of ``ask_stat_check``, M62 by the row
+reads of ``unit-stat-agg-rows`` and M63 and M64 by the snapshot compares of
+``unit-stat-agg-line-rate``.
 
 Waived rows
 -----------

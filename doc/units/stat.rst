@@ -52,6 +52,25 @@ flag is counted as yellow. The aggregate index and ``agg_red`` are registered
 beside the update, and a frame with ``agg_red`` set is passed to the
 per-aggregate counters in the same cycle.
 
+Counter bank
+------------
+
+The per-VLAN and per-aggregate counters are two instances of one counter
+bank (``ask_stat_bank``). The bank holds one or more one-port RAMs with two
+entries to a row, the clear walk, the update and command pipelines, the RAM
+slots and the merge of a command with the update of its window. An update
+names one RAM and an entry, and a command reads its entry in every RAM.
+
+============ =========== =================== ===========================
+instance     ``ENTRIES`` ``INDEX_W``         ``RAMS``
+============ =========== =================== ===========================
+``u_vlan``   4,096       12 (the VID)        3, one per color
+``u_agg``    128 * ports 9 (``agg``)         1
+============ =========== =================== ===========================
+
+The RAM of an update is its color for ``u_vlan`` and always 0 for ``u_agg``,
+and a command's snapshot has one pair per RAM.
+
 Per-VLAN counters
 -----------------
 
@@ -75,9 +94,9 @@ phase    cycle        access
 2        ``A + 2``    update writes its row
 ======== ============ ===================================================
 
-The update takes four cycles: the read, the RAM output with the VID's half
-picked and registered, the sum of that half (bytes plus ``L``, frames plus one),
-and the write. The next update reads in ``A + 3``, after the write, so a
+The update takes four cycles: the read, the RAM output of its color with the
+VID's half picked and the split add started, the select of each high half by
+its carry (bytes plus ``L``, frames plus one), and the write. The next update reads in ``A + 3``, after the write, so a
 line-rate stream on one VID needs no forwarding.
 
 A command that meets the update of its own window is the only hazard. The
@@ -104,16 +123,15 @@ Per-aggregate counters
 
 A frame that its aggregate turned red (``agg_red``) adds ``L`` to the red
 bytes and one to the red frames of aggregate ``agg``. The per-VLAN update of
-the same frame still counts its final color as above. The block
-(``ask_stat_agg``) is the per-VLAN datapath with a single RAM: a one-port RAM
-of ``64 * NUM_PORTS`` rows of 256 bits, two aggregates to a row (the even one
+the same frame still counts its final color as above. The bank instance
+``u_agg`` has a single RAM: a one-port RAM of ``64 * NUM_PORTS`` rows of 256 bits, two aggregates to a row (the even one
 in bits 127:0), bytes in the low 64 bits and frames in the high 64 bits. At
 the full size this fills one 256x256 macro.
 
 It uses the same four slots in the same phases (update read in ``A - 1``,
 command read in ``A``, clear in ``A + 1``, update write in ``A + 2``) and the
 same merge of a command with the update of its own window. Its phase counter
-is a copy of the VLAN one, and the checker asserts the two are equal. A
+is its own, and the checker asserts that it equals the VLAN one. A
 table 2 command therefore holds every ``agg_red`` frame with ``A <= W + 4``,
 a clear removes them, and the command is done by ``W + 5``, as for a VID.
 
@@ -192,9 +210,11 @@ bits of flops.
 Timing
 ------
 
-The VLAN adds take one 32-bit carry chain and a select for the high half
-(``stat_add`` in the package), from the registered half picked in ``A``. The
-grant adds are split over two stages as above. We synthesized ``ask_stat`` on
+Both frame tables use the split add of the counter bank. In ``A``, as the row
+leaves the RAM, the low halves are added with their carry and the high halves
+are incremented, and both high candidates are registered, so stage ``A + 1``
+only selects each high half by its carry. The grant adds are split over two
+stages as above. We synthesized ``ask_stat`` on
 its own with the block's constraints (``syn/ask_top.sdc``) at the full size:
 
 ================================== ==========
@@ -209,9 +229,10 @@ worst setup slack                  +134 ps
 slack by the layout estimate       +358 ps
 ================================== ==========
 
-The worst path is the VLAN update's bytes add into the written row. The grant
-banks keep more than 900 ps. These figures were measured before the
-per-aggregate counters were added. The port budgets of the constraints stand
+The worst path was the VLAN update's bytes add into the written row, when the
+VLAN counters still added the whole 64 bits in ``A + 1``. The grant banks keep
+more than 900 ps. These figures were measured before the per-aggregate
+counters were added. The port budgets of the constraints stand
 in for the neighbouring units here, so the figures of the whole block come
 from ``make synth``.
 
@@ -219,11 +240,12 @@ The aggregate add first had the VLAN add's structure. In ``make synth`` it
 became the slowest path of the whole block, at +63 ps in the layout build and
 +315 ps in the full build, because synthesis built the 64-bit add from the
 registered half as one ripple into the snapshot and the written row. The
-aggregate block therefore adds the low halves and increments the high halves
-in ``A``, as the row leaves the RAM, and registers both high candidates, so
-stage ``A + 1`` only selects the high half by the carry. After the change no
-``u_stat`` path is among the worst of either build in ``make synth``: the
-worst has +807 ps or more in the full build and +738 ps in the layout build.
+aggregate counters were therefore given the split add. After that change no
+``u_stat`` path was among the worst of either build in ``make synth``: the
+worst had +807 ps or more in the full build and +738 ps in the layout build.
+The shared bank now gives the VLAN counters the same split add. Synthesis and
+layout were not rerun after that change, so the figures above still describe
+the VLAN add of the earlier structure.
 
 The unit's layout at the layout size (``make pnr-stat``, part of ``make pnr``)
 met every criterion with the extra macro: 22,583 cells after layout, 73,792
@@ -279,6 +301,10 @@ rows are not tested at the top level yet, because the register block's
 decode of table 2 and the policer's ``agg_red`` are built separately.
 ``top-stats-vlan`` and ``top-stats-race`` were rerun with the new unit and
 pass.
+
+With the shared counter bank, every test above, ``unit-stat-agg-rows``,
+``top-stats-vlan``, ``top-stats-race``, ``top-agg-colors`` and
+``top-agg-line-rate`` pass with the same check counts as before the change.
 
 The checkers (``ask_stat_check`` and ``ask_stat_grant_check``) assert the ring
 bounds, the update phase, that every update and every issued op writes its row
