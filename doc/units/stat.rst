@@ -296,11 +296,11 @@ test                           stimulus
 
 Every frame carries an aggregate index, and frames without ``agg_red`` are
 read back too, so a count that ignored ``agg_red`` would show. The model
-makes a frame with ``agg_red`` red, as the note's rules do. The per-aggregate
-rows are not tested at the top level yet, because the register block's
-decode of table 2 and the policer's ``agg_red`` are built separately.
-``top-stats-vlan`` and ``top-stats-race`` were rerun with the new unit and
-pass.
+makes a frame with ``agg_red`` red, as the note's rules do. At the top
+level the per-aggregate rows are read and cleared against the model by
+``top-agg-colors``, read under traffic by ``top-agg-line-rate`` and
+``top-agg-line-rate-many``, and compared at the end of ``top-agg-random``
+(see the verification note).
 
 With the shared counter bank, every test above, ``unit-stat-agg-rows``,
 ``top-stats-vlan``, ``top-stats-race``, ``top-agg-colors`` and

@@ -197,7 +197,7 @@ limits, each listed below with its reason:
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
 | setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +268 ps full build, +279 ps layout build, both on the timeline's delimiter on-time compare; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (queue manager through the scheduler into the buffer +750 / +765 ps, policer +601 / +629 ps with both lanes, register block +563 / +534 ps, allocation engine +521 / +409 ps), and the mapper's scaling unit has +301 ps in the full build and +375 ps in the layout build; the counters, per-aggregate counters included, keep at least +738 ps | `make synth` |
-| lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 72 RTL files as the formatter writes them | `make lint` |
+| lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 71 RTL files as the formatter writes them | `make lint` |
 | elaboration | no latch, combinational loop, undriven or multiply driven net | none at either size | `make elab` |
 | tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 204 of 204 unit and top-level tests pass, 24 of them for hierarchical policing | `make test` |
 | line and branch coverage | 90% each, every cover point | 99.98% of lines (4,561 of 4,562), 99.7% of branches (1,809 of 1,815), every line and branch of the aggregate lane, its tables and counters hit; all 69 cover points hit, counted over every instance; measured on this tree's RTL by the 26 runs that `make coverage-select` kept on the tree with hierarchical policing, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
