@@ -179,8 +179,8 @@ limits, each listed below with its reason:
   time that the uplink's `tready` and the pacer hold rows back;
 - the layout has no KLayout DRC or LVS, and the macros are timed at one
   typical corner;
-- the mapper's scaling unit keeps 301 ps of setup slack in the full build's
-  synthesis, short of the 320 ps design margin, and the worst path of
+- the mapper's scaling unit keeps 291 ps of setup slack in the layout
+  build's synthesis, short of the 320 ps design margin, and the worst path of
   synthesis still moves by 100 ps or more between runs.
 
 ## Measured results
@@ -196,7 +196,7 @@ limits, each listed below with its reason:
 | VLAN and aggregate buckets at the top against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.40e-4 bytes in each lane (at 300 Mb/s), over 22 contexts a lane at 11 rates, each rate as CIR and as PIR | `make test` (`top-agg-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +268 ps full build, +279 ps layout build, both on the timeline's delimiter on-time compare; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (queue manager through the scheduler into the buffer +750 / +765 ps, policer +601 / +629 ps with both lanes, register block +563 / +534 ps, allocation engine +521 / +409 ps), and the mapper's scaling unit has +301 ps in the full build and +375 ps in the layout build; the counters, per-aggregate counters included, keep at least +738 ps | `make synth` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +247 ps full build, on a timeline terminal's drift store from the register block's read address input, and +291 ps layout build, on the mapper's scaling unit; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (buffer +509 / +734 ps, policer +615 / +551 ps with both lanes, register block above +658 / +644 ps, allocation engine +538 / +644 ps), and the mapper's scaling unit has +340 ps in the full build and +291 ps in the layout build; the counters, with the shared counter bank of both frame tables, keep +553 ps in the full build and above +790 ps in the layout build | `make synth` |
 | lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 71 RTL files as the formatter writes them | `make lint` |
 | elaboration | no latch, combinational loop, undriven or multiply driven net | none at either size | `make elab` |
 | tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 204 of 204 unit and top-level tests pass, 24 of them for hierarchical policing | `make test` |
@@ -231,7 +231,7 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 
 | item | reason |
 |---|---|
-| Setup timing | `make synth` meets the clock with 268 ps to spare in the full build and 279 ps in the layout build, both on the timeline's delimiter compare, which was not given the 320 ps design margin, and the worst path still moves by 100 ps or more between trees whose RTL differs elsewhere (+166 ps and +280 ps in the full build on the two trees before). The mapper's scaling unit keeps +301 ps in the full build, 19 ps short of that margin (+291 ps and +321 ps on the two trees before, with its RTL unchanged); its group scale multiply ends in a ripple of full adders that no change has yet split. The per-aggregate counter add first came out at +63 ps in the layout build and was split at the RAM output (see the statistics note). The synthesis tool's own layout estimate meets with only 22 ps and 23 ps. Hold timing and the fast corner are not run in synthesis; layout times both, and every block and the top meet after layout |
+| Setup timing | `make synth` meets the clock with 247 ps to spare in the full build, on a timeline terminal's drift store from the register block's read address input, and 291 ps in the layout build, on the mapper's scaling unit, and the worst path still moves by 100 ps or more between trees whose RTL differs elsewhere (the full build's worst was +166 ps and +280 ps on the two trees before hierarchical policing, and +268 ps on this tree before the counter bank was shared, all on the timeline's delimiter compare). Neither timeline path was given the 320 ps design margin. The mapper's scaling unit keeps +291 ps in the layout build and +340 ps in the full build, short of that margin in the layout build (it has moved between +291 ps and +375 ps over the last four trees, with its RTL unchanged); its group scale multiply ends in a ripple of full adders that no change has yet split. The per-aggregate counter add first came out at +63 ps in the layout build and was split at the RAM output, and the per-VLAN add now shares that split (see the statistics note). The synthesis tool's own layout estimate meets with only 11 ps and 80 ps. Hold timing and the fast corner are not run in synthesis; layout times both, and every block and the top meet after layout |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof took 252 to 479 s alone in the runs that the formal note lists (123 s in the 2-core CI run of this tree) and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
