@@ -243,9 +243,11 @@ registered half as one ripple into the snapshot and the written row. The
 aggregate counters were therefore given the split add. After that change no
 ``u_stat`` path was among the worst of either build in ``make synth``: the
 worst had +807 ps or more in the full build and +738 ps in the layout build.
-The shared bank now gives the VLAN counters the same split add. Synthesis and
-layout were not rerun after that change, so the figures above still describe
-the VLAN add of the earlier structure.
+The shared bank now gives the VLAN counters the same split add. In
+``make synth`` on the tree of the README the worst ``u_stat`` path has
++553 ps in the full build (the VLAN bytes sum, from the RAM output through
+the colour select into the low half's add) and more than +790 ps in the
+layout build, where no ``u_stat`` path is among the 5,000 worst endpoints.
 
 The unit's layout at the layout size (``make pnr-stat``, part of ``make pnr``)
 met every criterion with the extra macro: 22,583 cells after layout, 73,792
