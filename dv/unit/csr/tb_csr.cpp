@@ -337,6 +337,10 @@ struct Bench {
 
   // The frame timer restarts with the block, as the whole block shares one reset.
   void reset() {
+    // A falling edge of rst_n resets the flops and the checker's reset state
+    // before the first clock, whatever their random initial values
+    top.rst_n = 1;
+    top.eval();
     top.rst_n = 0;
     top.s_axil_awvalid = top.s_axil_wvalid = top.s_axil_arvalid = 0;
     top.s_axil_bready = top.s_axil_rready = 1;
