@@ -38,8 +38,8 @@ the integrator, so recovery is the only check those paths need, and layout
 times it after clock tree synthesis by setting ``ASK_TIME_RESET=1``. The paths
 from ``rst_n`` to data pins (into the control block's table data register,
 for example) stay timed, and all of them meet. The latest of them in the full
-build runs into the first timeline's drift store, with 491 ps to spare
-(``build/synth/full/reset_paths.txt``).
+build of this tree runs into the register block's commit queue pointer, with
+661 ps to spare (``build/synth/full/reset_paths.txt``).
 
 Results
 -------
@@ -55,62 +55,59 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           731,592        335,034
-registers                       149,425        72,168
-area                            814,756        209,835
-``fakeram7_256x256``            197            47
+cells                           750,901        354,874
+registers                       153,676        76,256
+area                            831,331        220,990
+``fakeram7_256x256``            202            50
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
 ``fakeregfile_128x64``          302            42
 ``fakeregfile_32x46``           8              2
-worst setup slack               +166 ps        +298 ps
+worst setup slack               +247 ps        +291 ps
 total negative slack            0 ps           0 ps
-slack by the layout estimate    +10 ps         +36 ps
+slack by the layout estimate    +11 ps         +80 ps
 =============================== ============== ==============
 
 Both builds meet the clock. These figures come from ``make synth`` on the
-tree of the README, the tree laid out below: the full build from
-``make synth-full``, and the layout build from the ``make synth-layout`` that
-``make pnr`` runs before its netlist checks. The latest path of both builds is
-the timeline's delimiter on-time compare (``u_delim/s3_on_time_q``, +166 ps on
-port 1 of the full build, +298 ps in the layout build), which is also the
-latest path of the synthesis tool's layout estimate in both builds. On the
-tree before (commit a2052d8), whose RTL differs only in its layout of white
-space and in two registers of the statistics block's grant counter that
-could never load, the full build had 731,576 cells and its latest path, with
-+280 ps, ran from ``rst_n`` through the register block's read address ready
-into the first timeline's drift store. The delimiter compare of port 1 moved
-by more than 100 ps between the two runs, although the timeline did not
-change.
+tree of the README, with hierarchical policing and the shared counter bank,
+the tree laid out below. The latest path of the full build runs from the
+register block's read address input into a timeline terminal's drift store
+(+247 ps), and the latest of the layout build is the mapper's scaling unit
+(+291 ps). The latest path moves from tree to tree although the units on it
+do not change: on the release tree the full build's was the timeline's
+delimiter on-time compare (+166 ps), on the tree before that it ran into the
+first timeline's drift store (+280 ps), and with hierarchical policing but
+before the counter bank was shared it was the delimiter compare again
+(+268 ps full, +279 ps layout).
 
 The five paths where the worst path had been seen before were given a tenth
 of the period to spare (see Margin on the long paths). On this tree four keep
-it in both builds, and the mapper's scaling unit has +291 ps in the full
+it in both builds, and the mapper's scaling unit has +291 ps in the layout
 build, 29 ps short:
 
 =============================================== ============== ==============
 path                                            full build     layout build
 =============================================== ============== ==============
-mapper's scaling unit (``u_map/u_scale``)       +291 ps        +373 ps
-queue manager through the scheduler into the    +693 ps        above +786 ps
+mapper's scaling unit (``u_map/u_scale``)       +340 ps        +291 ps
+queue manager through the scheduler into the    +509 ps        +734 ps
 buffer (``u_buf``)
-policer multiply and refill (``u_pol``)         +607 ps        +334 ps
-register block's commit divider (``u_commit``)  +648 ps        above +786 ps
-allocation engine's share divider               above +775 ps  above +786 ps
+policer, both lanes (``u_pol``)                 +615 ps        +551 ps
+register block's commit divider (``u_commit``)  above +658 ps  +644 ps
+allocation engine's share divider               above +658 ps  +750 ps
 =============================================== ============== ==============
 
 Each figure is the least slack of any endpoint in that part, read from
 ``build/synth/*/endpoints.txt``, which lists the 5,000 latest endpoints. A
 figure given as "above" is the slack of the last endpoint in the list, which
 the part does not reach. The mapper's figures are those of its scaling unit
-(``u_scale``, the group scale multiply), which has less slack than its demand
-read (+537 ps full, +677 ps layout). In the full build that multiply ends in a
-carry chain of full adders across the product, and no change has yet split
-it. The buffer's is its reader's cell from the queue manager's descriptor
-RAM, and its free-list count is not among the listed endpoints. The
-policer's is the refill product sum in the full build and the elapsed time
-stage of its multiplier in the layout build. The share's fill result, also
-changed with the divider, has +672 ps and +641 ps.
+(``u_scale``, the group scale multiply), which has less slack than the rest
+of the mapper (+562 ps full, +681 ps layout). That multiply ends in a carry
+chain of full adders across the product, and no change has yet split it. The
+buffer's is its reader's cell from the queue manager's descriptor RAM. The
+policer's is the elapsed time stage of the VLAN lane's peak multiplier in the
+full build and the VLAN lane's stage 6 register, after the forwarding
+select, in the layout build. The share's fill result, also changed with the
+divider, has +540 ps and +648 ps.
 
 Synthesis keeps every module in the hierarchy but optimises logic across the
 module borders before it groups the cells into modules, so the unit figures
@@ -128,19 +125,19 @@ unit   full build                layout build
 ------ ------------------------- -------------------------
 \      cells     flops    macros cells     flops    macros
 ====== ========= ======== ====== ========= ======== ======
-ing    20,032    6,484    4      5,420     1,585    1
-cls    1,156     392      2      647       227      2
-pol    17,855    3,369    32     15,750    3,327    4
-buf    10,658    1,946    192    5,060     1,361    24
-qm     49,660    10,648   12     46,441    9,853    16
-sch    26,366    6,632    2      26,785    6,629    2
-dem    107,683   20,979   188    16,680    3,280    26
-map    34,527    5,616    24     33,774    5,609    3
-dba    51,393    11,972   18     72,883    18,407   9
-tl     356,023   74,972   64     89,412    18,733   8
-csr    15,561    3,026    1      6,761     1,426    1
-stat   18,892    3,309    56     11,062    1,651    28
-top    21,786    80       0      4,359     80       0
+ing    20,472    6,596    4      4,969     1,613    1
+cls    1,286     440      2      702       250      2
+pol    33,881    6,754    36     31,530    6,670    6
+buf    10,619    1,946    192    5,298     1,361    24
+qm     49,528    10,648   12     47,058    9,853    16
+sch    26,307    6,632    2      26,707    6,629    2
+dem    107,470   20,979   188    16,821    3,280    26
+map    34,636    5,616    24     33,787    5,609    3
+dba    50,989    11,972   18     73,123    18,407   9
+tl     354,519   74,972   64     88,773    18,733   8
+csr    15,622    3,028    1      7,050     1,428    1
+stat   22,895    4,013    57     14,612    2,343    29
+top    22,677    80       0      4,444     80       0
 ====== ========= ======== ====== ========= ======== ======
 
 The cells column counts every cell, macros and flops included. ``build/synth/*/units.txt`` also gives the area of
@@ -474,7 +471,7 @@ block        parameters                                    cells   macros
 ``pol``      ``NUM_POLICERS=512 NUM_AGGREGATES=128``       33,004  6 ``fakeram7_256x256``
 ``dem``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           16,277  24 ``fakeregfile_128x64``,
                                                                    2 ``fakeregfile_32x46``
-``stat``     ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           13,760  25 ``fakeram7_256x256``,
+``stat``     ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           14,212  25 ``fakeram7_256x256``,
                                                                    4 ``fakeregfile_128x64``
 ``buf``      ``NUM_PORTS=1 NUM_CELLS=1024``                7,802   16 ``fakeram7_256x256``,
                                                                    8 ``fakeregfile_128x64``
@@ -490,7 +487,7 @@ same, so that their own logic (the timeline's burst tables, walkers, handover
 and grant stream, the allocation engine's sequencer, request store and
 tallies, and the queue manager's glue) is placed and routed with the rest. The
 13 blocks hold the 127 macros of the layout build. Synthesized alone, they add
-up to 356,228 cells, against 355,669 in the layout build of ``make synth``,
+up to 356,680 cells, against 354,874 in the layout build of ``make synth``,
 which optimizes across block borders.
 
 Results
@@ -501,7 +498,12 @@ on the 8-core machine with the run held to six of its cores, while coverage
 and mutant runs used up to three cores beside it. ``make pnr-units`` ran
 three blocks at a time on two cores each, and the top then ran alone on six
 cores in 7 min 37 s after its synthesis, with a peak of 6.7 GiB. The whole
-of ``make pnr``, netlist checks included, took 35 minutes. The table is the output of ``make
+of ``make pnr``, netlist checks included, took 35 minutes. After the
+per-VLAN and per-aggregate counters came to share one counter bank,
+``make pnr-stat``, ``make pnr-top``, ``make pnr-table``, ``make synth-layout``
+and ``make netlist-checks`` ran again on this tree (the top in 7 min 24 s,
+6.7 GiB), and the table holds their rows for ``stat`` and the top. The other
+blocks' RTL did not change between the two runs. The table is the output of ``make
 pnr-table``. Cells are counted after layout, with the clock tree, the repair
 and hold buffers and the tie cells, and without fillers, decaps and taps.
 Area is theirs and the macros', in square microns, and utilization is that
@@ -520,13 +522,13 @@ map      52,389  10,400   53.3   0.0          0.0          0.0         0.0      
 sch      32,586  5,641    49.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dem      23,269  9,941    47.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 pol      41,640  22,227   29.0   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-stat     22,583  73,792   45.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+stat     24,376  73,903   45.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 buf      23,719  49,459   46.4   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 csr      10,856  4,162    32.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 ing      8,666   3,983    31.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 cls      2,263   7,014    17.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 tl_timer 431     58       53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-top      414,992 228,606  35.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+top      417,639 228,882  35.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 ======== ======= ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
 
 Every layout met every criterion in this run. The worst slack of each, from
@@ -544,25 +546,26 @@ map      +559.7      +16.6      input ``timer_map_frame_start`` to ``u_scale`` m
 sch      +583.5      +31.2      input ``csr_sch_uplink_25g`` to ``u_tx.credit_q``
 dem      +214.4      +32.3      input ``timer_dem_frame_number[0]`` to ``charge_frame_s1``
 pol      +1,021.0    +31.4      input ``csr_pol_cfg_req[97]`` to ``u_vlan.rsp_rdata``
-stat     +321.3      +32.4      input ``csr_stat_cmd_valid`` to a ``g_bank[0].u_grant`` RAM macro
+stat     +1,253.6    +34.4      input ``csr_stat_cmd_valid`` to ``g_bank[0].u_grant.op_s1``
 buf      +435.0      +35.1      input ``sch_buf_read[3]`` to ``u_reader.rows_left``
 csr      +1,471.2    +12.8      input ``unit_csr_status[8]`` to ``red_drops``
 ing      +1,344.8    +23.2      input ``framer_ing_word[53]`` to ``close_s1``
 cls      +2,036.5    +30.5      input ``csr_cls_cfg_req[146]`` to the VLAN table macro
 tl_timer +1,976.3    +35.4      ``timer_all_frame_cycle[0]`` to ``timer_all_frame_number[31]``
-top      +540.7      +10.4      input ``s_axil_awaddr[3]`` to ``u_csr.table_data``
+top      +500.1      +2.6       input ``framer_ing_eof[0]`` to the ingress staging rows
 ======== =========== ========== ====================================================================
 
-The top's tightest setup paths run from the register block's write address
-port, with its port budget, and its tightest hold path from a class-words
-register of the allocation engine's share unit to its RAM macro
-(``u_dba.u_share``). None of the setup paths that its report lists crosses
-from one block to another. One of its ten hold paths does, from the
-allocation engine's sweep register to the mapper's budget RAM. The tightest block is ``dem``, whose input
+The top's tightest setup paths run from the framer's end-of-frame input,
+with its port budget, into the ingress staging rows, and from inputs into the
+mapper. None of the setup paths that its report lists crosses from one block
+to another. Its five tightest hold paths do: they run from the allocation
+engine's placement write registers (``u_dba.u_place.dba_tl_write``) to a
+timeline bank RAM, at +2.6 ps to +7.8 ps. The tightest block is ``dem``, whose input
 ``timer_dem_frame_number[0]`` carries the port budget of a fifth of the period
 where in the top it comes from a flop of the timer. The thinnest hold margins
-are those of ``dba`` (+11.7 ps, a class RAM's write data) and the top
-(+10.4 ps), just above the repair's margin of 10 ps.
+are those of ``dba`` (+11.7 ps, a class RAM's write data), just above the
+repair's margin of 10 ps, and the top (+2.6 ps), below it. In the whole run
+before the counter bank was shared the top had +10.4 ps.
 
 The final report of ``buf`` alone counts 220 pins above the library's slew
 limit of 320 ps, the worst at 883 ps, all at pins of hold buffers (138
@@ -576,8 +579,8 @@ Routing the top
 On the release tree, before the policer's aggregate lane, the top took four
 runs, each of the flow from synthesis on, before it routed clean. Timing met
 in every run that reached the final report. On this tree, with three more
-macros, the top routed clean in its first run with the settings of the last
-row.
+macros, the top routed clean in the first run of each of its two layouts
+with the settings of the last row.
 
 ======================================== ========================================================
 settings                                 router's result

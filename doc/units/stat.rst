@@ -250,10 +250,13 @@ the colour select into the low half's add) and more than +790 ps in the
 layout build, where no ``u_stat`` path is among the 5,000 worst endpoints.
 
 The unit's layout at the layout size (``make pnr-stat``, part of ``make pnr``)
-met every criterion with the extra macro: 22,583 cells after layout, 73,792
-um2 with the macros, worst setup slack +321.3 ps at WC (the command input to a
-grant counter RAM, on its port budget) and worst hold slack +32.4 ps at BC,
-and ``make equiv-stat`` proved the routed netlist equal to the RTL.
+met every criterion with the shared bank and the extra macro: 24,376 cells
+after layout, 73,903 um2 with the macros, worst setup slack +1,253.6 ps at WC
+(the command input to a grant bank's op register, on its port budget) and
+worst hold slack +34.4 ps at BC, and ``make equiv-stat`` proved the routed
+netlist equal to the RTL. With the separate aggregate block, before the bank
+was shared, it had +321.3 ps at WC, from the same input to a grant counter
+RAM.
 
 Verification
 ------------

@@ -204,7 +204,7 @@ limits, each listed below with its reason:
 | mutation table | every row killed, at most two waived | 57 rows: 56 killed, M19 waived as equivalent (M39 left the table when its line left the mapper); the fifth draw added M55 to M64 from the lines of hierarchical policing, and M62 first survived, until a directed test of the aggregate counter rows was added | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
-| layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion in one run of `make pnr` on this tree (table below), the top in its first run: no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +540.7 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +10.4 ps in the top; the policer with both lanes +1,021.0 ps setup and +31.4 ps hold | `make pnr` (`make pnr-units`, `make pnr-top`, `make pnr-table`) |
+| layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion in `make pnr` on this tree (table below; `stat` and the top were laid out again after the counter bank was shared, and the other blocks' RTL did not change since the whole run before it), the top in the first run of each: no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +500.1 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +2.6 ps in the top (from the allocation engine's map write to a timeline bank RAM); the policer with both lanes +1,021.0 ps setup and +31.4 ps hold | `make pnr` (`make pnr-units`, `make pnr-top`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 355,669-cell netlist of this tree, and no control output is unknown in 40,000 cycles after reset; the routed netlists of the 13 blocks and of the top are proved equal to the RTL of this tree (14 of 14) | `make netlist-checks` as one target, the last step of `make pnr` |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 19 minutes 25 s for `.ci/run` held to two cores (`taskset -c 0,1`, in a clean clone with an empty environment, while layout ran on the other six cores), with 214 checks passed and the listed `formal-grant-map` failed; 8 minutes 17 s for `.ci/run` on 8 cores, with the same counts; 1 minute 30 s for `make lint test elab` on 8 cores (180 tests) | `.ci/run` and `make lint test elab` in clean clones with an empty environment |
 
@@ -219,13 +219,13 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 | `sch` | 32,586 | 5,641 | 49.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `dem` | 23,269 | 9,941 | 47.9% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `pol` | 41,640 | 22,227 | 29.0% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
-| `stat` | 22,583 | 73,792 | 45.6% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `stat` | 24,376 | 73,903 | 45.6% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `buf` | 23,719 | 49,459 | 46.4% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `csr` | 10,856 | 4,162 | 32.3% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `ing` | 8,666 | 3,983 | 31.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `cls` | 2,263 | 7,014 | 17.3% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 | `tl_timer` | 431 | 58 | 53.7% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
-| `top` | 414,992 | 228,606 | 35.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
+| `top` | 417,639 | 228,882 | 35.8% | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 | 0 |
 
 ## Known issues
 
@@ -241,6 +241,6 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see the tools note, `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
-| Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +10.4 ps (top) against the repair's margin of 10 ps. `buf` alone leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps (slew is not a layout criterion; the top has none). On the release tree the top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um (the third run had left 3 violations at one pin column and the first 50, see the synthesis note); on this tree, with the policer's two more macros, it routed clean in its first run with those settings |
+| Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +2.6 ps (top) against the repair's margin of 10 ps: the top's five thinnest hold paths, +2.6 ps to +7.8 ps, run from the allocation engine's map write registers to a timeline's bank RAM, cross a block border and stay below the margin that the repair aims for (+10.4 ps in the whole run before the counter bank was shared). `buf` alone leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps (slew is not a layout criterion; the top has none). On the release tree the top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um (the third run had left 3 violations at one pin column and the first 50, see the synthesis note); on this tree, with three more macros, it routed clean in the first run of each of its two layouts with those settings |
 | Netlist checks | the netlist tests run in two states without the checkers, on the synthesized netlist rather than the routed one, and the reset run is idle (no frames, one grant record). The equivalence proof is one way (the netlist implements the RTL), and `tl`, `dba`, `qm`, `map`, `sch`, `csr`, `ing` and the top are proved with the RTL's unknown values as don't-care |
 | Hierarchical policing tests | the review case H3 names an existing admission-limit test with a stalled uplink, and no such test ran at the reset value of the reserve, so `top-agg-h3` is a new test of that case and `top-agg-yellow-flood` reruns the existing yellow flood, whose uplink is slow (15% ready) rather than stalled, with every frame in an aggregate. In the H1 case as the review gives it the VLAN with re-mark stays mostly green, because it is debited by the final colour, so `top-agg-h1` adds a second phase with that VLAN alone to drive re-marked frames into the aggregate; H2's aggregates have CIR equal to PIR, so it has no yellow frames. The accuracy test gives both lanes the same rates. The hierarchical policing tests run on the full build, except `top-layout-agg-line-rate`, `top-layout-regs` and `top-layout-commit`. The model does not follow refresh ops and the state checks compare 16 bits of `last`, which holds at the rates used but not at rates below about 20 kb/s over long idle times. `unit-pol-agg-clamp` relies on no aggregate refresh landing in the one maintenance slot between a time jump and the next frame, which holds for its seed (about 1 in 512 a jump otherwise). The policer's checker reads the lanes' internal signals by hierarchical reference from its binding on `ask_pol` |
