@@ -1702,26 +1702,30 @@ crossing is checked.
 Results
 -------
 
-The figures below come from one run of ``make pnr`` on the tree of the
-README, which ended with ``make synth-layout`` and ``make netlist-checks`` as
-one target. It ran on the 8-core machine held to six of its cores, with
-``.ci/run`` on the other two, and took 31 minutes from the first synthesis
-to the last verdict, with two threads for the equivalence check.
+The figures below come from ``make pnr`` on the tree of the README. A whole
+run of ``make pnr`` passed on the tree with hierarchical policing before the
+per-VLAN and per-aggregate counters came to share one counter bank. After
+that change, ``make pnr-stat``, ``make pnr-top``, ``make pnr-table``,
+``make synth-layout`` and ``make netlist-checks`` ran again, and the figures
+below are from that second run. The other blocks' RTL did not change between
+the two, so their routed netlists are those of the whole run, proved again
+against the final RTL. It ran on the 8-core machine held to six of its cores,
+with ``.ci/run`` on the other two.
 
 ======================================== =============================== ==================================================
 check                                    measured by                     result
 ======================================== =============================== ==================================================
-layout netlist                           ``make synth-layout``           335,034 cells, 72,168 of them registers, 124
-                                                                         macros, +298 ps setup slack
+layout netlist                           ``make synth-layout``           354,874 cells, 76,256 of them registers, 127
+                                                                         macros, +291 ps setup slack
 frame case on the netlist                ``make netlist-test-frames``    passed, 65,543 cycles, 3,451 checks, 272 frames
                                                                          out, 13 VLAN rows and 5 policer rows (none
-                                                                         committed in this seed), 32 processor-seconds
+                                                                         committed in this seed), 38 processor-seconds
 grant case on the netlist                ``make netlist-test-grants``    passed, 233,388 cycles, 5,934 checks, 6 maps
-                                                                         with 1,024 grants compared, 122
+                                                                         with 1,024 grants compared, 136
                                                                          processor-seconds
 mode case on the netlist                 ``make netlist-test-modes``     passed, 662,203 cycles, 4,657 checks, 12
-                                                                         commits, 874 frames out, 17 maps with 76
-                                                                         grants compared, 347 processor-seconds
+                                                                         commits, 874 frames out, 423
+                                                                         processor-seconds
 reset from unknown state                 ``make netlist-reset-x``        passed, 40,000 cycles after reset with no
                                                                          unknown sample, 931 reads, 1 grant record,
                                                                          ``init_done`` seen
@@ -1732,29 +1736,29 @@ routed netlists equal to the RTL         ``make equiv``                  14 of 1
 ======================================== =============================== ==================================================
 
 The routed netlists are those of the layout table in the synthesis note
-(``build/pnr/<layout>/final.v``), from the same run. The cell counts below
-are those after layout, fillers, decaps and taps left out:
+(``build/pnr/<layout>/final.v``). The cell counts below are those after
+layout, fillers, decaps and taps left out:
 
 =========== ========== ======= ================================================
 layout      cells      seconds result
 =========== ========== ======= ================================================
-tl_timer    431        0       proved
-cls         1,808      0       proved
+tl_timer    431        1       proved
+cls         2,263      1       proved
 ing         8,666      2       proved, x as don't-care
-csr         10,730     4       proved, x as don't-care
-stat        19,177     2       proved
-pol         20,592     3       proved
-dem         23,269     5       proved
+csr         10,856     4       proved, x as don't-care
+stat        24,376     4       proved
+pol         41,640     7       proved
+dem         23,269     6       proved
 buf         23,719     2       proved
-sch         32,586     45      proved, x as don't-care
-map         52,389     23      proved, x as don't-care
-qm          64,002     34      proved, x as don't-care
+sch         32,586     46      proved, x as don't-care
+map         52,389     18      proved, x as don't-care
+qm          62,364     32      proved, x as don't-care
 dba         81,363     27      proved, x as don't-care
-tl          116,956    31      proved, x as don't-care
-top         395,324    211     proved, x as don't-care
+tl          116,956    36      proved, x as don't-care
+top         417,639    227     proved, x as don't-care
 =========== ========== ======= ================================================
 
-Each check also compares the RAM macros at their pins (124 in the top). The
+Each check also compares the RAM macros at their pins (127 in the top). The
 check was shown to fail on an earlier tree, with one ``AND2`` cell of the
 timer's netlist changed to an ``OR2`` (see Equivalence), and was not shown to
 fail again on this one. Not run on this tree: the netlist tests on the
