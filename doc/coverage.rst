@@ -110,13 +110,16 @@ started always fails the target.
 Results
 -------
 
-These figures come from ``make coverage JOBS=2`` on the current tree, which
-has the split counter add. It ran the 26 tests kept by the
-choice above, all of them passing, with the exclusions below in place. On the
-tree of the choice, ``make coverage`` and ``make coverage-report
+These figures come from the coverage step of ``.ci/run`` on the tree of the
+README, in which the per-VLAN and per-aggregate counters share one counter
+bank. It ran the 26 tests kept by the choice above, all of them passing, with
+the exclusions below in place. The choice was made on the tree before the
+bank was shared. On that tree, ``make coverage`` and ``make coverage-report
 COVERAGE_SKIP=`` on the data of the full run of all 204 tests gave the same
 figures except for ``stat``, which had 300 lines, and the total of 4554/4555
-lines.
+lines, and after the split counter add ``make coverage`` gave 307 lines and
+113 branches for ``stat`` (4561/4562 and 1809/1815 in all). The shared bank
+left ``stat`` with 240 lines and 84 branches.
 
 ======== ================== =================
 unit     lines              branches
@@ -132,17 +135,17 @@ pol      259/259 (100%)     127/127 (100%)
 qm       285/285 (100%)     125/125 (100%)
 ram      31/32 (96.9%)      17/18 (94.4%)
 sch      232/232 (100%)     109/109 (100%)
-stat     307/307 (100%)     113/113 (100%)
+stat     240/240 (100%)     84/84 (100%)
 tl       622/622 (100%)     220/221 (99.5%)
 top      25/25 (100%)       none
-total    4561/4562 (99.98%) 1809/1815 (99.7%)
+total    4493/4494 (99.98%) 1780/1786 (99.7%)
 ======== ================== =================
 
 On the tree before hierarchical policing the same target gave 4446/4447 lines
 and 1762/1769 branches. Every line and branch added by the aggregate lane
 (``ask_pol.sv``, ``ask_pol_lane.sv``), the aggregate table decode in the
-register block and the per-aggregate counters (``ask_stat.sv``,
-``ask_stat_agg.sv``) is hit, so no exclusion was added. The saturating arm of
+register block and the counters (``ask_stat.sv`` and the shared counter bank
+``ask_stat_bank.sv``) is hit, so no exclusion was added. The saturating arm of
 the refill product in ``ask_pol_mul.sv``, which no run hit before, is now hit
 by ``unit-pol-agg-clamp``.
 

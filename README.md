@@ -200,7 +200,7 @@ limits, each listed below with its reason:
 | lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 71 RTL files as the formatter writes them | `make lint` |
 | elaboration | no latch, combinational loop, undriven or multiply driven net | none at either size | `make elab` |
 | tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 204 of 204 unit and top-level tests pass, 24 of them for hierarchical policing | `make test` |
-| line and branch coverage | 90% each, every cover point | 99.98% of lines (4,561 of 4,562), 99.7% of branches (1,809 of 1,815), every line and branch of the aggregate lane, its tables and counters hit; all 69 cover points hit, counted over every instance; measured on this tree's RTL by the 26 runs that `make coverage-select` kept on the tree with hierarchical policing, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
+| line and branch coverage | 90% each, every cover point | 99.98% of lines (4,493 of 4,494), 99.7% of branches (1,780 of 1,786), every line and branch of the aggregate lane, its tables and the shared counter bank hit; all 69 cover points hit, counted over every instance; measured by the coverage step of `.ci/run` on this tree with the 26 runs that `make coverage-select` kept on the tree with hierarchical policing before the counter bank was shared, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
 | mutation table | every row killed, at most two waived | 57 rows: 56 killed, M19 waived as equivalent (M39 left the table when its line left the mapper); the fifth draw added M55 to M64 from the lines of hierarchical policing, and M62 first survived, until a directed test of the aggregate counter rows was added | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
