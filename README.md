@@ -69,9 +69,9 @@ step's result is counted on its own. Every make target used alone takes
 | `make pnr` | synthesis and layout of each of the 13 blocks at the layout size, then of the whole layout build, with the stock OpenROAD flow, the results table, then the netlist checks (outside CI) |
 | `make netlist-checks` | top-level tests and a reset from unknown values on the synthesized layout netlist, and the routed netlist of every block and of the top proved equal to its RTL (outside CI) |
 
-The full build has four ports, 512 allocation IDs per port, 4,096 policers and
-8,192 cells. The layout build (`rtl/ask_layout.f`) has one port, 256
-allocation IDs, 512 policers and 1,024 cells. `make pnr` lays out each of
+The full build has four ports, 512 allocation IDs per port, 4,096 policers,
+512 aggregates and 8,192 cells. The layout build (`rtl/ask_layout.f`) has one
+port, 256 allocation IDs, 512 policers, 128 aggregates and 1,024 cells. `make pnr` lays out each of
 the 13 blocks of the layout build whole, the three past 40,000 cells among
 them, from one config (`pnr/config.mk`) and one SDC (`pnr/ask_unit.sdc`,
 which gives each block the top's port budgets), and then the whole layout
@@ -206,7 +206,7 @@ limits, each listed below with its reason:
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
 | layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion in `make pnr` on this tree (table below; `stat` and the top were laid out again after the counter bank was shared, and the other blocks' RTL did not change since the whole run before it), the top in the first run of each: no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +500.1 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +2.6 ps in the top (from the allocation engine's map write to a timeline bank RAM); the policer with both lanes +1,021.0 ps setup and +31.4 ps hold | `make pnr` (`make pnr-units`, `make pnr-top`, `make pnr-table`) |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 354,874-cell netlist of this tree, and no control output is unknown in 40,000 cycles after reset; the routed netlists of the 13 blocks and of the top are proved equal to the RTL of this tree (14 of 14) | `make netlist-checks` as one target, the last step of `make pnr` |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 19 minutes 25 s for `.ci/run` held to two cores (`taskset -c 0,1`, in a clean clone with an empty environment, while layout ran on the other six cores), with 214 checks passed and the listed `formal-grant-map` failed; 8 minutes 17 s for `.ci/run` on 8 cores, with the same counts; 1 minute 30 s for `make lint test elab` on 8 cores (180 tests) | `.ci/run` and `make lint test elab` in clean clones with an empty environment |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 20 minutes 41 s for `.ci/run` held to two cores (`taskset -c 0,1`, in a clean clone with an empty environment), with 238 checks passed and the listed `formal-grant-map` failed; 8 minutes 13 s for `.ci/run` on 8 cores, with the same counts; 1 minute 40 s for `make lint test elab` on 8 cores (204 tests) | `.ci/run` and `make lint test elab` in clean clones with an empty environment |
 
 The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in µm² with the macros, slack in ps, WNS and TNS 0 where every path meets; worst slacks and settings in the synthesis note):
 
