@@ -623,18 +623,4 @@ package ask_pkg;
     logic [LEN_W-1:0] length;
   } stat_update_t;
 
-  // The upper half is chosen by the carry of the lower one, so a counter add
-  // costs one 32-bit carry chain and a mux.
-  function automatic logic [STAT_COUNT_W-1:0] stat_add(input logic [STAT_COUNT_W-1:0] count,
-                                                       input logic [STAT_INC_W-1:0] amount);
-    logic [STAT_INC_W:0] low;
-    logic [STAT_COUNT_W-STAT_INC_W-1:0] high;
-    low  = {1'b0, count[STAT_INC_W-1:0]} + {1'b0, amount};
-    high = count[STAT_COUNT_W-1:STAT_INC_W];
-    if (low[STAT_INC_W]) begin
-      high = high + 1'b1;
-    end
-    return {high, low[STAT_INC_W-1:0]};
-  endfunction
-
 endpackage
