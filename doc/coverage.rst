@@ -102,7 +102,8 @@ the hit count of every cover property in the checkers, and a closing line
 ``coverage: lines N.N%, branches N.N%``. It fails when lines or branches are
 below 90%, when a cover property was never hit, or when the checkers hold no
 cover property at all. Listing ``coverage-target`` in
-``dv/known_failures.txt`` turns those misses into known issues. A missing tool
+``dv/known_failures.txt`` turns the misses that match its expected result
+into known issues, and every other miss still fails. A missing tool
 or data file, a line of the merged file that cannot be parsed, an exclusion
 that no longer matches its source, or an RTL file changed after the builds
 started always fails the target.

@@ -16,7 +16,9 @@ and the map twins run in Verilator as well.
 
 ``make formal`` runs every proof and twin simulation in parallel and
 prints ``formal: N passed, N failed``. It fails on any failed, undecided or
-timed-out proof unless its name is listed in ``dv/known_failures.txt``. Each
+timed-out proof unless ``dv/known_failures.txt`` lists its name with that
+result (``formal-grant-map`` is listed for a time-out only, so a
+counterexample or a missing result of it fails). Each
 proof gets at most 480 s (``FORMAL_TIMEOUT``), except the share's, which
 took 252 s to 479 s in the five runs listed under Results, the slowest on a
 loaded machine, and gets 1,200 s so that a busy machine does not end it.

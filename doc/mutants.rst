@@ -272,7 +272,8 @@ The run prints every row's outcome and closes with
 ``mutants: N killed, N survived, N of them waived``, where time-outs and
 crashes count as survivors. It fails when a row is anything but killed, unless
 the row is waived in the table's ``waiver`` column with a reason or listed as
-``mutant-<id>`` in ``dv/known_failures.txt`` with a reason after the hash. At
+``mutant-<id>`` in ``dv/known_failures.txt`` with its expected outcome and a
+reason after the hash. At
 most two rows may be waived.
 
 The variables below can be set on the make command line.

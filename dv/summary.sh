@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Prints every test's result and fails on a missing result or an unexpected failure.
+# Prints every test's result and fails on a missing result or on any failure other than the one
+# that the test's entry in the known-failures list names.
 set -u
 
 # SECONDS FILE
@@ -22,6 +23,12 @@ fi
 results=$1
 known=$2
 shift 2
+known_tool="$(dirname "$0")/known.py"
+if ! "$known_tool" "$known" >/dev/null; then
+  "$known_tool" "$known"
+  echo "the known-failures list does not parse"
+  exit 1
+fi
 passed=0
 failed=0
 unexpected=0
@@ -37,10 +44,6 @@ for name in "$@"; do
     wall=$((wall + $(cat "$results/$name.seconds")))
     processor=$((processor + $(cat "$results/$name.cpu")))
   fi
-  listed=no
-  if grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$known"); then
-    listed=yes
-  fi
   case "$result" in
     PASS)
       passed=$((passed + 1))
@@ -48,10 +51,11 @@ for name in "$@"; do
       ;;
     *)
       failed=$((failed + 1))
-      if [ "$listed" = yes ]; then
+      if "$known_tool" "$known" "$name" "$result"; then
         echo "$result $name (known issue)"
       else
-        echo "$result $name"
+        expected=$("$known_tool" "$known" | awk -F '\t' -v name="$name" '$1 == name { print $2 }')
+        echo "$result $name${expected:+ (not its listed failure, $expected)}"
         unexpected=$((unexpected + 1))
       fi
       ;;

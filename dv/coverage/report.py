@@ -7,6 +7,9 @@ import subprocess
 import sys
 from collections import defaultdict
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from known import expected_failure, read_known  # noqa: E402
+
 TARGET_PERCENT = 90.0
 KNOWN_NAME = "coverage-target"
 EXCLUDED_FOLDERS = ("rtl/check/", "rtl/ram/macros/")
@@ -230,14 +233,19 @@ def main():
         below.append(f"lines below {TARGET_PERCENT:.0f}%")
     if branch_percent < TARGET_PERCENT:
         below.append(f"branches below {TARGET_PERCENT:.0f}%")
-    with open(options.known, encoding="utf-8") as handle:
-        known = KNOWN_NAME in {line.split("#")[0].strip() for line in handle}
+    known, list_problems = read_known(options.known)
+    problems.extend(list_problems)
     for problem in problems:
         print("error: " + problem)
+    missed = 0
     for item in below:
-        print(("known issue: " if known else "missed: ") + item)
+        if expected_failure(known, KNOWN_NAME, item):
+            print("known issue: " + item)
+        else:
+            print("missed: " + item)
+            missed += 1
     print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
-    return 1 if problems or (below and not known) else 0
+    return 1 if problems or missed else 0
 
 
 if __name__ == "__main__":

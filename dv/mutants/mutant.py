@@ -6,6 +6,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from known import expected_failure, read_known  # noqa: E402
+
 COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
 COPIED = ["rtl", "dv", "tools", "pnr", "Makefile"]
 MAX_WAIVED = 2
@@ -122,14 +125,10 @@ def run_baseline(args):
 
 def summary(args):
     rows = selected(read_table(args.table), args.units)
-    # A known issue counts only with its reason after the hash.
-    known = set()
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                name, _, reason = line.partition("#")
-                if name.strip() and reason.strip():
-                    known.add(name.strip())
+    # A known issue counts only with its expected outcome and its reason.
+    known, problems = read_known(args.known)
+    for problem in problems:
+        print(problem)
     baseline = {}
     path = os.path.join(args.work, "baseline.outcome")
     if os.path.exists(path):
@@ -152,7 +151,7 @@ def summary(args):
             if row["waiver"] != "-" and outcome in ("survived", "time-out", "crash"):
                 note = " (waived: %s)" % row["waiver"]
                 waived_survivors += 1
-            elif "mutant-" + row["id"] in known:
+            elif expected_failure(known, "mutant-" + row["id"], outcome):
                 note = " (known issue)"
             else:
                 unexpected += 1
@@ -163,6 +162,8 @@ def summary(args):
         unexpected += 1
     if not rows:
         print("no mutant selected")
+        unexpected += 1
+    if problems:
         unexpected += 1
     print("mutants: %d killed, %d survived, %d of them waived" % (killed, survived, waived_survivors))
     return 1 if unexpected else 0

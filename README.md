@@ -77,7 +77,8 @@ them, from one config (`pnr/config.mk`) and one SDC (`pnr/ask_unit.sdc`,
 which gives each block the top's port budgets), and then the whole layout
 build from the same config with the SDC of synthesis (`syn/ask_top.sdc`).
 Tests that fail today are listed in `dv/known_failures.txt` and in the known
-issues below. They run and are reported, but do not fail CI. The commands of
+issues below, each with the result that its failure must give. They run and
+are reported, and fail CI only when they end in any other result. The commands of
 the simulator, synthesis, layout and equivalence tools are in `tools/`.
 
 ## Features that work today
