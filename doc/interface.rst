@@ -21,10 +21,11 @@ of traffic discards every frame, descriptor, queue, map and pending AXI4-Lite
 transaction. The master must not expect a response to a transaction that was
 in flight when reset was asserted.
 
-We number cycles from reset. Cycle 0 is the first cycle after ``rst_n`` has
-been sampled high, and an input presented in cycle ``c`` is sampled at the
-rising edge that ends cycle ``c``. The internal cycle count ``now`` equals
-``c`` during cycle ``c`` and wraps at 2^32.
+We number cycles from reset. Cycle 0 is the cycle in which ``rst_n`` is
+released, the one that ends with the first rising edge at which it is high,
+and an input presented in cycle ``c`` is sampled at the rising edge that ends
+cycle ``c``. The internal cycle count ``now`` equals ``c`` during cycle ``c``
+and wraps at 2^32.
 
 A frame is 38,880 cycles. Frame ``n`` starts in cycle ``38,880 * n``, and
 ``frame_start`` is high during the first cycle of every frame, starting with
@@ -34,9 +35,10 @@ cycle 0. The frame cycle is ``c mod 38,880`` and the frame number is
 Tables held in RAM are cleared after every reset. The clear takes at most
 8,192 cycles, and ``STATUS.init_done`` rises when it is complete. Register
 accesses work from cycle 0. A table command issued before ``init_done`` waits
-until the clear has finished, so it stays busy longer. Frames received before
-``init_done`` are dropped as invalid VLAN, because every VLAN row is invalid
-until written.
+until the clear has finished, so it stays busy longer. The clear leaves every
+membership range 0 to 0 and every VLAN row invalid, so until firmware writes
+them a frame that passes the port checks is dropped and counted once, as not a
+member, or with VID 0 as invalid VLAN.
 
 Ports
 -----
@@ -137,11 +139,11 @@ high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
 Write and read timing:
 
-- The write channels are accepted independently. A write takes effect in the
-  cycle ``W`` in which the later of its AW and W handshakes completes, and
-  ``bvalid`` rises in cycle ``W + 1``. No AW or W handshake is accepted while
-  ``bvalid`` is high, so the next write can complete from the cycle after the
-  B handshake.
+- The write channels are accepted independently, one handshake on each per
+  write. A write takes effect in the cycle ``W`` in which the later of its AW
+  and W handshakes completes, and ``bvalid`` rises in cycle ``W + 1``. No AW
+  or W handshake is accepted while ``bvalid`` is high, so the next write can
+  complete from the cycle after the B handshake.
 - ``rvalid`` rises in the cycle after the AR handshake, with the value the
   register held in the AR handshake cycle. The next AR handshake is accepted
   from the cycle after the R handshake. A read and a write of the same
@@ -151,7 +153,12 @@ Write and read timing:
   write to a command register acts whatever its strobes.
 - An unmapped address, a write to a read-only register, a write of a value
   outside a field's legal range, and the table errors below return SLVERR and
-  change nothing. A read of an unmapped address returns zero with SLVERR.
+  change nothing. The range is checked on the value that the write leaves
+  after its strobes are applied. A read of an unmapped address returns zero
+  with SLVERR.
+- ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are high in
+  every cycle in which these rules, and the hold after a staged group scaling
+  row (see Shadow registers and commit), allow a handshake.
 
 Shadow registers and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -257,7 +264,7 @@ uplink rate (``UPLINK``)         pacer from cycle ``F``
 congestion thresholds            pass of frame ``F``, with ``Y`` still sampled in
 (group scaling row)              cycle ``F``
 profiles                         pass of frame ``F``
-terminal clear (terminal row)    the row's ``W_k``, see Delimiter checks
+terminal clear (terminal row)    row cleared in ``W_k + 1``, passes from frame ``F``
 other shadowed registers         cycle ``F``
 ================================ =====================================================
 
@@ -291,11 +298,12 @@ applies in this order:
 #. malformed: a start word arrives while a frame is open (the open frame is
    dropped and the new one proceeds), or a frame word arrives with no frame
    open (the word is dropped and counted);
-#. runt: shorter than 64 bytes. A runt never uses buffer cells;
+#. runt: shorter than 64 bytes. A runt writes no buffer cell;
 #. oversize: longer than the port's ``MAX_LENGTH``. Storage stops at the word
    that exceeds it;
 #. FCS error: ``fcs_error`` set on the end word;
-#. truncated: no buffer cell was free when the frame needed one;
+#. truncated: no buffer cell was free when the frame needed one (see Free
+   cells);
 #. not a member: the VID (after the default for untagged frames) lies in none
    of the terminal's four ranges. A range with ``lo > hi`` is empty.
 
@@ -323,9 +331,10 @@ takes at least 16 cycles, so a slot is always free and no frame waits behind
 another. Frames are ordered per queue by ``A``.
 
 A VLAN row written by a table command in cycle ``W`` is seen by lookups with
-``S >= W + 3``. Writes to the queue and group admission rows, the scheduler
-rows and the membership rows take effect within eight cycles of ``W``. A
-decision in that window may see the old or the new row, and the order is free.
+``S >= W + 3``, and earlier lookups see the old row. Writes to the queue and
+group admission rows, the scheduler rows and the membership rows take effect
+within eight cycles of ``W``. A decision in that window may see the old or the
+new row, and the order is free.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -372,10 +381,11 @@ sees the new row. After reset every context has zero rates, zero sizes, empty
 buckets and ``last = 0``.
 
 The block also refreshes idle contexts in free maintenance slots. A refresh is
-an op without a frame. It never changes a later color when a full bucket
-refills within 2^31 cycles, which holds for any CBS and PBS at rates from
-about 20 kb/s, so the model need not follow it. At lower rates a context idle
-for more than 2^31 cycles may refill more than the clamped model predicts.
+an op without a frame. It never changes a later color when CIR refills CBS and
+PIR refills PBS within 2^31 cycles (19.44 Mb/s for buckets of 2^24 - 1 bytes)
+and no context stays idle for 2^32 cycles, so the model need not follow it.
+Otherwise a context idle for more than 2^31 cycles may refill more than the
+clamped model predicts.
 
 Hierarchical policing
 ~~~~~~~~~~~~~~~~~~~~~
@@ -459,7 +469,27 @@ An admitted frame adds ``L`` to its color's depth in the queue and the group,
 and ``n`` to ``cells``. A refused frame is dropped and counted in
 ``ADMIT_DROPS``. The depths and cells fall by the same amounts when the frame's
 first beat is accepted on the uplink in cycle ``U``. A decision at ``A`` sees
-every admission before ``A`` and every release with ``U <= A - 4``.
+every admission before ``A`` and every release with ``U <= A - 4``, and no
+release with ``U >= A - 3``.
+
+Free cells
+~~~~~~~~~~
+
+``FREE_CELLS`` counts the cells on the free lists. Besides the cells of stored
+frames, each port can hold one spare cell. It takes the spare from the free
+lists while a frame of two or more words is open and it holds none, runts
+included, and returns it after 64 cycles with no frame open and no frame word.
+The spares therefore keep ``FREE_CELLS`` up to one cell a port lower while
+frames arrive, below ``NUM_CELLS`` even while only runts arrive.
+
+The egress reader frees each cell of the frame selected for the uplink once it
+has read the cell's rows. It reads up to five 32-byte rows (160 bytes) ahead
+of the uplink, so it frees cells before the frame's first beat is accepted and
+its cells leave ``cells`` at ``U``. At rest with the uplink stalled before that
+beat, ``FREE_CELLS`` is ``NUM_CELLS - cells`` plus the cells of the selected
+frame that lie wholly within its first 160 bytes. With every cell admitted, a
+one-cell frame is then stored in such a cell and refused at admission rather
+than truncated.
 
 Uplink order
 ~~~~~~~~~~~~
@@ -750,20 +780,23 @@ Each port hands over the map for frame ``N + 2`` during frame ``N + 1``. The
 first record is valid in cycle ``HANDOVER_CYCLE + 3`` of that frame, and the
 rest follow as ``ready`` allows. The first record is the quiet-window record
 (``quiet`` set, ``start`` 0, ``size = Qw``, possibly zero, ``alloc`` 0). The
-grants follow in increasing start word. The last record has ``last`` set.
-Every record of a fallback map has ``fallback`` set. The framer should accept
-the whole map before frame ``N + 2`` starts. After reset, frames 0 and 1 have
-empty maps, and the map for frame 1 is handed over in frame 0 as one quiet
-record of size 0.
+grants follow in increasing start word, one record for each ID with words in
+the map, so every record but the quiet record has ``size > 0``. The last
+record has ``last`` set. Every record of a fallback map has ``fallback`` set.
+The framer should accept the whole map before frame ``N + 2`` starts. After
+reset, frames 0 and 1 have empty maps, and the map for frame 1 is handed over
+in frame 0 as one quiet record of size 0.
 
-A handover that is still running when the next one starts is cut. The port
-reads records at most four ahead of the last one the framer accepted, and a
-cut stops the reading. Records already read are still offered, none of them
-with ``last``, and the next map follows from its quiet record, so records of
-two maps never interleave. When ``ready`` was low in the eight cycles before
-the cut, the framer receives exactly the next four records of the cut map. A
-map whose last record has already been read is not cut and ends with
-``last`` as usual. A cut sets ``IRQ_STATUS.handover_cut`` for the port.
+The next handover starts in cycle ``HANDOVER_CYCLE`` of the frame, and a
+handover that is still running then is cut. The port reads records at most
+four ahead of the last one the framer accepted, and a cut stops the reading.
+Records already read are still offered, none of them with ``last``, and the
+next map follows from its quiet record, so records of two maps never
+interleave. When ``ready`` was low in the eight cycles before the cut
+(``HANDOVER_CYCLE - 8`` to ``HANDOVER_CYCLE - 1``), the framer receives
+exactly the next four records of the cut map. A map whose last record has
+already been read is not cut and ends with ``last`` as usual. A cut sets
+``IRQ_STATUS.handover_cut`` for the port.
 
 Deadline and fallback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -807,8 +840,9 @@ words of the ID in the selected maps of frames ``t + 1`` to ``N + 1``, that
 is its granted words less one report word for every grant that carries
 ``report_req``. A report presented during frame ``N``, including in the cycle
 in which the pass reads the ID, is used from the pass of ``N + 1``. A report
-for a disabled ID is ignored and counted. Before the first report ``R`` is
-zero, so the demand is zero.
+received before ``init_done``, for a disabled ID or with an index at or above
+``ALLOCS_PER_PORT`` is ignored and counted in ``REPORTS_IGNORED``. Before the
+first report ``R`` is zero, so the demand is zero.
 
 Reports age in epochs of 1,024 frames, epoch ``e`` holding frames
 ``1,024 e`` to ``1,024 e + 1,023``. A report presented in frame ``a`` is fresh
@@ -885,10 +919,18 @@ The outcome is due in cycle ``T``, the last cycle of word
 ``hi + REPORT_LAG``, where ``hi`` is the last word of the span. A report counts
 for the burst when it is presented at the port no later than cycle ``T - 1``,
 and later reports are ignored. The tolerance, strobe offset and report lag of
-a map are the register values at its deadline. An on-time outcome clears the terminal's fault
-count and a fault adds one. When the count reaches ``FAULT_LIMIT`` (zero
-disables this) the terminal is suppressed from the next pass until firmware
-clears its terminal row, and ``IRQ_STATUS.delim_fault`` is set for the port.
+a map are the register values at its deadline. The outcome reaches the
+terminal row in cycle ``T + 5``.
+
+An on-time outcome clears the terminal's fault count. Any other outcome is a
+fault and adds one, up to 255. A fault that leaves the count at or above a nonzero
+``FAULT_LIMIT`` suppresses the terminal, and ``IRQ_STATUS.delim_fault`` is set
+for the port when a terminal becomes suppressed. An outcome that suppresses
+the terminal in ``T + 5`` takes it out of every pass that starts after that
+cycle (``P >= T + 6``, with ``P`` as in Grant path), and a pass that started
+earlier still serves it. The suppression lasts until firmware clears the
+terminal row, and the clear takes effect from the first pass that starts after
+it reaches the row.
 
 Drift
 ~~~~~
@@ -901,10 +943,10 @@ When ``DRIFT_LIMIT`` is not zero, an on-time outcome with
 ``|offset| >= DRIFT_LIMIT`` is a drift event. It sets the drift flag of the
 terminal row until firmware clears the row, sets ``IRQ_STATUS.drift`` for the
 port, and is queued in the port's drift queue with the terminal, bits 7:0 of
-the burst's frame number and the offset. The outcome reaches the terminal row
-in cycle ``T + 5``, ``DRIFT_LIMIT`` is read in that cycle, and a read from
-cycle ``T + 6`` on finds the event in the queue. When two events arrive in one
-cycle, the one of the earlier frame is queued first.
+the burst's frame number and the offset. ``DRIFT_LIMIT`` is read in cycle
+``T + 5``, and a read from cycle ``T + 6`` on finds the event in the queue.
+When two events arrive in one cycle, the one of the earlier frame is queued
+first.
 
 Ranging reports
 ~~~~~~~~~~~~~~~
@@ -975,9 +1017,9 @@ Per-ID grant counters
 Each allocation ID has two counters, granted words and frames with a grant, in
 row ``512 * port + index``. They count the map that the port selects at its
 deadline. A fallback map therefore counts what it granted, and a map that is
-not selected counts nothing. Each grant record of the selected map with
-``size > 0`` adds ``size`` to the words counter of its ID and one to its
-frames counter. The quiet record is not counted.
+not selected counts nothing. Each grant record of the selected map adds
+``size`` to the words counter of its ID and one to its frames counter. The
+quiet record is not counted.
 
 The map for frame ``N + 2`` is selected in cycle ``S`` of frame ``N``, the
 first cycle whose frame cycle is at least ``min(DEADLINE, 38,280)``. Its
@@ -1096,10 +1138,10 @@ address    name                   access  reset      fields
 ``IRQ_STATUS`` bits 3:0 are pass_late per port, 7:4 clipped, 11:8 delim_fault,
 15:12 ranging, 16 vlan_invalid, 17 admit_drop, 18 red_drop, 19
 report_ignored, 23:20 drift and 27:24 handover_cut. A bit is set by its event
-and cleared by writing one. Bits of
-ports at or above ``NUM_PORTS`` stay zero. ``STATUS.table_error`` is set when
-the owner of a table answers a command with an error and cleared by the next
-command. Counters wrap at 2^32.
+and cleared by writing one. Bits of ports at or above ``NUM_PORTS`` stay zero
+in ``IRQ_STATUS``, and in ``IRQ_ENABLE`` they hold what is written and have no
+effect. ``STATUS.table_error`` is set when the owner of a table answers a
+command with an error and cleared by the next command. Counters wrap at 2^32.
 
 ``UPLINK``, ``HANDOVER_CYCLE``, ``RESERVE_CELLS`` and the read-write port
 registers are shadowed (see Shadow registers and commit): a read returns the
@@ -1133,7 +1175,7 @@ offset   name                access reset    fields
 ``0x4C`` ``MEMBER_DROPS``    RO     0        frames from a non-member VID dropped
 ``0x50`` ``MALFORMED_DROPS`` RO     0        malformed frames and stray words
 ``0x54`` ``TRUNCATED_DROPS`` RO     0        frames truncated for lack of cells
-``0x58`` ``REPORTS_IGNORED`` RO     0        reports for disabled IDs
+``0x58`` ``REPORTS_IGNORED`` RO     0        queue reports ignored, see Demand
 ``0x60`` ``DRIFT_EVENT``     RO     0        31 valid, 30:24 terminal, 23:16 frame number
                                              bits 7:0, 15:0 offset (two's complement),
                                              a read removes the event
@@ -1149,13 +1191,18 @@ Tables
 Tables are reached through ``TBL_DATA0`` to ``TBL_DATA3``, ``TBL_INDEX`` and
 ``TBL_CMD``. Writing ``TBL_CMD`` in cycle ``W`` starts one row read or write
 and sets ``STATUS.table_busy`` until it completes. A write moves the data
-registers into the row, and a read fills them from the row. While a command
-is busy, writes to ``TBL_DATA0`` to ``TBL_DATA3``, ``TBL_INDEX`` and
-``TBL_CMD`` get SLVERR. The command gets
-SLVERR and does nothing when a command is still busy, when the table number is
-unknown, when the index is at or above the table's size, or when it writes a
-read-only table. The row's bit 0 is bit 0 of ``TBL_DATA0``. Unused bits read
-as zero.
+registers into the row, and a read fills them from the row. After
+``init_done``, ``table_busy`` reads as zero from cycle ``W + 6`` at the latest,
+from ``W + 14`` for the policer and aggregate tables (2, 12, 13 and 14), from
+``W + ALLOCS_PER_PORT + 3`` for a profile read and from
+``W + ALLOCS_PER_PORT + 4`` for a demand read. The last two wait out the
+request sweep of the allocation pass, which reads one port's IDs in
+``ALLOCS_PER_PORT`` consecutive cycles. While a command is busy, writes to
+``TBL_DATA0`` to ``TBL_DATA3``, ``TBL_INDEX`` and ``TBL_CMD`` get SLVERR. The
+command gets SLVERR and does nothing when a command is still busy, when the
+table number is unknown, when the index is at or above the table's size, or
+when it writes a read-only table. The row's bit 0 is bit 0 of ``TBL_DATA0``.
+Unused bits read as zero.
 
 ======== ================= ====================== ====== ==========================
 number   table             rows                   access index
@@ -1219,8 +1266,8 @@ queue scheduling
 profile
     15:0 ``monitor_step``, 31:16 ``maximum``, 47:32 ``non_assured`` (words per
     frame), 69:48 ``assured``, 91:70 ``fixed`` (words per service interval),
-    99:92 weight, 105:100 phase, 108:106 ``interval_log`` (0 to 6, and 7 is
-    read as 6), 113:109 group,
+    99:92 weight, 105:100 phase, 108:106 ``interval_log`` (0 to 6, and 7 acts
+    as 6 and reads back as 7), 113:109 group,
     120:114 terminal, 121 mode (0 status reporting, 1 traffic monitoring), 122
     enable.
 
@@ -1232,7 +1279,11 @@ demand
     (modulo 2^32), 65:64 the report's frame tag, 97:66 the estimate ``E`` as
     the latest pass left it (a table read does not update it), 98 ``fresh``,
     set when the report in bits 65:0 has not aged out in the frame of the
-    read (clear before the first report).
+    read (clear before the first report). A read returns the ``R`` and ``S``
+    that the pass of the current frame uses (see Demand), so a report
+    presented in frame ``N`` and a map selected at the deadline of frame
+    ``N`` appear from frame ``N + 1``. Before the first report ``R`` is zero
+    and ``S`` counts every data word charged before the current frame.
 
 queue depth and group depth
     20:0 green bytes, 41:21 yellow bytes, 55:42 cells (queue depth only).
@@ -1256,10 +1307,11 @@ Where two requests meet on one address or resource, the outcome is as follows.
 case                                         outcome
 ============================================ =================================================
 report in the cycle its ID is read           used from the next frame's pass
-VLAN row write and a lookup of that row      lookup at ``S >= W + 3`` sees the new row
+VLAN row write and a lookup of that row      new row at ``S >= W + 3``, old row before
 policer row and frames on that context       ops apply in cycle order, see Policing
 consecutive frames on one context            each sees every earlier debit exactly
-frame admitted as its queue's head leaves    release at ``U`` seen from ``A >= U + 4``
+frame admitted as its queue's head leaves    release at ``U`` seen from ``A >= U + 4``,
+                                             not at ``A <= U + 3``
 admission and scheduler rows                 old or new within eight cycles, order free
 register read and write in one cycle         the read returns the old value
 table command while one is busy              SLVERR, nothing happens

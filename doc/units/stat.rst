@@ -185,8 +185,8 @@ write one row per cycle from cycle 0: 2,048 cycles for the VLAN RAMs,
 ``64 * NUM_PORTS`` for the aggregate RAM and ``ALLOCS_PER_PORT`` for the
 banks. ``stat_csr_init_done`` waits for all of them. Updates and charges are
 ignored during the walk, and a command that arrives waits for it. None can be
-lost, because frames are dropped as invalid VLAN and maps are empty until
-table commands run, and those wait for ``init_done`` too.
+lost, because frames are dropped as not a member or as invalid VLAN and maps
+are empty until table commands run, and those wait for ``init_done`` too.
 
 RAMs
 ----
