@@ -172,8 +172,8 @@ follows:
 * Frame lengths in the scheduler's deficit count include the FCS, like every
   other length in the specification.
 * Frames sent before ``init_done`` are untagged and take default VID 0, which
-  the cleared membership row admits, so the ingress checks and the statement
-  that such frames are dropped as invalid VLAN agree.
+  the cleared membership range 0 to 0 admits, so they are dropped as invalid
+  VLAN rather than as not a member.
 * A group scaling row with ``Up > 0`` and ``Up <= Lo`` is refused by its
   owner, so ``TBL_CMD`` is answered OKAY and ``STATUS.table_error`` is set when
   the command completes. The row keeps its old value. A command answered
