@@ -127,9 +127,11 @@ outputs with ``valid`` high and must not change. If the final row is read in
 the cycle of the cut, the map is complete and no cut is reported.
 ``tl_csr_handover_cut`` pulses in the cycle after the cut.
 
-The checker numbers the maps at each handover start and asserts that every
-record pushed into the FIFO after a quiet record belongs to that quiet
-record's map, and that a quiet record always opens a new one.
+The checker numbers the maps at their handover starts, but a start takes no
+new number while no record of the current map has been read, because such a
+map is never offered. It asserts that every record pushed into the FIFO after
+a quiet record belongs to that quiet record's map, and that a quiet record
+opens the next map, however many handovers start while the framer stalls.
 
 Strobes and windows
 -------------------

@@ -152,20 +152,25 @@ module ask_tl_check
   else $error("pop from an empty handover fifo");
 
   // MAPS NEVER INTERLEAVE
-  // Each handover start opens a new map. Every record pushed after a map's
-  // quiet record must belong to that map.
-  logic map_issue_q;
-  logic map_inflight_q;
-  logic map_pushed_q;
+  // Every record pushed after a map's quiet record must belong to that map.
+  // A handover start numbers a new map only after a record was issued under the current number,
+  // because a map cut before any of its records was read is never offered. Records issued in turn
+  // then differ by at most one, however long the framer stalls, so the number cannot wrap.
+  logic [1:0] map_issue_q;  // map of the records issued now
+  logic [1:0] map_inflight_q;  // map of the last issued record
+  logic [1:0] map_pushed_q;  // map of the last pushed record
+  logic       map_used;
+
+  assign map_used = stream_issue || (map_inflight_q == map_issue_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_issue_q <= 1'b0;
-      map_inflight_q <= 1'b0;
-      map_pushed_q <= 1'b0;
+      map_issue_q <= '0;
+      map_inflight_q <= '0;
+      map_pushed_q <= '0;
     end else begin
-      if (handover_start) begin
-        map_issue_q <= !map_issue_q;
+      if (handover_start && map_used) begin
+        map_issue_q <= map_issue_q + 1'b1;
       end
       if (stream_issue) begin
         map_inflight_q <= map_issue_q;
@@ -181,7 +186,7 @@ module ask_tl_check
   else $error("handover record of one map after the start of the next");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stream_push && inflight_quiet |-> map_inflight_q != map_pushed_q)
+      stream_push && inflight_quiet |-> map_inflight_q == map_pushed_q + 1'b1)
   else $error("quiet record inside a map");
 
   cover_handover_cut :
