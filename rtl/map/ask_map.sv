@@ -487,6 +487,20 @@ module ask_map
     end
   end
 
+  // SUPPRESSION AT PASS START
+  // The terminal rows are copied in the pass-start cycle and the copy serves the whole pass.
+  // Outcomes and row clears land while the sweep runs, and read live they would drop a terminal
+  // from part of a map.
+  logic [NUM_PORTS-1:0][TERMS_PER_PORT-1:0] pass_suppressed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_suppressed_q <= '0;
+    end else if (csr_map_pass_start) begin
+      pass_suppressed_q <= tl_map_suppressed;
+    end
+  end
+
   // SWEEP STAGE 2, SUPPRESSION
   logic suppressed_s2;
   logic active_s2;
@@ -495,7 +509,7 @@ module ask_map
     suppressed_s2 = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (32'(sweep_port_s2) == p) begin
-        suppressed_s2 = tl_map_suppressed[p][terminal_s2];
+        suppressed_s2 = pass_suppressed_q[p][terminal_s2];
       end
     end
   end

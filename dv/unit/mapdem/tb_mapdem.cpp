@@ -217,6 +217,8 @@ class Bench {
     top_->rst_n = 0;
     top_->clk = 0;
     clear_inputs();
+    // Suppression rows hold their value between steps and start clear, as after a reset.
+    for (int word = 0; word < kPorts * kTerminals / 32; word++) top_->suppressed[word] = 0;
     top_->eval();
     for (int i = 0; i < 4; i++) {
       top_->clk = 1;
@@ -448,6 +450,15 @@ int Bench::run_map() {
   std::vector<std::vector<uint32_t>> assured_budgets(kPorts, std::vector<uint32_t>(kAllocs, 0));
   std::vector<std::vector<bool>> pending_polls(kPorts, std::vector<bool>(kAllocs, false));
   std::vector<std::vector<bool>> suppressed(kPorts, std::vector<bool>(kTerminals, false));
+  std::vector<std::vector<bool>> pass_suppressed = suppressed;  // as the last pass start took it
+
+  auto drive_suppressed = [this, &suppressed]() {
+    for (int port = 0; port < kPorts; port++) {
+      for (int terminal = 0; terminal < kTerminals; terminal++) {
+        set_wide(top_->suppressed, port * kTerminals + terminal, 1, suppressed[port][terminal]);
+      }
+    }
+  };
 
   // IDS UNDER TEST
   // Every interval log from 0 to 7 is used; 7 is served as 64 frames.
@@ -576,6 +587,15 @@ int Bench::run_map() {
     frame_scales[frame_of(cycle_)] = scales;
   };
 
+  // A pass takes the suppression rows as they are driven in its start cycle.
+  auto sample_suppression = [&]() {
+    if (frame_cycle(cycle_) == pass_delay_) pass_suppressed = suppressed;
+  };
+  auto sample_pass_start = [&]() {
+    sample_scales();
+    sample_suppression();
+  };
+
   // Rows for the divider at span 1, 2 and large spans, and scaling off.
   auto special_rows = [this](int round) {
     std::vector<std::pair<int, ScaleRow>> rows;
@@ -594,7 +614,7 @@ int Bench::run_map() {
     }
     return rows;
   };
-  cycle_hook_ = sample_scales;
+  cycle_hook_ = sample_pass_start;
   for (auto [group, row] : special_rows(0)) write_scale_row(group, row);
   wait_cfg_idle();
 
@@ -630,6 +650,7 @@ int Bench::run_map() {
   long clipped = 0;
   long opened = 0;
   long suppressed_seen = 0;
+  long suppression_changed = 0;  // the row differs from its pass start copy
   long assured_granted = 0;
   long assured_carried = 0;
   long non_assured_scaled = 0;
@@ -650,7 +671,11 @@ int Bench::run_map() {
     request.alloc = alloc;
     request.budget = pos == 0 ? profile.fixed : budgets[port][alloc];
     request.assured_budget = pos == 0 ? profile.assured : assured_budgets[port][alloc];
-    bool is_suppressed = suppressed[port][profile.terminal];
+    // The copy is read two cycles after the sweep, so a sweep in the cycle before a pass start
+    // already sees the copy of that pass.
+    bool copy_next = frame_cycle(cycle_ + 1) == pass_delay_;
+    bool is_suppressed = (copy_next ? suppressed : pass_suppressed)[port][profile.terminal];
+    suppression_changed += profile.enable && is_suppressed != suppressed[port][profile.terminal];
     request.active = profile.enable && !is_suppressed;
     bool pending = pending_polls[port][alloc];
     bool poll_due = profile.mode == 0 && (pos == 0 || pending);
@@ -698,22 +723,139 @@ int Bench::run_map() {
     return request;
   };
 
+  auto check_request = [this](const Request& want) {
+    check_eq("request active", want.active, top_->request_active);
+    check_eq("request report_req", want.report_req, top_->request_report_req);
+    check_eq("request budget", want.budget, top_->request_budget);
+    check_eq("request assured budget", want.assured_budget, top_->request_assured_budget);
+    check_eq("request poll", want.poll, top_->request_poll);
+    check_eq("request guaranteed", want.guaranteed, top_->request_guaranteed);
+    check_eq("request non_assured", want.non_assured, top_->request_non_assured);
+    check_eq("request best_effort", want.best_effort, top_->request_best_effort);
+    check_eq("request frames_left", static_cast<uint64_t>(want.frames_left),
+             top_->request_frames_left);
+    check_eq("request terminal", static_cast<uint64_t>(want.terminal), top_->request_terminal);
+    check_eq("request weight", static_cast<uint64_t>(want.weight), top_->request_weight);
+    check_eq("request maximum", want.maximum, top_->request_maximum);
+  };
+
+  // SUPPRESSION CHANGING MID-SWEEP
+  // Eight IDs on one terminal of port 1 and two on the same terminal of port 2 are swept in
+  // every pass while the port 1 row changes at set cycles of the pass. A pass answers from the
+  // rows of its start cycle, so a change in that cycle counts and one a cycle later does not.
+  const int kChangingPort = 1;
+  const int kSteadyPort = 2;
+  const int kDirectedTerminal = 77;
+  const uint64_t kNoChange = ~uint64_t{0};
+  long failures_before_directed = failures_;
+  long directed_answers = 0;
+  long directed_served = 0;
+  long directed_changed = 0;  // answers read after the row had changed in the pass
+  std::vector<std::pair<int, int>> directed;
+  for (int port : {kChangingPort, kSteadyPort}) {
+    std::size_t wanted = directed.size() + (port == kChangingPort ? 8 : 2);
+    for (int alloc = 1; directed.size() < wanted; alloc++) {
+      if (!std::binary_search(ids.begin(), ids.end(), std::make_pair(port, alloc))) {
+        directed.push_back({port, alloc});
+      }
+    }
+  }
+  // Port 2's IDs sit among port 1's, so the port select is exercised mid-sweep too.
+  std::rotate(directed.begin() + 4, directed.begin() + 8, directed.begin() + 9);
+  for (auto [port, alloc] : directed) {
+    Profile profile;
+    profile.enable = true;
+    profile.terminal = kDirectedTerminal;
+    profile.weight = 1;
+    profile.fixed = 10;
+    profile.assured = 5;
+    profile.maximum = 100;
+    write_profile(port, alloc, profile);
+  }
+  wait_cfg_idle();
+
+  auto drive_row = [&](int port, bool value) {
+    suppressed[port][kDirectedTerminal] = value;
+    set_wide(top_->suppressed, port * kTerminals + kDirectedTerminal, 1, value);
+  };
+  drive_row(kChangingPort, false);
+  drive_row(kSteadyPort, false);
+
+  auto directed_pass = [&](uint64_t change_offset, bool value, bool served) {
+    while (frame_cycle(cycle_) != pass_delay_) step(nullptr, nullptr);
+    uint64_t start = cycle_;
+    uint64_t map_frame = frame_of(cycle_);
+    std::deque<Request> answers;
+    std::deque<std::pair<uint64_t, uint32_t>> demand_due;
+    std::size_t next = 0;
+    while (next < directed.size() || !answers.empty()) {
+      if (cycle_ - start == change_offset) drive_row(kChangingPort, value);
+      bool sweep_now = cycle_ - start >= 2 && next < directed.size();
+      int port = sweep_now ? directed[next].first : 0;
+      int alloc = sweep_now ? directed[next].second : 0;
+      step(
+          [&]() {
+            if (sweep_now) {
+              top_->sweep_valid = 1;
+              top_->sweep_port = port;
+              top_->sweep_alloc = alloc;
+              top_->sweep_frame = static_cast<uint32_t>(map_frame);
+            }
+            if (!demand_due.empty() && demand_due.front().first == cycle_) {
+              top_->tb_demand_valid = 1;
+              top_->tb_demand = demand_due.front().second;
+              demand_due.pop_front();
+            }
+          },
+          [&]() {
+            if (sweep_now) {
+              uint32_t scale = frame_scales[frame_of(cycle_)][0];
+              Request request = model_request(port, alloc, map_frame, 12, scale);
+              request.due = cycle_ + 4;
+              answers.push_back(request);
+              demand_due.push_back({cycle_ + 2, 12});
+              directed_changed += suppressed[port][kDirectedTerminal] !=
+                                  pass_suppressed[port][kDirectedTerminal];
+              next++;
+            }
+            bool due = !answers.empty() && answers.front().due == cycle_;
+            check_eq("directed request valid", due, top_->request_valid);
+            if (due) {
+              const Request& want = answers.front();
+              check_request(want);
+              check_eq("directed ID served as at the pass start",
+                       want.port == kSteadyPort || served, top_->request_active);
+              directed_answers++;
+              directed_served += top_->request_active;
+              answers.pop_front();
+            }
+          });
+    }
+  };
+  directed_pass(6, true, true);
+  directed_pass(6, false, false);
+  directed_pass(0, true, false);
+  directed_pass(1, false, false);
+  directed_pass(kNoChange, false, true);
+  std::printf("map: suppression changing mid-sweep: %ld answers, %ld served, %ld read after "
+              "the row changed, %ld failures\n",
+              directed_answers, directed_served, directed_changed,
+              failures_ - failures_before_directed);
+  suppression_changed = 0;  // counted again over the random frames
+
   drive_yellow();
-  cycle_hook_ = sample_scales;
+  cycle_hook_ = sample_pass_start;
   for (int frame = 0; frame < frames; frame++) {
     uint64_t map_frame = first_frame + static_cast<uint64_t>(frame);
 
-    // Suppression changes only while the pipeline is empty.
+    // Suppression changes while the pipeline is empty and counts from the next pass start,
+    // which may fall inside this sweep.
     for (int port = 0; port < kPorts; port++) {
       for (int terminal = 0; terminal < kTerminals; terminal++) {
         if (chance(3)) suppressed[port][terminal] = !suppressed[port][terminal];
       }
     }
-    for (int port = 0; port < kPorts; port++) {
-      for (int terminal = 0; terminal < kTerminals; terminal++) {
-        set_wide(top_->suppressed, port * kTerminals + terminal, 1, suppressed[port][terminal]);
-      }
-    }
+    drive_suppressed();
 
     // Table commands land in the middle of the sweep. Profile commands wait for idle cycles,
     // and group scaling rows change while frames start.
@@ -816,21 +958,7 @@ int Bench::run_map() {
             check_eq("request valid", due, valid);
             if (due && valid) {
               const Request& want = expected.front();
-              check_eq("request active", want.active, top_->request_active);
-              check_eq("request report_req", want.report_req, top_->request_report_req);
-              check_eq("request budget", want.budget, top_->request_budget);
-              check_eq("request assured budget", want.assured_budget,
-                       top_->request_assured_budget);
-              check_eq("request poll", want.poll, top_->request_poll);
-              check_eq("request guaranteed", want.guaranteed, top_->request_guaranteed);
-              check_eq("request non_assured", want.non_assured, top_->request_non_assured);
-              check_eq("request best_effort", want.best_effort, top_->request_best_effort);
-              check_eq("request frames_left", static_cast<uint64_t>(want.frames_left),
-                       top_->request_frames_left);
-              check_eq("request terminal", static_cast<uint64_t>(want.terminal),
-                       top_->request_terminal);
-              check_eq("request weight", static_cast<uint64_t>(want.weight), top_->request_weight);
-              check_eq("request maximum", want.maximum, top_->request_maximum);
+              check_request(want);
               budget_writes.push_back({cycle_ + 1 + random(8), want});
             }
             if (due) expected.pop_front();
@@ -865,6 +993,9 @@ int Bench::run_map() {
   for (auto& row : budgets) std::fill(row.begin(), row.end(), 0u);
   for (auto& row : assured_budgets) std::fill(row.begin(), row.end(), 0u);
   for (auto& row : pending_polls) std::fill(row.begin(), row.end(), false);
+  for (auto& row : suppressed) std::fill(row.begin(), row.end(), false);
+  for (auto& row : pass_suppressed) std::fill(row.begin(), row.end(), false);
+  cycle_hook_ = sample_suppression;
 
   // Sweeps from the first cycle the engine may sweep after reset, before the clear, answer
   // with an empty request.
@@ -918,9 +1049,11 @@ int Bench::run_map() {
   }
 
   std::printf("map: %ld sweeps, %ld interval starts, %ld polls, %ld monitoring probes, "
-              "%ld clipped grants, %ld suppressed, %ld with assured words (%ld carried over), "
+              "%ld clipped grants, %ld suppressed (%ld changed since the pass start), "
+              "%ld with assured words (%ld carried over), "
               "%ld scaled non-assured, %ld best effort (%ld held to the maximum)\n",
-              sweeps, opened, polls, probes, clipped, suppressed_seen, assured_granted,
+              sweeps, opened, polls, probes, clipped, suppressed_seen, suppression_changed,
+              assured_granted,
               assured_carried, non_assured_scaled, best_effort_seen, best_effort_capped);
   std::printf("map: %ld polls missed, %ld pending polls asked for again, %ld dropped while "
               "not taking part; probes beyond the budgets at scale 0: %ld, between: %ld\n",
@@ -932,7 +1065,8 @@ int Bench::run_map() {
   std::printf("map: %ld group scaling rows refused; spans of 1: %ld, of 2 with the depth "
               "between: %ld, of 2^20 or more with the depth between: %ld\n",
               scale_refused_, scale_span_one, scale_span_two, scale_span_large);
-  check(polls > 0 && probes > 0 && clipped > 0 && suppressed_seen > 0 && opened > 0 &&
+  check(polls > 0 && probes > 0 && clipped > 0 && suppressed_seen > 0 &&
+            suppression_changed > 0 && opened > 0 &&
             assured_carried > 0 && non_assured_scaled > 0 && best_effort_capped > 0 &&
             scale_off > 0 && scale_zero > 0 && scale_between > 0 && scale_acks_at_start_ > 0 &&
             scale_refused_ > 0 && scale_span_one > 0 && scale_span_two > 0 &&
