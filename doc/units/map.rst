@@ -17,7 +17,8 @@ and the rules of the interface note (Map contents), the answer holds:
 ================== ==================================================================
 field              value
 ================== ==================================================================
-``active``         ``enable`` and not ``tl_map_suppressed[port][terminal]``
+``active``         ``enable`` and not suppressed, from the pass copy of
+                   ``tl_map_suppressed[port][terminal]``
 ``budget``         ``bf``, that is ``fixed`` when ``pos = 0``, else the stored budget
 ``assured_budget`` ``ba``, that is ``assured`` when ``pos = 0``, else the stored budget
 ``poll``           ``q``: 1 in status-reporting mode when ``pos = 0`` or the stored
@@ -61,8 +62,9 @@ port                                                dir   use
 ``dem_map_demand_valid``, ``dem_map_demand``        in    demand ``d``, two cycles after the read
 ``qm_map_group_yellow``                             in    sampled in the frame-start cycle
 ``timer_map_frame_start``                           in    latches the yellow depths
-``csr_map_pass_start``                              in    starts the scale computation, ``P``
-``tl_map_suppressed``                               in    sampled two cycles after the sweep
+``csr_map_pass_start``                              in    starts the scale computation and copies the
+                                                          suppressed bits, ``P``
+``tl_map_suppressed``                               in    copied in ``P``
 ``csr_map_cfg_req``, ``map_csr_cfg_rsp``            both  profile and group scaling tables
 =================================================== ===== =====================================================
 
@@ -122,6 +124,18 @@ write can meet in one cycle on different IDs. The engine writes an ID only
 after its answer, so the read never needs the write that is still on its way,
 and there is no forwarding. The pending flag travels with the budgets, so it
 needs none either.
+
+Suppression
+-----------
+
+In the pass-start cycle ``P`` the mapper copies the suppressed bits of every
+port, and each sweep of the pass looks its terminal up in that copy in
+``c + 2``. A row change that is visible in ``P`` counts for the pass, and one
+that becomes visible later counts from the next pass start. An outcome that
+reaches its terminal row in ``T + 5`` is visible from ``T + 6``, so it
+suppresses the terminal from the passes with ``P >= T + 6``. A row clear
+counts from the first pass that starts once the cleared row is visible. A
+terminal is therefore never split within a map.
 
 Congestion scale
 ----------------
@@ -207,8 +221,9 @@ budgets     ``NUM_PORTS * ALLOCS``  45    ``ask_ram_2p`` 16 and 2 ``fakeregfile_
 The scaling unit holds 32 rows of 42 bits, 32 reciprocals of 33 bits, 32
 scales of 17 bits, the frame-start depths of 21 bits and the pass-start
 sample of 23 bits per group, about 4,400 flops at both sizes, and 16
-multipliers of 21 by 33 bits. The divider that fed the reciprocals now sits
-in the register block.
+multipliers of 21 by 33 bits. The pass copy of the suppressed bits takes 512
+flops in the full build and 128 in the layout build. The divider that fed the
+reciprocals now sits in the register block.
 
 With the product in ``c + 2``, ``make synth`` of the whole block gave the
 best-effort choice 422 ps in the full build and 191 ps in the layout build,
@@ -220,7 +235,8 @@ Reset
 -----
 
 Every flop of the control path is reset. Scales reset to 65,536 and rows and
-reciprocals to zero, which is scaling off. After reset a walk writes zero to
+reciprocals to zero, which is scaling off. The suppression copy resets to zero
+and takes the rows at the first pass start. After reset a walk writes zero to
 every profile and budget row, one row per cycle, and ``init_done`` stays low
 until the last row is written. The walk yields the profile RAM to the sweep,
 so it takes ``NUM_PORTS * ALLOCS_PER_PORT`` cycles plus one per sweep in that
@@ -269,19 +285,24 @@ test                            what it covers
                                 guaranteed grants split into both budgets and carried over,
                                 polls missed by the engine and asked for again until served or
                                 the ID drops out, monitoring probes inside and beyond the
-                                budgets in scaled groups, suppression changes, profile writes and reads that wait behind the
-                                sweep, table errors, a reset in mid-sweep and sweeps in the first
-                                cycles after it
+                                budgets in scaled groups, suppression changes that fall inside
+                                a sweep, profile writes and reads that wait behind the sweep,
+                                table errors, a reset in mid-sweep and sweeps in the first
+                                cycles after it. Before the random frames, ten IDs on one
+                                terminal of ports 1 and 2 are swept in five passes while the
+                                port 1 row is set and cleared mid-sweep, in the pass-start cycle
+                                and one cycle after it
 ``unit-mapdem-map-random``      the same from a random initial state
 ``unit-mapdem-map-pass-delay``  the same with the pass started 37 cycles after the frame start,
                                 the depths taken in the frame's first cycle and the rows as
                                 acknowledged before the pass start
 =============================== ===================================================================
 
-The testbench's model forms each request, the scales and the budget split
-from the interface note alone, and the run fails unless polls, pending
-polls, monitoring probes beyond the budgets at scales of 0 and between,
-clipped grants, assured words carried over, scaled non-assured words,
-best effort held to the maximum, scaling off, zero and between scales, held
-back rows, refused rows, a span of 1, and depths between the thresholds at a
-span of 2 and at spans of 2^20 or more all occur.
+The testbench's model forms each request, the scales and the budget split from
+the interface note alone, with the suppressed rows as they were driven in the
+pass-start cycle. The run fails unless polls, pending polls, monitoring probes
+beyond the budgets at scales of 0 and between, clipped grants, assured words
+carried over, scaled non-assured words, best effort held to the maximum,
+scaling off, zero and between scales, held back rows, refused rows, a span of
+1, depths between the thresholds at a span of 2 and at spans of 2^20 or more,
+and random sweeps whose row changed after their pass start all occur.
