@@ -234,6 +234,9 @@ void GrantModel::tick(uint64_t cycle) {
       }
     }
   }
+  // The pass takes every terminal's suppression as the row stands when it starts, before the
+  // outcomes and clears of its start cycle below. These count from the next pass, which starts
+  // after the row changed, even when they land while this one still runs.
   if (cycle == pass_start(frame)) run_pass(frame, cycle);
 
   for (int p = 0; p < sizes_.num_ports; p++) {
