@@ -745,6 +745,14 @@ test                                   what it checks                           
                                        last burst of their old map is due 1,000 words later
 ``top-layout-event-wrap``              the same on the layout build, with its one port moved to the   layout-size timeline
                                        low rate
+``top-grant-suppress-pass-start``      ``FAULT_LIMIT`` 1 and six polled IDs on terminals 0, 3, 4 and  suppression and clearing taken
+                                       5 of port 0, terminal 0 silent from the first map, whose       at the pass start
+                                       outcome reaches its row 63 cycles into a pass that must still
+                                       serve it, its row cleared 4 cycles before a pass, then passes
+                                       held back by replayed rows to start one cycle before, in and
+                                       one cycle after the cycle in which an outcome reaches its
+                                       row, each map also against the grants that placement gives
+``top-layout-suppress-pass-start``     the same on the layout build with IDs 250 to 255               suppression at the layout size
 ====================================== ============================================================== =================================
 
 The one-overhead loads of ``top-grant-unallocated`` put a fixed ID at its
@@ -788,11 +796,8 @@ test's fixed grants (20,000 and 18,844 words, with the 12 words left to
 whichever of the two IDs the model's serving order places later). That copy
 gave 22 failed checks.
 
-The last four tests are listed in ``dv/top/delim.mk`` with
-``top-layout-policer-index`` (``make delim-test`` runs the five). Drift
-
-The last seven tests are listed in ``dv/top/delim.mk`` with
-``top-layout-policer-index`` (``make delim-test`` runs the eight). The wrap of
+The last nine tests are listed in ``dv/top/delim.mk`` with
+``top-layout-policer-index`` (``make delim-test`` runs the ten). The wrap of
 the dropped drift count is not run at the top level: a port queues at most one
 drift event per burst and has at most 128 bursts a frame, so 2^16 events take
 512 frames, about 20 million cycles, far more than a top-level test can

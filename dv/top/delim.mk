@@ -1,6 +1,7 @@
 DELIM_TESTS := top-grant-drift top-grant-event-overflow top-grant-ranging-queue
 DELIM_TESTS += top-grant-handover-cut top-layout-policer-index
 DELIM_TESTS += top-grant-drift-corners top-grant-event-wrap top-layout-event-wrap
+DELIM_TESTS += top-grant-suppress-pass-start top-layout-suppress-pass-start
 TOP_TESTS += $(DELIM_TESTS)
 
 .PHONY: delim-test
@@ -26,3 +27,7 @@ top-grant-event-wrap: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_event_wrap +seed=1
 top-layout-event-wrap: $(TOP_LAYOUT_BUILD)/Vtop
 	$(TOP_RUN) +test=grant_event_wrap +seed=1
+top-grant-suppress-pass-start: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_suppress_pass_start +seed=1
+top-layout-suppress-pass-start: $(TOP_LAYOUT_BUILD)/Vtop
+	$(TOP_RUN) +test=grant_suppress_pass_start +seed=1

@@ -1249,6 +1249,7 @@ bool run_delim_test(const std::string& name, Harness& harness, int* status) {
       {"grant_event_wrap", test_event_wrap},
       {"grant_handover_cut", test_handover_cut},
       {"layout_policer_index", test_policer_index},
+      {"grant_suppress_pass_start", test_grant_suppress_pass_start},
   };
   for (const Entry& entry : kTests) {
     if (name == entry.name) {
