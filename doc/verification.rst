@@ -880,6 +880,13 @@ top-grant-report-collision-classes    PASS
                                               time)
 ``top-layout-event-wrap``             PASS    65,572 ranging reports, 63 drift events read, the port
                                               moved to the low rate, 369,958 cycles
+``top-grant-suppress-pass-start``     PASS    before the mapper took its suppressed bits at the pass
+                                              start, map 5 lacked IDs 509 to 511 (outcome 63 cycles
+                                              into its pass), map 11 ID 506 (outcome in the pass's
+                                              first cycle) and map 12 ID 508 (one cycle after it),
+                                              505,614 cycles
+``top-layout-suppress-pass-start``    PASS    before that fix map 5 lacked IDs 253 to 255, map 11 ID
+                                              250 and map 12 ID 252
 ``top-grant-monitor-jumbo``           PASS    before the fix of C5 the design's grants stayed at 1,050
                                               and 310 words from frame 7 while the model's estimate
                                               grew by ``monitor_step`` after every filled grant
