@@ -807,4 +807,83 @@ void GrantModel::irq_expected(uint64_t cycle, uint32_t* value, uint32_t* known) 
   }
 }
 
+// HANDOVER STREAM
+HandoverStream::HandoverStream(const GrantModel& grants, const RegisterModel& registers,
+                               int port)
+    : grants_(grants), registers_(registers), port_(port) {
+  reset();
+}
+
+void HandoverStream::reset() {
+  read_.clear();
+  unread_.clear();
+  running_ = 0;
+  running_length_ = 0;
+  last_ready_ = 0;
+  cuts_.clear();
+  unsettled_ = 0;
+}
+
+void HandoverStream::tick(uint64_t cycle, bool ready) {
+  if (cycle % kFrameCycles == registers_.value(kRegHandoverCycle)) start(cycle);
+  if (ready) last_ready_ = cycle;
+}
+
+// Records move to the read-ahead only as the framer takes them, and a start fills it. That is
+// what the port has read only after kHandoverSettle cycles of ready low, so a start that needs
+// it sooner is counted as unsettled.
+void HandoverStream::start(uint64_t cycle) {
+  if (!unread_.empty()) {
+    if (last_ready_ + kHandoverSettle >= cycle) unsettled_++;
+    while (read_.size() < kHandoverReadAhead && !unread_.empty()) {
+      read_.push_back(unread_.front());
+      unread_.pop_front();
+    }
+    if (!unread_.empty()) {
+      cuts_.push_back({running_, cycle, running_length_ - unread_.size(), running_length_});
+      unread_.clear();
+    }
+  }
+
+  uint64_t frame = cycle / kFrameCycles + 1;
+  const PortMap* map = grants_.map(port_, frame);
+  std::vector<GrantRecord> records;
+  if (map == nullptr) {
+    unsettled_++;
+  } else if (!map->built) {
+    records = map->records(false);
+  } else if (map->selection == Selection::Empty) {
+    // An empty map may carry the quiet window or not.
+    unsettled_++;
+    PortMap empty = *map;
+    empty.grants.clear();
+    records = empty.records(true);
+  } else {
+    if (!map->selection_known) unsettled_++;
+    records = map->records(map->selection == Selection::Fallback);
+  }
+  for (const GrantRecord& record : records) {
+    Due due;
+    due.record = record;
+    due.map_frame = frame;
+    due.earliest = cycle + kHandoverFirstValid;
+    unread_.push_back(due);
+  }
+  running_ = frame;
+  running_length_ = records.size();
+}
+
+const HandoverStream::Due* HandoverStream::next() const {
+  if (!read_.empty()) return &read_.front();
+  return unread_.empty() ? nullptr : &unread_.front();
+}
+
+void HandoverStream::accept() {
+  if (!read_.empty()) {
+    read_.pop_front();
+  } else if (!unread_.empty()) {
+    unread_.pop_front();
+  }
+}
+
 }  // namespace ask

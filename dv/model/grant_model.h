@@ -1,5 +1,6 @@
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -32,6 +33,9 @@ constexpr uint64_t kScaleOne = 65536;
 constexpr uint64_t kEstimateMax = 0xFFFFFFFFu;
 constexpr uint32_t kUsedWordsMax = 65535;
 constexpr uint64_t kReportEpochFrames = 1024;
+constexpr size_t kHandoverReadAhead = 4;    // records read and not yet taken
+constexpr uint32_t kHandoverFirstValid = 3;  // cycles after HANDOVER_CYCLE
+constexpr uint64_t kHandoverSettle = 8;      // cycles of ready low before a cut
 
 struct Profile {
   uint32_t monitor_step = 0;
@@ -289,6 +293,51 @@ class GrantModel {
   std::vector<uint32_t> ignored_;
   std::vector<IrqEvent> irq_events_;
   std::map<uint32_t, uint64_t> irq_clears_;  // bit to the cycle of its last clear
+};
+
+// Grant records that one port offers its framer, map after map. A handover still running at
+// the next start is cut: the records it has read are still offered and the rest are dropped.
+class HandoverStream {
+ public:
+  struct Due {
+    GrantRecord record;
+    uint64_t map_frame = 0;
+    uint64_t earliest = 0;  // first cycle in which it may be valid
+  };
+  struct Cut {
+    uint64_t map_frame = 0;
+    uint64_t cycle = 0;  // handover start that cut it
+    size_t read = 0;     // records read before the cut, all still offered
+    size_t length = 0;
+  };
+
+  HandoverStream(const GrantModel& grants, const RegisterModel& registers, int port);
+
+  void reset();
+  // Every cycle out of reset, after the grant model, before the record of that cycle is taken.
+  void tick(uint64_t cycle, bool ready);
+  // The record the port must offer next, or null when it owes none.
+  const Due* next() const;
+  // The framer took the record that next() gave.
+  void accept();
+
+  const std::vector<Cut>& cuts() const { return cuts_; }
+  // Handover starts at which the records read, or the map itself, are not known.
+  uint64_t unsettled() const { return unsettled_; }
+
+ private:
+  void start(uint64_t cycle);
+
+  const GrantModel& grants_;
+  const RegisterModel& registers_;
+  int port_;
+  std::deque<Due> read_;    // read and not yet taken, at most kHandoverReadAhead
+  std::deque<Due> unread_;  // the rest of the running map
+  uint64_t running_ = 0;
+  size_t running_length_ = 0;
+  uint64_t last_ready_ = 0;  // last cycle with ready high
+  std::vector<Cut> cuts_;
+  uint64_t unsettled_ = 0;
 };
 
 }  // namespace ask

@@ -1,5 +1,5 @@
 DELIM_TESTS := top-grant-drift top-grant-event-overflow top-grant-ranging-queue
-DELIM_TESTS += top-grant-handover-cut top-layout-policer-index
+DELIM_TESTS += top-grant-handover-cut top-grant-handover-stall top-layout-policer-index
 DELIM_TESTS += top-grant-drift-corners top-grant-event-wrap top-layout-event-wrap
 TOP_TESTS += $(DELIM_TESTS)
 
@@ -18,6 +18,8 @@ top-grant-ranging-queue: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_ranging_queue +seed=1
 top-grant-handover-cut: $(GRANT_BUILD)/Vtop
 	$(GRANT_RUN) +test=grant_handover_cut +seed=1
+top-grant-handover-stall: $(GRANT_BUILD)/Vtop
+	$(GRANT_RUN) +test=grant_handover_stall +seed=1
 top-layout-policer-index: $(TOP_LAYOUT_BUILD)/Vtop
 	$(TOP_RUN) +test=layout_policer_index +seed=1
 top-grant-drift-corners: $(GRANT_BUILD)/Vtop

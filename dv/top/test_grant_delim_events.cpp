@@ -840,6 +840,19 @@ int test_event_wrap(Harness& harness) {
 }
 
 // HANDOVER CUT
+GrantRecord sample_grant(Vask_top* top, int port, uint64_t cycle) {
+  GrantRecord record;
+  record.alloc = int(get_bits(top->tl_framer_grant_alloc, 9 * port, 9));
+  record.start = uint32_t(get_bits(top->tl_framer_grant_start, 16 * port, 16));
+  record.size = uint32_t(get_bits(top->tl_framer_grant_size, 16 * port, 16));
+  record.report_req = get_bits(top->tl_framer_grant_report_req, port, 1);
+  record.quiet = get_bits(top->tl_framer_grant_quiet, port, 1);
+  record.last = get_bits(top->tl_framer_grant_last, port, 1);
+  record.fallback = get_bits(top->tl_framer_grant_fallback, port, 1);
+  record.cycle = cycle;
+  return record;
+}
+
 // Grant records are collected as one stream per port, because a cut map has no last record and
 // its records are offered in the next map's frame.
 class CutBench {
@@ -895,15 +908,7 @@ class CutBench {
       port.accepted.resize(port.holds.size(), 0);
       bool valid = get_bits(top->tl_framer_grant_valid, p, 1);
       bool ready = get_bits(top->tl_framer_grant_ready, p, 1);
-      GrantRecord record;
-      record.alloc = int(get_bits(top->tl_framer_grant_alloc, 9 * p, 9));
-      record.start = uint32_t(get_bits(top->tl_framer_grant_start, 16 * p, 16));
-      record.size = uint32_t(get_bits(top->tl_framer_grant_size, 16 * p, 16));
-      record.report_req = get_bits(top->tl_framer_grant_report_req, p, 1);
-      record.quiet = get_bits(top->tl_framer_grant_quiet, p, 1);
-      record.last = get_bits(top->tl_framer_grant_last, p, 1);
-      record.fallback = get_bits(top->tl_framer_grant_fallback, p, 1);
-      record.cycle = cycle;
+      GrantRecord record = sample_grant(top, p, cycle);
 
       if (port.holding) {
         harness_.count_check();
@@ -1111,6 +1116,375 @@ int test_handover_cut(Harness& harness) {
   return harness.finish("grant_handover_cut", std::to_string(cuts) + " maps cut");
 }
 
+// HANDOVER STALL
+constexpr uint32_t kStallFrom = 35000;   // frame cycle in which ready falls
+constexpr uint32_t kStallUntil = 38000;  // frame cycle in which it rises again
+
+// Every record the framer takes is compared with the model's handover stream, while ready is
+// held low across one or more handover starts.
+class StallBench {
+ public:
+  struct Stall {
+    int port = 0;
+    uint64_t first = 0;  // ready falls in this frame
+    uint64_t last = 0;   // and rises in this one
+    int allowance = 0;   // records taken inside the stall before ready falls
+  };
+  struct Taken {
+    GrantRecord record;
+    uint64_t map_frame = 0;
+  };
+
+  explicit StallBench(Harness& harness)
+      : harness_(harness),
+        model_(harness.sizes(), harness.registers()),
+        events_(harness.sizes(), harness.registers(), model_),
+        ports_(harness.sizes().num_ports) {
+    for (int p = 0; p < harness.sizes().num_ports; p++) {
+      streams_.emplace_back(model_, harness.registers(), p);
+    }
+    harness_.add_monitor([this](uint64_t cycle) { monitor(cycle); });
+    harness_.registers().add_apply_listener([this](uint64_t frame_start, uint64_t pass_start) {
+      model_.apply(frame_start, pass_start);
+    });
+  }
+
+  void reset() {
+    harness_.reset();
+    model_.reset();
+    events_.reset();
+    for (HandoverStream& stream : streams_) stream.reset();
+    for (PortState& port : ports_) port = PortState();
+    harness_.set_grant_ready(~uint64_t(0));
+    harness_.wait_init_done();
+  }
+
+  void add_stall(const Stall& stall) {
+    ports_[stall.port].stalls.push_back(stall);
+    ports_[stall.port].inside.push_back(0);
+  }
+
+  GrantModel& model() { return model_; }
+  DelimEvents& events() { return events_; }
+  const HandoverStream& stream(int port) const { return streams_[port]; }
+  const std::vector<Taken>& taken(int port) const { return ports_[port].taken; }
+  uint64_t records_compared() const { return compared_; }
+
+ private:
+  struct PortState {
+    std::vector<Stall> stalls;
+    std::vector<int> inside;  // records taken inside each stall
+    std::vector<Taken> taken;
+    size_t cuts_seen = 0;
+    bool holding = false;
+    GrantRecord held;
+  };
+
+  void monitor(uint64_t cycle) {
+    model_.tick(cycle);
+    Vask_top* top = harness_.top();
+    uint64_t ready_next = 0;
+    for (int p = 0; p < int(ports_.size()); p++) {
+      PortState& port = ports_[p];
+      HandoverStream& stream = streams_[p];
+      bool valid = get_bits(top->tl_framer_grant_valid, p, 1);
+      bool ready = get_bits(top->tl_framer_grant_ready, p, 1);
+      GrantRecord record = sample_grant(top, p, cycle);
+      stream.tick(cycle, ready);
+      for (; port.cuts_seen < stream.cuts().size(); port.cuts_seen++) {
+        events_.add_irq(irq_handover_cut(p), stream.cuts()[port.cuts_seen].cycle);
+      }
+
+      if (port.holding) {
+        harness_.count_check();
+        GrantRecord held = port.held;
+        held.cycle = cycle;
+        if (!valid || !same_record(held, record)) {
+          harness_.fail(cycle, "port %d: grant record dropped or changed while ready was low", p);
+        }
+      }
+      port.holding = valid && !ready;
+      port.held = record;
+
+      const HandoverStream::Due* due = stream.next();
+      if (valid) {
+        harness_.count_check();
+        if (due == nullptr) {
+          harness_.fail(cycle, "port %d: grant record valid while the model owes none", p);
+          print_record("seen    ", record);
+        } else if (cycle < due->earliest) {
+          harness_.fail(cycle, "port %d: record of the map for frame %llu valid before cycle "
+                        "%llu (HANDOVER_CYCLE + 3)", p, (unsigned long long)due->map_frame,
+                        (unsigned long long)due->earliest);
+        } else if (ready) {
+          take(p, *due, record);
+          stream.accept();
+        }
+      } else if (due != nullptr && due->record.quiet && cycle == due->earliest) {
+        harness_.count_check();
+        harness_.fail(cycle, "port %d: quiet record of the map for frame %llu not valid in "
+                      "HANDOVER_CYCLE + 3", p, (unsigned long long)due->map_frame);
+      }
+
+      bool low = false;
+      for (size_t i = 0; i < port.stalls.size(); i++) {
+        uint64_t from = cycle_of(port.stalls[i].first, kStallFrom);
+        uint64_t until = cycle_of(port.stalls[i].last, kStallUntil);
+        if (valid && ready && cycle >= from && cycle < until) port.inside[i]++;
+        bool inside = cycle + 1 >= from && cycle + 1 < until;
+        if (inside && port.inside[i] >= port.stalls[i].allowance) low = true;
+      }
+      if (!low) ready_next |= uint64_t(1) << p;
+    }
+    harness_.set_grant_ready(ready_next);
+  }
+
+  void take(int port, const HandoverStream::Due& due, const GrantRecord& record) {
+    compared_++;
+    ports_[port].taken.push_back({record, due.map_frame});
+    GrantRecord wanted = due.record;
+    wanted.cycle = record.cycle;
+    if (same_record(wanted, record)) return;
+    harness_.fail(record.cycle, "port %d: record taken differs from the map for frame %llu", port,
+                  (unsigned long long)due.map_frame);
+    print_record("expected", wanted);
+    print_record("seen    ", record);
+  }
+
+  Harness& harness_;
+  GrantModel model_;
+  DelimEvents events_;
+  std::vector<HandoverStream> streams_;
+  std::vector<PortState> ports_;
+  uint64_t compared_ = 0;
+};
+
+std::vector<GrantRecord> handed_records(const GrantModel& model, int port, uint64_t frame) {
+  const PortMap* map = model.map(port, frame);
+  if (map == nullptr) return {};
+  return map->records(map->built && map->selection == Selection::Fallback);
+}
+
+bool holds_record(const std::vector<GrantRecord>& records, const GrantRecord& record) {
+  for (const GrantRecord& item : records) {
+    if (same_record(item, record)) return true;
+  }
+  return false;
+}
+
+void check_stall_irq(StallBench& bench, Harness& harness) {
+  auto read = harness.axil().post_read(kRegIrqStatus);
+  harness.wait_until([&] { return read->done; }, 2000, "an IRQ_STATUS read");
+  uint32_t value = 0;
+  uint32_t known = 0;
+  bench.events().irq_expected(read->read_cycle, &value, &known);
+  known &= 0x0F000000;
+  harness.check((read->data & known) == (value & known),
+                "IRQ_STATUS handover_cut bits 0x%x in cycle %llu, expected 0x%x",
+                (read->data >> 24) & 0xF, (unsigned long long)read->read_cycle,
+                (value & known) >> 24);
+
+  auto write = harness.axil().post_write(kRegIrqStatus, 0x0F000000);
+  harness.wait_until([&] { return write->done; }, 2000, "a write response");
+  bench.events().irq_cleared(0x0F000000, write->write_cycle);
+}
+
+// Checks the stream of one stall against the rule of a cut: the records of a cut map that were
+// read still come, none with last, a map cut before any read never comes, and the map after
+// the stall follows whole from its quiet record.
+int check_stall(StallBench& bench, Harness& harness, const StallBench::Stall& stall,
+                uint32_t handover) {
+  int port = stall.port;
+  const GrantModel& model = bench.model();
+  uint64_t from = cycle_of(stall.first, kStallFrom);
+  uint64_t until = cycle_of(stall.last, kStallUntil);
+  uint64_t next_start = cycle_of(stall.last + 1, handover);
+  uint64_t head = stall.first + 1;
+  uint64_t after = stall.last + 1;
+  int starts = int(stall.last - stall.first + 1);
+  printf("port %d: ready low from cycle %llu to %llu across %d handover starts\n", port,
+         (unsigned long long)from, (unsigned long long)until, starts);
+
+  // CUTS OF THE MODEL
+  std::vector<HandoverStream::Cut> cuts;
+  for (const HandoverStream::Cut& cut : bench.stream(port).cuts()) {
+    if (cut.cycle > from && cut.cycle < until) cuts.push_back(cut);
+  }
+  std::vector<GrantRecord> head_records = handed_records(model, port, head);
+  std::vector<GrantRecord> after_records = handed_records(model, port, after);
+  size_t read_ahead = size_t(stall.allowance) + kHandoverReadAhead;
+  bool head_cut = head_records.size() > read_ahead;
+  size_t head_read = head_cut ? read_ahead : head_records.size();
+  size_t wanted_cuts = size_t(head_cut ? 1 : 0) + size_t(after - head - 1);
+  bool shape = cuts.size() == wanted_cuts && !after_records.empty();
+  for (size_t i = 0; shape && i < cuts.size(); i++) {
+    uint64_t frame = head_cut ? head + i : head + 1 + i;
+    size_t read = frame == head ? head_read : 0;
+    shape = cuts[i].map_frame == frame && cuts[i].read == read;
+  }
+  harness.check(shape, "port %d: the model cut %zu maps in the stall, the stimulus wants %zu", port,
+                cuts.size(), wanted_cuts);
+  for (const HandoverStream::Cut& cut : cuts) {
+    printf("  map for frame %llu cut in cycle %llu after %zu of %zu records read\n",
+           (unsigned long long)cut.map_frame, (unsigned long long)cut.cycle, cut.read,
+           cut.length);
+  }
+
+  // RECORDS TAKEN
+  std::vector<GrantRecord> during;
+  std::vector<GrantRecord> released;
+  for (const StallBench::Taken& taken : bench.taken(port)) {
+    uint64_t cycle = taken.record.cycle;
+    if (cycle >= from && cycle < until) during.push_back(taken.record);
+    if (cycle >= until && cycle < next_start) released.push_back(taken.record);
+  }
+  harness.check(during.size() == size_t(stall.allowance),
+                "port %d: %zu records taken while ready was low, %d allowed", port, during.size(),
+                stall.allowance);
+
+  // Read records of the first map, then the whole map after the stall.
+  std::vector<GrantRecord> wanted(head_records.begin() + std::min(head_records.size(),
+                                                                   size_t(stall.allowance)),
+                                  head_records.begin() + head_read);
+  size_t leftover = wanted.size();
+  wanted.insert(wanted.end(), after_records.begin(), after_records.end());
+  harness.check(released.size() == wanted.size(),
+                "port %d: %zu records taken after ready rose and before the next start, %zu "
+                "expected (%zu left of the map for frame %llu, %zu of frame %llu)",
+                port, released.size(), wanted.size(), leftover, (unsigned long long)head,
+                after_records.size(), (unsigned long long)after);
+  for (size_t i = 0; i < std::min(released.size(), wanted.size()); i++) {
+    GrantRecord expected = wanted[i];
+    expected.cycle = released[i].cycle;
+    harness.check(same_record(expected, released[i]),
+                  "port %d: record %zu after ready rose differs from the model", port, i);
+  }
+  if (head_cut) {
+    bool no_last = true;
+    for (size_t i = 0; i < std::min(leftover, released.size()); i++) {
+      no_last = no_last && !released[i].last;
+    }
+    harness.check(no_last, "port %d: a read record of the cut map for frame %llu came with last",
+                  port, (unsigned long long)head);
+  }
+  harness.check(released.size() > leftover && released[leftover].quiet,
+                "port %d: the map for frame %llu does not start with its quiet record after the "
+                "%zu read records", port, (unsigned long long)after, leftover);
+
+  // Maps cut before any read never come. Each holds a record that neither neighbour has.
+  for (uint64_t frame = head + 1; frame < after; frame++) {
+    std::vector<GrantRecord> records = handed_records(model, port, frame);
+    std::vector<GrantRecord> own;
+    for (const GrantRecord& record : records) {
+      if (!holds_record(head_records, record) && !holds_record(after_records, record)) {
+        own.push_back(record);
+      }
+    }
+    harness.check(!own.empty(), "port %d: the map for frame %llu has no record of its own, so "
+                  "its absence cannot be seen", port, (unsigned long long)frame);
+    int found = 0;
+    for (const GrantRecord& record : own) found += holds_record(released, record) ? 1 : 0;
+    harness.check(found == 0, "port %d: %d records of the map for frame %llu, cut before any "
+                  "read, were taken", port, found, (unsigned long long)frame);
+  }
+  return int(cuts.size());
+}
+
+// Every map that was not cut is taken whole, with last, and before its frame starts unless a
+// stall held it past that.
+int check_whole_maps(StallBench& bench, Harness& harness,
+                     const std::vector<StallBench::Stall>& stalls, int port, uint64_t first,
+                     uint64_t last) {
+  std::set<uint64_t> cut;
+  for (const HandoverStream::Cut& item : bench.stream(port).cuts()) cut.insert(item.map_frame);
+  int whole = 0;
+  for (uint64_t frame = first; frame <= last; frame++) {
+    if (cut.count(frame)) continue;
+    uint64_t ended = 0;
+    for (const StallBench::Taken& taken : bench.taken(port)) {
+      if (taken.map_frame == frame && taken.record.last) ended = taken.record.cycle;
+    }
+    uint64_t due = cycle_of(frame, 0);
+    for (const StallBench::Stall& stall : stalls) {
+      bool held = stall.port == port && due >= cycle_of(stall.first, kStallFrom) &&
+                  due < cycle_of(stall.last, kStallUntil);
+      if (held) due = cycle_of(stall.last + 1, 0);
+    }
+    harness.check(ended != 0 && ended < due,
+                  "port %d: the map for frame %llu was not taken whole by cycle %llu (last "
+                  "record in cycle %llu)", port, (unsigned long long)frame,
+                  (unsigned long long)due, (unsigned long long)ended);
+    whole++;
+  }
+  return whole;
+}
+
+int test_handover_stall(Harness& harness) {
+  StallBench bench(harness);
+  bench.reset();
+  int ports = harness.sizes().num_ports;
+  harness.check(ports == 4, "the stall test needs four ports, the build has %d", ports);
+  if (ports != 4) return harness.finish("grant_handover_stall", "");
+
+  // Each map holds its port's fixed grants and one of four IDs on a four-frame interval, so
+  // that neighbouring maps differ. Port 2's maps fit the read-ahead.
+  const int fixed_ids[4] = {5, 8, 2, 3};
+  for (int p = 0; p < ports; p++) {
+    harness.check(harness.write(port_base(p) + kPortFaultLimit, 0) == 0,
+                  "FAULT_LIMIT write refused");
+    for (int i = 0; i < fixed_ids[p]; i++) {
+      Profile profile = fixed_burst(5 + i, 60 + 10 * uint32_t(i));
+      if (i == 1) profile.mode = 0;  // polled, so the records carry report_req
+      stage_profile(harness, p, 30 + i, profile);
+    }
+    for (int phase = 0; phase < 4; phase++) {
+      Profile profile = fixed_burst(1 + phase, 40 + 30 * uint32_t(phase));
+      profile.interval_log = 2;
+      profile.phase = phase;
+      stage_profile(harness, p, 20 + phase, profile);
+    }
+  }
+  harness.check(harness.write(port_base(0) + kPortQuiet, quiet_value(1, 0, 200)) == 0,
+                "QUIET write refused");
+  harness.commit_and_wait();
+  uint32_t handover = harness.registers().value(kRegHandoverCycle);
+  uint64_t k = harness.last_apply_frame_start() / kFrameCycles + 2;
+
+  // Three starts on ports 0 and 2, two on ports 0 and 3, then four on ports 0 and 1.
+  std::vector<StallBench::Stall> stalls = {
+      {0, k, k + 2, 0},      {2, k, k + 2, 0},      {0, k + 4, k + 5, 0},
+      {3, k + 4, k + 5, 3},  {0, k + 7, k + 10, 0}, {1, k + 7, k + 10, 2},
+  };
+  for (const StallBench::Stall& stall : stalls) bench.add_stall(stall);
+  uint64_t end = k + 12;
+
+  const uint64_t checkpoints[3] = {k + 3, k + 6, k + 11};
+  for (uint64_t frame : checkpoints) {
+    run_until(harness, cycle_of(frame, 1000));
+    check_stall_irq(bench, harness);
+  }
+  run_until(harness, cycle_of(end, handover + 1500));
+  check_stall_irq(bench, harness);
+
+  int cuts = 0;
+  for (const StallBench::Stall& stall : stalls) {
+    cuts += check_stall(bench, harness, stall, handover);
+  }
+  int whole = 0;
+  for (int p = 0; p < ports; p++) {
+    const HandoverStream& stream = bench.stream(p);
+    harness.check(stream.unsettled() == 0,
+                  "port %d: %llu handover starts the model could not settle", p,
+                  (unsigned long long)stream.unsettled());
+    harness.check(stream.next() == nullptr, "port %d: the model still owes records at the end", p);
+    whole += check_whole_maps(bench, harness, stalls, p, 1, end + 1);
+  }
+  char note[160];
+  snprintf(note, sizeof(note), "%d maps cut, %d maps taken whole, %llu records compared", cuts,
+           whole, (unsigned long long)bench.records_compared());
+  return harness.finish("grant_handover_stall", note);
+}
+
 // POLICER INDEX OF A VLAN ROW
 // The accesses bypass the harness checks, and every response, STATUS value and row is compared
 // here.
@@ -1248,6 +1622,7 @@ bool run_delim_test(const std::string& name, Harness& harness, int* status) {
       {"grant_drift_corners", test_drift_corners},
       {"grant_event_wrap", test_event_wrap},
       {"grant_handover_cut", test_handover_cut},
+      {"grant_handover_stall", test_handover_stall},
       {"layout_policer_index", test_policer_index},
   };
   for (const Entry& entry : kTests) {
