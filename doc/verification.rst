@@ -497,6 +497,12 @@ Reading of the specification
 * A record, once valid, stays valid and unchanged until the framer accepts
   it. ``top-grant-maps`` and ``top-grant-intervals`` drive a random
   ``tl_framer_grant_ready``, and the other tests hold it high.
+* The four records that a port reads ahead count every record not yet
+  taken, of any map. A map whose handover starts while four records of an
+  earlier map wait has none read, and the next start cuts it before any
+  read. The records read at a cut are known only when ``ready`` was low in
+  the eight cycles before it, which every stall of
+  ``top-grant-handover-stall`` ensures.
 * An ID whose grant is cut to zero gets no record, and a terminal gets a burst
   only when it has granted words.
 * The quiet record has ``report_req`` low. An empty map after a missed
@@ -727,6 +733,11 @@ test                                   what it checks                           
                                        and 5 records of an 11-record map and after 0 records of 4-
                                        and 5-record maps, one hold released before the next start,
                                        each port's records as one stream, ``handover_cut`` bits
+``top-grant-handover-stall``           ``ready`` low from frame cycle 35,000 until 38,000 two, three  cut across 2 to 4 starts, map cut
+                                       and four frames later on port 0, beside it on port 2 with a    before any read
+                                       4-record map, on port 3 after 3 records and on port 1 after 2;
+                                       every record taken against the model's handover stream,
+                                       ``handover_cut`` bits
 ``top-grant-drift-corners``            on port 0 the last burst of one map and the first burst of     two drift events in one cycle,
                                        the next due in one cycle after a ``REPORT_LAG`` change,       report in ``T - 1``, clear
                                        both drift events queued; on port 1 reports in ``T - 1``       meeting an outcome, every
@@ -788,11 +799,8 @@ test's fixed grants (20,000 and 18,844 words, with the 12 words left to
 whichever of the two IDs the model's serving order places later). That copy
 gave 22 failed checks.
 
-The last four tests are listed in ``dv/top/delim.mk`` with
-``top-layout-policer-index`` (``make delim-test`` runs the five). Drift
-
-The last seven tests are listed in ``dv/top/delim.mk`` with
-``top-layout-policer-index`` (``make delim-test`` runs the eight). The wrap of
+The last eight tests are listed in ``dv/top/delim.mk`` with
+``top-layout-policer-index`` (``make delim-test`` runs the nine). The wrap of
 the dropped drift count is not run at the top level: a port queues at most one
 drift event per burst and has at most 128 bursts a frame, so 2^16 events take
 512 frames, about 20 million cycles, far more than a top-level test can
@@ -806,7 +814,9 @@ grant model's maps and the delimiter reports seen at the ports. A read is
 applied to a queue before the pushes of its own AR handshake cycle. The cut
 test keeps its own grant model and collects the records of each port as one
 stream, because a cut map has no last record and drains into the next map's
-frame.
+frame. The stall test compares every record taken with ``HandoverStream`` in
+the grant model, which applies each handover start to the records read ahead
+of the framer and to the rest of the running map.
 
 Status
 ~~~~~~
@@ -833,6 +843,9 @@ test                                  result  note
 ``top-grant-event-overflow``          PASS
 ``top-grant-ranging-queue``           PASS
 ``top-grant-handover-cut``            PASS    four maps cut, the 4-record map handed over whole
+``top-grant-handover-stall``          PASS    10 maps cut, 6 of them before any read, 314 records
+                                              compared; failed on the timeline checker's quiet record
+                                              property before it numbered only offered maps
 ``top-grant-classes``                 PASS
 ``top-grant-congestion``              PASS    72 group maps below, 28 between and 8 above the
                                               thresholds
