@@ -63,7 +63,9 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)/unit_report.tcl
 # allows. The row data and addresses fan out to all eight macros of a bank, over wires whose
 # routed delay the repair can only estimate. The global route step therefore asks for
 # ASK_MACRO_HOLD_MARGIN more at the macro clock pins and finishes hold repair without the cap.
-ifeq ($(UNIT),buf)
+# map needs the same since its pass copy of the 128 suppressed bits added as many input-to-flop
+# paths: the capped repair stopped with 1,106 endpoints left, its profile RAM's data pins among them.
+ifneq ($(filter $(UNIT),buf map),)
 export ASK_MACRO_HOLD_MARGIN = 50
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/macro_hold_margin.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold_repair.tcl
