@@ -153,6 +153,19 @@ void GrantBench::sample_reports(uint64_t cycle) {
 }
 
 // HANDOVER
+GrantRecord sample_grant(Vask_top* top, int port, uint64_t cycle) {
+  GrantRecord record;
+  record.alloc = int(get_bits(top->tl_framer_grant_alloc, 9 * port, 9));
+  record.start = uint32_t(get_bits(top->tl_framer_grant_start, 16 * port, 16));
+  record.size = uint32_t(get_bits(top->tl_framer_grant_size, 16 * port, 16));
+  record.report_req = get_bits(top->tl_framer_grant_report_req, port, 1);
+  record.quiet = get_bits(top->tl_framer_grant_quiet, port, 1);
+  record.last = get_bits(top->tl_framer_grant_last, port, 1);
+  record.fallback = get_bits(top->tl_framer_grant_fallback, port, 1);
+  record.cycle = cycle;
+  return record;
+}
+
 void GrantBench::sample_records(int port, uint64_t cycle) {
   Vask_top* top = harness_.top();
   bool valid = get_bits(top->tl_framer_grant_valid, port, 1);
@@ -163,15 +176,7 @@ void GrantBench::sample_records(int port, uint64_t cycle) {
     return;
   }
 
-  GrantRecord record;
-  record.alloc = int(get_bits(top->tl_framer_grant_alloc, 9 * port, 9));
-  record.start = uint32_t(get_bits(top->tl_framer_grant_start, 16 * port, 16));
-  record.size = uint32_t(get_bits(top->tl_framer_grant_size, 16 * port, 16));
-  record.report_req = get_bits(top->tl_framer_grant_report_req, port, 1);
-  record.quiet = get_bits(top->tl_framer_grant_quiet, port, 1);
-  record.last = get_bits(top->tl_framer_grant_last, port, 1);
-  record.fallback = get_bits(top->tl_framer_grant_fallback, port, 1);
-  record.cycle = cycle;
+  GrantRecord record = sample_grant(top, port, cycle);
 
   if (holding_[port]) {
     GrantRecord held = held_[port];

@@ -9,9 +9,14 @@
 #include "grant_framer.h"
 #include "grant_model.h"
 
+class Vask_top;
+
 namespace ask {
 
 class Harness;
+
+// The grant record on a port's outputs in this cycle.
+GrantRecord sample_grant(Vask_top* top, int port, uint64_t cycle);
 
 // Grant-path checker around the harness: records, strobes, windows, reports and tables.
 class GrantBench {

@@ -840,18 +840,6 @@ int test_event_wrap(Harness& harness) {
 }
 
 // HANDOVER CUT
-GrantRecord sample_grant(Vask_top* top, int port, uint64_t cycle) {
-  GrantRecord record;
-  record.alloc = int(get_bits(top->tl_framer_grant_alloc, 9 * port, 9));
-  record.start = uint32_t(get_bits(top->tl_framer_grant_start, 16 * port, 16));
-  record.size = uint32_t(get_bits(top->tl_framer_grant_size, 16 * port, 16));
-  record.report_req = get_bits(top->tl_framer_grant_report_req, port, 1);
-  record.quiet = get_bits(top->tl_framer_grant_quiet, port, 1);
-  record.last = get_bits(top->tl_framer_grant_last, port, 1);
-  record.fallback = get_bits(top->tl_framer_grant_fallback, port, 1);
-  record.cycle = cycle;
-  return record;
-}
 
 // Grant records are collected as one stream per port, because a cut map has no last record and
 // its records are offered in the next map's frame.
@@ -1014,7 +1002,8 @@ void check_stream(CutBench& bench, Harness& harness, int port, uint64_t first, u
   }
 }
 
-void check_cut_irq(CutBench& bench, Harness& harness) {
+template <typename Bench>
+void check_cut_irq(Bench& bench, Harness& harness) {
   auto read = harness.axil().post_read(kRegIrqStatus);
   harness.wait_until([&] { return read->done; }, 2000, "an IRQ_STATUS read");
   uint32_t value = 0;
@@ -1273,17 +1262,7 @@ bool holds_record(const std::vector<GrantRecord>& records, const GrantRecord& re
 }
 
 void check_stall_irq(StallBench& bench, Harness& harness) {
-  auto read = harness.axil().post_read(kRegIrqStatus);
-  harness.wait_until([&] { return read->done; }, 2000, "an IRQ_STATUS read");
-  uint32_t value = 0;
-  uint32_t known = 0;
-  bench.events().irq_expected(read->read_cycle, &value, &known);
-  known &= 0x0F000000;
-  harness.check((read->data & known) == (value & known),
-                "IRQ_STATUS handover_cut bits 0x%x in cycle %llu, expected 0x%x",
-                (read->data >> 24) & 0xF, (unsigned long long)read->read_cycle,
-                (value & known) >> 24);
-
+  check_cut_irq(bench, harness);
   auto write = harness.axil().post_write(kRegIrqStatus, 0x0F000000);
   harness.wait_until([&] { return write->done; }, 2000, "a write response");
   bench.events().irq_cleared(0x0F000000, write->write_cycle);
