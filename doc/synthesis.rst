@@ -55,45 +55,44 @@ buffers). We report and fix the netlist slack, not the estimate.
 =============================== ============== ==============
 figure                          full build     layout build
 =============================== ============== ==============
-cells                           750,901        354,874
-registers                       153,676        76,256
-area                            831,331        220,990
+cells                           753,018        357,098
+registers                       154,178        76,384
+area                            831,634        221,183
 ``fakeram7_256x256``            202            50
 ``fakeram7_256x32``             72             31
 ``fakeram7_2048x39``            16             2
 ``fakeregfile_128x64``          302            42
 ``fakeregfile_32x46``           8              2
-worst setup slack               +247 ps        +291 ps
+worst setup slack               +303 ps        +308 ps
 total negative slack            0 ps           0 ps
-slack by the layout estimate    +11 ps         +80 ps
+slack by the layout estimate    +21 ps         +7 ps
 =============================== ============== ==============
 
 Both builds meet the clock. These figures come from ``make synth`` on the
-tree of the README, with hierarchical policing and the shared counter bank,
-the tree laid out below. The latest path of the full build runs from the
-register block's read address input into a timeline terminal's drift store
-(+247 ps), and the latest of the layout build is the mapper's scaling unit
-(+291 ps). The latest path moves from tree to tree although the units on it
-do not change: on the release tree the full build's was the timeline's
-delimiter on-time compare (+166 ps), on the tree before that it ran into the
-first timeline's drift store (+280 ps), and with hierarchical policing but
-before the counter bank was shared it was the delimiter compare again
-(+268 ps full, +279 ps layout).
+tree of the README, with the mapper's pass copy of the suppressed bits, the
+tree laid out below. The latest path of both builds is a timeline's delimiter
+on-time compare (+303 ps full, +308 ps layout). The latest path moves from
+tree to tree although the units on it do not change: on the release tree the
+full build's was the same compare (+166 ps), on the tree before that it ran
+into the first timeline's drift store (+280 ps), with hierarchical policing
+it was the compare again (+268 ps full, +279 ps layout), and with the shared
+counter bank it ran from the register block's read address input into a
+drift store (+247 ps full) and through the mapper's scaling unit (+291 ps
+layout).
 
 The five paths where the worst path had been seen before were given a tenth
-of the period to spare (see Margin on the long paths). On this tree four keep
-it in both builds, and the mapper's scaling unit has +291 ps in the layout
-build, 29 ps short:
+of the period to spare (see Margin on the long paths). On this tree all five
+keep it in both builds:
 
 =============================================== ============== ==============
 path                                            full build     layout build
 =============================================== ============== ==============
-mapper's scaling unit (``u_map/u_scale``)       +340 ps        +291 ps
-queue manager through the scheduler into the    +509 ps        +734 ps
+mapper's scaling unit (``u_map/u_scale``)       +336 ps        +343 ps
+queue manager through the scheduler into the    +735 ps        +689 ps
 buffer (``u_buf``)
-policer, both lanes (``u_pol``)                 +615 ps        +551 ps
-register block's commit divider (``u_commit``)  above +658 ps  +644 ps
-allocation engine's share divider               above +658 ps  +750 ps
+policer, both lanes (``u_pol``)                 +634 ps        +589 ps
+register block's commit divider (``u_commit``)  +647 ps        +640 ps
+allocation engine's share divider               +743 ps        +719 ps
 =============================================== ============== ==============
 
 Each figure is the least slack of any endpoint in that part, read from
@@ -101,13 +100,14 @@ Each figure is the least slack of any endpoint in that part, read from
 figure given as "above" is the slack of the last endpoint in the list, which
 the part does not reach. The mapper's figures are those of its scaling unit
 (``u_scale``, the group scale multiply), which has less slack than the rest
-of the mapper (+562 ps full, +681 ps layout). That multiply ends in a carry
-chain of full adders across the product, and no change has yet split it. The
-buffer's is its reader's cell from the queue manager's descriptor RAM. The
-policer's is the elapsed time stage of the VLAN lane's peak multiplier in the
-full build and the VLAN lane's stage 6 register, after the forwarding
-select, in the layout build. The share's fill result, also changed with the
-divider, has +540 ps and +648 ps.
+of the mapper (+390 ps full, above +719 ps layout). That multiply ends in a
+carry chain of full adders across the product, and no change has yet split
+it, and over the last five trees it has moved between +291 ps and +375 ps
+with its RTL unchanged. The buffer's is its reader's cell from the queue
+manager's descriptor RAM. The policer's is the aggregate lane's committed
+multiplier in the full build and the elapsed time stage of its peak
+multiplier in the layout build. The share's fill result, also changed with
+the divider, has +615 ps and +658 ps.
 
 Synthesis keeps every module in the hierarchy but optimises logic across the
 module borders before it groups the cells into modules, so the unit figures
@@ -125,19 +125,19 @@ unit   full build                layout build
 ------ ------------------------- -------------------------
 \      cells     flops    macros cells     flops    macros
 ====== ========= ======== ====== ========= ======== ======
-ing    20,472    6,596    4      4,969     1,613    1
-cls    1,286     440      2      702       250      2
-pol    33,881    6,754    36     31,530    6,670    6
-buf    10,619    1,946    192    5,298     1,361    24
-qm     49,528    10,648   12     47,058    9,853    16
-sch    26,307    6,632    2      26,707    6,629    2
-dem    107,470   20,979   188    16,821    3,280    26
-map    34,636    5,616    24     33,787    5,609    3
-dba    50,989    11,972   18     73,123    18,407   9
-tl     354,519   74,972   64     88,773    18,733   8
-csr    15,622    3,028    1      7,050     1,428    1
-stat   22,895    4,013    57     14,612    2,343    29
-top    22,677    80       0      4,444     80       0
+ing    20,502    6,596    4      4,990     1,613    1
+cls    1,277     440      2      734       250      2
+pol    33,770    6,754    36     31,583    6,670    6
+buf    10,667    1,946    192    5,206     1,361    24
+qm     50,290    10,648   12     48,073    9,853    16
+sch    25,575    6,632    2      26,885    6,629    2
+dem    107,576   20,979   188    16,847    3,280    26
+map    36,132    6,128    24     34,242    5,737    3
+dba    51,295    11,972   18     73,035    18,407   9
+tl     354,576   74,972   64     88,923    18,733   8
+csr    15,594    3,018    1      7,045     1,428    1
+stat   22,662    4,013    57     14,857    2,343    29
+top    23,102    80       0      4,678     80       0
 ====== ========= ======== ====== ========= ======== ======
 
 The cells column counts every cell, macros and flops included. ``build/synth/*/units.txt`` also gives the area of
@@ -312,10 +312,10 @@ port or in any documented timing:
 Before these changes the five had between +173 ps and +336 ps in the runs on
 the previous tree. The figures after them are in Results above. All five kept
 320 ps in both builds on the tree of commit a2052d8, the mapper's scaling unit
-with +321 ps in the full build. On the tree of the README it has +291 ps
-there, although the mapper did not change, so that margin is not met (see the
-known issues in the README). The worst path of each build is now elsewhere,
-in the timeline, with +166 ps and +298 ps.
+with +321 ps in the full build. On the tree with the shared counter bank it
+had +291 ps in the layout build, although the mapper did not change, and on
+the tree of the README it has +336 ps and +343 ps (Results above). The worst
+path of each build is now elsewhere, in the timeline.
 
 What was not run
 ----------------
@@ -400,7 +400,7 @@ variable ``UNIT``, and the blocks, parts and their parameters are in
   top runs at 35%, because its 127 macros with their halos need about
   390,000 um2 of the core, and its macros keep a halo of 12 um.
 - Hold repair keeps a margin of 10 ps.
-- ``buf`` alone gets two hooks around global routing. Every input bit of
+- ``buf`` gets two hooks around global routing. Every input bit of
   ``buf`` reaches a flop or macro whose clock arrives 250 to 700 ps after the
   port's 50 ps minimum delay at WC, and its row data and addresses fan out to
   all eight macros of a bank over wires whose routed delay the repair can
@@ -409,7 +409,10 @@ variable ``UNIT``, and the blocks, parts and their parameters are in
   ``pnr/hold_repair.tcl`` repeats the repair after it without the flow's cap
   on added buffers, routes the changed nets again and then takes the extra
   margin off, so that routing and the final report time the macros against
-  the SDC alone.
+  the SDC alone. ``map`` gets the same two hooks, because its pass copy of
+  the 128 suppressed bits adds as many paths from block inputs to flops, and
+  without them the capped repair stopped with the profile RAM's data pins
+  short of hold.
 - In the top, ``pnr/route_retry.tcl`` runs after detailed routing. Where the
   router has left violations it routes again from the wires in place, with
   seed 7 and then seed 11.
@@ -465,7 +468,7 @@ block        parameters                                    cells   macros
                                                                    2 ``fakeregfile_128x64``
 ``qm``       ``NUM_CELLS=1024``                            46,067  14 ``fakeram7_256x32``,
                                                                    2 ``fakeregfile_128x64``
-``map``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           34,852  1 ``fakeram7_256x256``,
+``map``      ``NUM_PORTS=1 ALLOCS_PER_PORT=256``           35,264  1 ``fakeram7_256x256``,
                                                                    2 ``fakeregfile_128x64``
 ``sch``                                                    26,719  2 ``fakeram7_256x32``
 ``pol``      ``NUM_POLICERS=512 NUM_AGGREGATES=128``       33,004  6 ``fakeram7_256x256``
@@ -487,23 +490,25 @@ same, so that their own logic (the timeline's burst tables, walkers, handover
 and grant stream, the allocation engine's sequencer, request store and
 tallies, and the queue manager's glue) is placed and routed with the rest. The
 13 blocks hold the 127 macros of the layout build. Synthesized alone, they add
-up to 356,680 cells, against 354,874 in the layout build of ``make synth``,
+up to 357,092 cells, against 357,098 in the layout build of ``make synth``,
 which optimizes across block borders.
 
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make pnr`` on the tree of the README,
-on the 8-core machine with the run held to six of its cores, while coverage
-and mutant runs used up to three cores beside it. ``make pnr-units`` ran
-three blocks at a time on two cores each, and the top then ran alone on six
-cores in 7 min 37 s after its synthesis, with a peak of 6.7 GiB. The whole
-of ``make pnr``, netlist checks included, took 35 minutes. After the
-per-VLAN and per-aggregate counters came to share one counter bank,
-``make pnr-stat``, ``make pnr-top``, ``make pnr-table``, ``make synth-layout``
-and ``make netlist-checks`` ran again on this tree (the top in 7 min 24 s,
-6.7 GiB), and the table holds their rows for ``stat`` and the top. The other
-blocks' RTL did not change between the two runs. The table is the output of ``make
+The figures below are from the layouts of the tree of the README, on the
+8-core machine, with other runs using up to four cores beside them. The 12
+blocks other than ``map`` were laid out by ``make pnr-units`` on the tree
+before the mapper's pass copy of the suppressed bits, whose RTL of those
+blocks is the same as this tree's, three at a time on two cores each, in
+16 minutes. ``make pnr-map`` (two cores) and ``make pnr-top`` (five cores,
+9 min 52 s after its synthesis, with a peak of 6.9 GiB) then ran on this
+tree, followed by ``make pnr-table``, ``make synth-layout`` and
+``make netlist-checks``. The first layout of ``map`` missed hold at BC by
+31.4 ps on the profile RAM's data pins, after the capped hold repair
+stopped at its limit, and ``map`` now takes the macro margin and the
+uncapped repair on global routes, as ``buf`` does (see Flow settings above). Its second
+layout met every criterion. The top routed clean in its first run. The table is the output of ``make
 pnr-table``. Cells are counted after layout, with the clock tree, the repair
 and hold buffers and the tie cells, and without fillers, decaps and taps.
 Area is theirs and the macros', in square microns, and utilization is that
@@ -518,7 +523,7 @@ layout   cells   area um2 util % WC setup WNS WC setup TNS WC hold WNS WC hold T
 tl       116,956 18,274   51.6   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dba      81,363  14,972   47.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 qm       62,364  14,748   50.0   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-map      52,389  10,400   53.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+map      59,420  11,124   56.5   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 sch      32,586  5,641    49.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 dem      23,269  9,941    47.9   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 pol      41,640  22,227   29.0   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
@@ -528,7 +533,7 @@ csr      10,856  4,162    32.3   0.0          0.0          0.0         0.0      
 ing      8,666   3,983    31.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 cls      2,263   7,014    17.3   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 tl_timer 431     58       53.7   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
-top      417,639 228,882  35.8   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
+top      429,909 229,843  36.0   0.0          0.0          0.0         0.0         0.0          0.0          0.0         0.0         0   0        met
 ======== ======= ======== ====== ============ ============ =========== =========== ============ ============ =========== =========== === ======== ======
 
 Every layout met every criterion in this run. The worst slack of each, from
@@ -542,7 +547,7 @@ layout   setup at WC hold at BC worst setup path
 tl       +697.8      +20.7      input ``ing_tl_delim_valid`` to ``u_delim.s1_key_q``
 dba      +1,070.7    +11.7      ``u_share.u_fill.last_maximum_q`` to ``fill_share_extend_size``
 qm       +952.7      +23.5      input ``sch_qm_release`` to ``u_adm.group_yellow_q``
-map      +559.7      +16.6      input ``timer_map_frame_start`` to ``u_scale`` multiply stage
+map      +585.6      +34.4      input ``dem_map_demand[0]`` to ``best_effort_words_s3``
 sch      +583.5      +31.2      input ``csr_sch_uplink_25g`` to ``u_tx.credit_q``
 dem      +214.4      +32.3      input ``timer_dem_frame_number[0]`` to ``charge_frame_s1``
 pol      +1,021.0    +31.4      input ``csr_pol_cfg_req[97]`` to ``u_vlan.rsp_rdata``
@@ -552,20 +557,22 @@ csr      +1,471.2    +12.8      input ``unit_csr_status[8]`` to ``red_drops``
 ing      +1,344.8    +23.2      input ``framer_ing_word[53]`` to ``close_s1``
 cls      +2,036.5    +30.5      input ``csr_cls_cfg_req[146]`` to the VLAN table macro
 tl_timer +1,976.3    +35.4      ``timer_all_frame_cycle[0]`` to ``timer_all_frame_number[31]``
-top      +500.1      +2.6       input ``framer_ing_eof[0]`` to the ingress staging rows
+top      +514.7      +14.4      input ``s_axil_awaddr[15]`` to ``u_csr.irq_status``
 ======== =========== ========== ====================================================================
 
-The top's tightest setup paths run from the framer's end-of-frame input,
-with its port budget, into the ingress staging rows, and from inputs into the
-mapper. None of the setup paths that its report lists crosses from one block
-to another. Its five tightest hold paths do: they run from the allocation
-engine's placement write registers (``u_dba.u_place.dba_tl_write``) to a
-timeline bank RAM, at +2.6 ps to +7.8 ps. The tightest block is ``dem``, whose input
+The top's tightest setup paths run from the register block's write address
+input, with its port budget, into the interrupt status and port registers,
+and from the framer's start-of-frame input into the ingress. None of the
+setup paths that its report lists crosses from one block to another, and
+neither do its five tightest hold paths, from the buffer's reclaim tail and
+free-list pointers and the demand tracker's estimate read into their own
+register files, at +14.4 ps to +19.1 ps. The tightest block is ``dem``, whose input
 ``timer_dem_frame_number[0]`` carries the port budget of a fifth of the period
 where in the top it comes from a flop of the timer. The thinnest hold margins
-are those of ``dba`` (+11.7 ps, a class RAM's write data), just above the
-repair's margin of 10 ps, and the top (+2.6 ps), below it. In the whole run
-before the counter bank was shared the top had +10.4 ps.
+are those of ``dba`` (+11.7 ps, a class RAM's write data) and the top
+(+14.4 ps), both above the repair's margin of 10 ps. On the tree before the
+mapper's pass copy the top had +2.6 ps, on paths from the allocation engine's
+placement write registers to a timeline bank RAM.
 
 The final report of ``buf`` alone counts 220 pins above the library's slew
 limit of 320 ps, the worst at 883 ps, all at pins of hold buffers (138

@@ -1730,29 +1730,28 @@ crossing is checked.
 Results
 -------
 
-The figures below come from ``make pnr`` on the tree of the README. A whole
-run of ``make pnr`` passed on the tree with hierarchical policing before the
-per-VLAN and per-aggregate counters came to share one counter bank. After
-that change, ``make pnr-stat``, ``make pnr-top``, ``make pnr-table``,
-``make synth-layout`` and ``make netlist-checks`` ran again, and the figures
-below are from that second run. The other blocks' RTL did not change between
-the two, so their routed netlists are those of the whole run, proved again
-against the final RTL. It ran on the 8-core machine held to six of its cores,
-with ``.ci/run`` on the other two.
+The figures below come from the layouts of the tree of the README (see the
+synthesis note, Results). ``make pnr-units`` laid out the 12 blocks other
+than ``map`` on the tree before the mapper's pass copy of the suppressed
+bits, whose RTL of those blocks is the same, and ``make pnr-map``,
+``make pnr-top``, ``make pnr-table``, ``make synth-layout`` and
+``make netlist-checks`` then ran on this tree, so every routed netlist is
+proved against the final RTL. They ran on the 8-core machine beside other
+test runs.
 
 ======================================== =============================== ==================================================
 check                                    measured by                     result
 ======================================== =============================== ==================================================
-layout netlist                           ``make synth-layout``           354,874 cells, 76,256 of them registers, 127
-                                                                         macros, +291 ps setup slack
+layout netlist                           ``make synth-layout``           357,098 cells, 76,384 of them registers, 127
+                                                                         macros, +308 ps setup slack
 frame case on the netlist                ``make netlist-test-frames``    passed, 65,543 cycles, 3,451 checks, 272 frames
                                                                          out, 13 VLAN rows and 5 policer rows (none
-                                                                         committed in this seed), 38 processor-seconds
+                                                                         committed in this seed), 53 processor-seconds
 grant case on the netlist                ``make netlist-test-grants``    passed, 233,388 cycles, 5,934 checks, 6 maps
-                                                                         with 1,024 grants compared, 136
+                                                                         with 1,024 grants compared, 193
                                                                          processor-seconds
 mode case on the netlist                 ``make netlist-test-modes``     passed, 662,203 cycles, 4,657 checks, 12
-                                                                         commits, 874 frames out, 423
+                                                                         commits, 874 frames out, 441
                                                                          processor-seconds
 reset from unknown state                 ``make netlist-reset-x``        passed, 40,000 cycles after reset with no
                                                                          unknown sample, 931 reads, 1 grant record,
@@ -1770,20 +1769,20 @@ layout, fillers, decaps and taps left out:
 =========== ========== ======= ================================================
 layout      cells      seconds result
 =========== ========== ======= ================================================
-tl_timer    431        1       proved
-cls         2,263      1       proved
+tl_timer    431        0       proved
+cls         2,263      0       proved
 ing         8,666      2       proved, x as don't-care
 csr         10,856     4       proved, x as don't-care
 stat        24,376     4       proved
 pol         41,640     7       proved
-dem         23,269     6       proved
+dem         23,269     5       proved
 buf         23,719     2       proved
-sch         32,586     46      proved, x as don't-care
-map         52,389     18      proved, x as don't-care
-qm          62,364     32      proved, x as don't-care
+sch         32,586     45      proved, x as don't-care
+map         59,420     19      proved, x as don't-care
+qm          62,364     31      proved, x as don't-care
 dba         81,363     27      proved, x as don't-care
-tl          116,956    36      proved, x as don't-care
-top         417,639    227     proved, x as don't-care
+tl          116,956    37      proved, x as don't-care
+top         429,909    220     proved, x as don't-care
 =========== ========== ======= ================================================
 
 Each check also compares the RAM macros at their pins (127 in the top). The

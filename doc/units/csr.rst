@@ -246,9 +246,9 @@ commit unit (``u_commit``)      +292 ps        +575 ps        +173 ps        +84
 rest of the block               +368 ps        +777 ps        +250 ps        +856 ps
 =============================== ============== ============== ============== ==============
 
-The latest ``make synth``, on the merged tree, gives the commit unit +672 ps
-in the full build. In the layout build it is not among the 5,000 latest
-endpoints, so its slack is above +786 ps (see the synthesis note, Results).
+``make synth`` on the tree of the README gives the commit unit +647 ps in
+the full build and +640 ps in the layout build (see the synthesis note,
+Results).
 
 RAMs and flops
 --------------

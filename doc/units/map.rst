@@ -194,8 +194,10 @@ Tables
 The profile table (number 6) is indexed ``512 * port + alloc`` and lives in a
 one-port RAM at row ``port * ALLOCS_PER_PORT + alloc``. The sweep owns that port
 in every cycle it reads, so a table command waits for a cycle with no sweep.
-During the request sweep of a pass this is up to about 2,100 cycles, and
-``STATUS.table_busy`` stays set for that long. A read is acknowledged one
+The engine sweeps one port's IDs at a time, in ``ALLOCS_PER_PORT``
+consecutive cycles with other steps of the pass between the ports, so a
+command waits at most about ``ALLOCS_PER_PORT`` cycles (512 at full size),
+and ``STATUS.table_busy`` stays set for that long. A read is acknowledged one
 cycle after its RAM access with the row in bits 122:0. A write changes only
 the profile. The stored budgets are kept, so a new ``fixed`` or ``assured``
 value opens at the start of the ID's next interval.
@@ -227,9 +229,9 @@ reciprocals now sits in the register block.
 
 With the product in ``c + 2``, ``make synth`` of the whole block gave the
 best-effort choice 422 ps in the full build and 191 ps in the layout build,
-and ``c + 3`` 475 ps and 530 ps. On the current tree the choice has 625 ps
-and 755 ps, and the mapper's latest path is the scaling unit's multiply, with
-368 ps and 412 ps.
+and ``c + 3`` 475 ps and 530 ps. On the current tree the choice has 603 ps
+in the full build and more than 719 ps in the layout build, and the mapper's
+latest path is the scaling unit's multiply, with 336 ps and 343 ps.
 
 Reset
 -----

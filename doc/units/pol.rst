@@ -372,7 +372,7 @@ single-lane engine. The aggregate RAMs add four ``fakeram7_256x256`` macros in
 the full build and two in the layout build.
 
 In ``make synth`` on the tree of the README, the worst ``u_pol`` path has
-+615 ps in the full build and +551 ps in the layout build. The unit's layout
++634 ps in the full build and +589 ps in the layout build. The unit's layout
 at the layout size (``make pnr-pol``, part of ``make pnr``) met every
 criterion with its settings unchanged (utilization 28%): 41,640 cells after
 layout, 22,227 um2 with the six macros, no DRC violation or unrouted net,

@@ -245,9 +245,8 @@ aggregate counters were therefore given the split add. After that change no
 worst had +807 ps or more in the full build and +738 ps in the layout build.
 The shared bank now gives the VLAN counters the same split add. In
 ``make synth`` on the tree of the README the worst ``u_stat`` path has
-+553 ps in the full build (the VLAN bytes sum, from the RAM output through
-the colour select into the low half's add) and more than +790 ps in the
-layout build, where no ``u_stat`` path is among the 5,000 worst endpoints.
++742 ps in the full build and +701 ps in the layout build, both the VLAN
+bytes sum from the RAM output into the low half's add.
 
 The unit's layout at the layout size (``make pnr-stat``, part of ``make pnr``)
 met every criterion with the shared bank and the extra macro: 24,376 cells

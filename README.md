@@ -138,8 +138,8 @@ Grant path:
   port, the handover stream with last and fallback marks and a defined cut,
   burst-receiver strobes and expected-burst windows on the computed words at
   both rates, and delimiter checks with one outcome per burst, fault counts,
-  suppression, drift offsets and events, and a ranging queue for reports in
-  quiet windows.
+  suppression taken by each allocation pass at its start, drift offsets and
+  events, and a ranging queue for reports in quiet windows.
 
 Control:
 - AXI4-Lite with all five channels, indirect access to every table over one
@@ -162,8 +162,9 @@ Control:
 ## Release status
 
 Release 1.0 was stated on the tree before hierarchical policing. This tree
-is release 1.0 with hierarchical policing added: a per-terminal aggregate
-lane in the policer, its tables, staged rows and counters. Every feature of
+is release 1.0 with hierarchical policing added (a per-terminal aggregate
+lane in the policer, its tables, staged rows and counters), and with the
+allocation pass taking every terminal's suppression once at its start. Every feature of
 the specification is built and tested at the top level, CI passes, `make pnr`
 passes on this tree (every block and the
 whole layout build meet every layout criterion, every routed netlist is
@@ -180,9 +181,9 @@ limits, each listed below with its reason:
   time that the uplink's `tready` and the pacer hold rows back;
 - the layout has no KLayout DRC or LVS, and the macros are timed at one
   typical corner;
-- the mapper's scaling unit keeps 291 ps of setup slack in the layout
-  build's synthesis, short of the 320 ps design margin, and the worst path of
-  synthesis still moves by 100 ps or more between runs.
+- the worst path of synthesis still moves by 100 ps or more between trees,
+  and the mapper's scaling unit, which was 29 ps short of the 320 ps design
+  margin on the tree before, meets it on this tree only by 16 ps and 23 ps.
 
 ## Measured results
 
@@ -197,16 +198,16 @@ limits, each listed below with its reason:
 | VLAN and aggregate buckets at the top against an ideal bucket after 2 ms, 64 kb/s to 10 Gb/s | within one byte | at most 1.40e-4 bytes in each lane (at 300 Mb/s), over 22 contexts a lane at 11 rates, each rate as CIR and as PIR | `make test` (`top-agg-accuracy`) |
 | uplink at 25 Gb/s, every frame length from 64 to 130 bytes, four ports writing at line rate | line rate, no gap inside a frame | the mean spacing of every length at most 0.010 cycles from the pacer's (8.354 against 8.361 cycles at 64 bytes), lowest 24.98 Gb/s at 83 bytes, jumbo mix at 1.0000 of line rate, no gap cycle | `make test` (`top-uplink-gapless`) |
 | per-VLAN counters at line rate | no update lost | every counter equal to the model after four ports of back-to-back 64-byte frames, every colour and drop reason, with 4,108 frames counted and no row different (`top-stats-vlan`), and no snapshot different in 192 commands (`top-stats-race`) | `make test` (`top-stats-vlan`, `top-stats-race`) |
-| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +247 ps full build, on a timeline terminal's drift store from the register block's read address input, and +291 ps layout build, on the mapper's scaling unit; of the five paths where the worst path used to move, four keep at least 320 ps, a tenth of the period, in both builds (buffer +509 / +734 ps, policer +615 / +551 ps with both lanes, register block above +658 / +644 ps, allocation engine +538 / +644 ps), and the mapper's scaling unit has +340 ps in the full build and +291 ps in the layout build; the counters, with the shared counter bank of both frame tables, keep +553 ps in the full build and above +790 ps in the layout build | `make synth` |
+| setup slack at 311.04 MHz, ASAP7 slow corner | 0 ps or better | +303 ps full build and +308 ps layout build, both on a timeline's delimiter on-time compare; the five paths where the worst path used to move keep at least 320 ps, a tenth of the period, in both builds (mapper's scaling unit +336 / +343 ps, buffer +735 / +689 ps, policer +634 / +589 ps with both lanes, register block +647 / +640 ps, allocation engine's share divider +743 / +719 ps); the counters, with the shared counter bank of both frame tables, keep +742 ps in the full build and +701 ps in the layout build | `make synth` |
 | lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 71 RTL files as the formatter writes them | `make lint` |
 | elaboration | no latch, combinational loop, undriven or multiply driven net | none at either size | `make elab` |
-| tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 204 of 204 unit and top-level tests pass, 24 of them for hierarchical policing | `make test` |
+| tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 207 of 207 unit and top-level tests pass, 24 of them for hierarchical policing | `make test` |
 | line and branch coverage | 90% each, every cover point | 99.98% of lines (4,493 of 4,494), 99.7% of branches (1,780 of 1,786), every line and branch of the aggregate lane, its tables and the shared counter bank hit; all 69 cover points hit, counted over every instance; measured by the coverage step of `.ci/run` on this tree with the 26 runs that `make coverage-select` kept on the tree with hierarchical policing before the counter bank was shared, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
 | mutation table | every row killed, at most two waived | 57 rows: 56 killed, M19 waived as equivalent (M39 left the table when its line left the mapper); the fifth draw added M55 to M64 from the lines of hierarchical policing, and M62 first survived, until a directed test of the aggregate counter rows was added | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
-| layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion in `make pnr` on this tree (table below; `stat` and the top were laid out again after the counter bank was shared, and the other blocks' RTL did not change since the whole run before it), the top in the first run of each: no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +500.1 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +2.6 ps in the top (from the allocation engine's map write to a timeline bank RAM); the policer with both lanes +1,021.0 ps setup and +31.4 ps hold | `make pnr` (`make pnr-units`, `make pnr-top`, `make pnr-table`) |
-| synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 354,874-cell netlist of this tree, and no control output is unknown in 40,000 cycles after reset; the routed netlists of the 13 blocks and of the top are proved equal to the RTL of this tree (14 of 14) | `make netlist-checks` as one target, the last step of `make pnr` |
+| layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion on this tree (table below; `map` and the top were laid out on this tree, the 12 other blocks by `make pnr-units` on the tree just before the mapper change, whose RTL of those blocks is the same), the top in its first run: no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +514.7 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +14.4 ps in the top (inside the buffer's reclaim path); `map` +585.6 ps setup and +34.4 ps hold, in its second layout after its hold repair was given the buffer's uncapped pass | `make pnr-units`, `make pnr-map`, `make pnr-top`, `make pnr-table` |
+| synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 357,098-cell netlist of this tree, and no control output is unknown in 40,000 cycles after reset; the routed netlists of the 13 blocks and of the top are proved equal to the RTL of this tree (14 of 14) | `make netlist-checks` as one target, the last step of `make pnr` |
 | CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 20 minutes 41 s for `.ci/run` held to two cores (`taskset -c 0,1`, in a clean clone with an empty environment), with 238 checks passed and the listed `formal-grant-map` failed; 8 minutes 13 s for `.ci/run` on 8 cores, with the same counts; 1 minute 40 s for `make lint test elab` on 8 cores (204 tests) | `.ci/run` and `make lint test elab` in clean clones with an empty environment |
 
 The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in ÂµmÂ² with the macros, slack in ps, WNS and TNS 0 where every path meets; worst slacks and settings in the synthesis note):
@@ -232,7 +233,7 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 
 | item | reason |
 |---|---|
-| Setup timing | `make synth` meets the clock with 247 ps to spare in the full build, on a timeline terminal's drift store from the register block's read address input, and 291 ps in the layout build, on the mapper's scaling unit, and the worst path still moves by 100 ps or more between trees whose RTL differs elsewhere (the full build's worst was +166 ps and +280 ps on the two trees before hierarchical policing, and +268 ps on this tree before the counter bank was shared, all on the timeline's delimiter compare). Neither timeline path was given the 320 ps design margin. The mapper's scaling unit keeps +291 ps in the layout build and +340 ps in the full build, short of that margin in the layout build (it has moved between +291 ps and +375 ps over the last four trees, with its RTL unchanged); its group scale multiply ends in a ripple of full adders that no change has yet split. The per-aggregate counter add first came out at +63 ps in the layout build and was split at the RAM output, and the per-VLAN add now shares that split (see the statistics note). The synthesis tool's own layout estimate meets with only 11 ps and 80 ps. Hold timing and the fast corner are not run in synthesis; layout times both, and every block and the top meet after layout |
+| Setup timing | `make synth` meets the clock with 303 ps to spare in the full build and 308 ps in the layout build, both on a timeline's delimiter on-time compare, which was not given the 320 ps design margin, and the worst path still moves by 100 ps or more between trees whose RTL differs elsewhere (+166 ps and +280 ps on the two trees before hierarchical policing, +268 ps with it, and +247 ps with the shared counter bank, in the full build). The mapper's scaling unit keeps +336 ps and +343 ps on this tree, above that margin, but it has moved between +291 ps and +375 ps over the last five trees with its RTL unchanged, and was 29 ps short of it on the tree before; its group scale multiply ends in a ripple of full adders that no change has yet split. The per-aggregate counter add first came out at +63 ps in the layout build and was split at the RAM output, and the per-VLAN add now shares that split (see the statistics note). The synthesis tool's own layout estimate meets with only 21 ps and 7 ps. Hold timing and the fast corner are not run in synthesis; layout times both, and every block and the top meet after layout |
 | Review case C13 (see the design review note) | kept as designed: the extension stops at the ID's maximum, so a map whose every ID is at its maximum can leave one overhead or more unallocated; such a map has no demand left to grant |
 | Formal proof of the map invariants (`formal-grant-map`) | the invariant is proved by composition at one port, two IDs and two terminals, with `frames_left` 1 only, because the cut's proof covers that value alone. The tally store of each port and the interleaving of four ports are not proved. Some rules of the share's stand-in in the engine proof (its busy timing and its wait for placement) come from its RTL and the unit note, not from the share proof, and the share proof feeds guaranteed grants in index order where the engine rotates them. The share proof took 252 to 479 s alone in the runs that the formal note lists (123 s in the 2-core CI run of this tree) and has a limit of 1,200 s of its own, and its cover run does not reach a weighted round. The whole-engine bounded check stops after step 25 of the 190 steps of a full pass within its 480 s limit and is listed in `dv/known_failures.txt`; a shorter pass at small size would not help, because the round divider's 33 cycles follow the package's word width |
 | Cover points on every checker instance | the coverage report adds each point up over every instance and build, and every point is hit. Per instance, `top-grant-drift-corners`, `top-grant-event-wrap` and `top-layout-event-wrap` drive the timeline cases on every port and at the layout size, `top-layout-pass-time` and `top-layout-report-sweep` hit the layout-size points of the allocation engine and demand tracker (each counted once alone with coverage), and three layout-size policer points cannot be reached at the top level (reasons in `dv/coverage/exclusions.txt`). `cover_drift_two_events` is hit on port 0 only. No count per instance was made of the full run |
@@ -242,6 +243,7 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 | Unallocated-word and service checks | on random loads the unallocated-word target catches a missing extension only where exactly one overhead is left; `top-grant-unallocated` catches copies of the design without the fill (56 failed checks) and without the extension (42) through its one-overhead loads on ports 2 and 3, and `top-grant-classes` fails on both copies. The fixed-and-assured service check was run against a copy of the design that never opens the assured budget, before the check was split by interval length, and found 95 of 1,201 intervals short. Intervals of 17 to 64 frames are checked on the layout build's one port only |
 | Area | the demand tracker uses 188 register-file macros and keeps 16,384 per-ID flags in flops, because four of them change for every ID at a frame or epoch start and they are read in the request cycle; the timelines keep their burst tables, outcome state and terminal rows in flops because they are searched or compared across all terminals at once (see the unit notes). The buffer's RAMs pack a power of two entries to a register-file row; five or seven to a row in the returned-cell FIFOs would save 12 macros at the price of a divider by a constant in the address |
 | CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see the tools note, `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
-| Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +2.6 ps (top) against the repair's margin of 10 ps: the top's five thinnest hold paths, +2.6 ps to +7.8 ps, run from the allocation engine's map write registers to a timeline's bank RAM, cross a block border and stay below the margin that the repair aims for (+10.4 ps in the whole run before the counter bank was shared). `buf` alone leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps (slew is not a layout criterion; the top has none). On the release tree the top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um (the third run had left 3 violations at one pin column and the first 50, see the synthesis note); on this tree, with three more macros, it routed clean in the first run of each of its two layouts with those settings |
+| Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +14.4 ps (top), just above the repair's margin of 10 ps (the top had +2.6 ps on the tree before, from the allocation engine's map write registers to a timeline's bank RAM). `map` met hold only in its second layout, once its hold repair took the buffer's macro margin and uncapped pass: the first stopped at the repair's buffer cap with the profile RAM's data pins 31.4 ps short at BC. `buf` leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps, and the top 61 pins at its rebuffers, the worst at 457 ps (slew is not a layout criterion). On the release tree the top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um (the third run had left 3 violations at one pin column and the first 50, see the synthesis note); with three more macros for hierarchical policing it routed clean in the first run of each of its layouts with those settings, as it did on this tree |
 | Netlist checks | the netlist tests run in two states without the checkers, on the synthesized netlist rather than the routed one, and the reset run is idle (no frames, one grant record). The equivalence proof is one way (the netlist implements the RTL), and `tl`, `dba`, `qm`, `map`, `sch`, `csr`, `ing` and the top are proved with the RTL's unknown values as don't-care |
+| Interface note figures not measured | the longest time that a table command keeps `STATUS.table_busy` set, the spare cell that each port takes from the free lists and the cells that the egress reader frees ahead of the uplink are stated from the RTL, and no test measures them. The note says `irq` is high while a bit is set in both `IRQ_STATUS` and `IRQ_ENABLE`; the output is registered, so it follows them one cycle later. `top-grant-handover-cut` works out the records of a cut map as those taken plus four, which would be wrong for a map cut before any record was read; none of its cases has one, and `top-grant-handover-stall` checks such cuts against the model |
 | Hierarchical policing tests | the review case H3 names an existing admission-limit test with a stalled uplink, and no such test ran at the reset value of the reserve, so `top-agg-h3` is a new test of that case and `top-agg-yellow-flood` reruns the existing yellow flood, whose uplink is slow (15% ready) rather than stalled, with every frame in an aggregate. In the H1 case as the review gives it the VLAN with re-mark stays mostly green, because it is debited by the final colour, so `top-agg-h1` adds a second phase with that VLAN alone to drive re-marked frames into the aggregate; H2's aggregates have CIR equal to PIR, so it has no yellow frames. The accuracy test gives both lanes the same rates. The hierarchical policing tests run on the full build, except `top-layout-agg-line-rate`, `top-layout-regs` and `top-layout-commit`. The model does not follow refresh ops and the state checks compare 16 bits of `last`, which holds at the rates used but not at rates below about 20 kb/s over long idle times. `unit-pol-agg-clamp` relies on no aggregate refresh landing in the one maintenance slot between a time jump and the next frame, which holds for its seed (about 1 in 512 a jump otherwise). The policer's checker reads the lanes' internal signals by hierarchical reference from its binding on `ask_pol` |
