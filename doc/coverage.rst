@@ -112,15 +112,17 @@ Results
 -------
 
 These figures come from the coverage step of ``.ci/run`` on the tree of the
-README, in which the per-VLAN and per-aggregate counters share one counter
-bank. It ran the 26 tests kept by the choice above, all of them passing, with
-the exclusions below in place. The choice was made on the tree before the
-bank was shared. On that tree, ``make coverage`` and ``make coverage-report
+README, in which the mapper takes its suppressed bits at the pass start. It
+ran the 26 tests kept by the choice above, all of them passing, with the
+exclusions below in place. The choice was made on the tree with hierarchical
+policing, before the per-VLAN and per-aggregate counters came to share one
+counter bank, and the three tests added since are not among the 26. On that tree, ``make coverage`` and ``make coverage-report
 COVERAGE_SKIP=`` on the data of the full run of all 204 tests gave the same
 figures except for ``stat``, which had 300 lines, and the total of 4554/4555
 lines, and after the split counter add ``make coverage`` gave 307 lines and
 113 branches for ``stat`` (4561/4562 and 1809/1815 in all). The shared bank
-left ``stat`` with 240 lines and 84 branches.
+left ``stat`` with 240 lines and 84 branches, and the mapper's pass copy of
+the suppressed bits added five lines and two branches to ``map``, all hit.
 
 ======== ================== =================
 unit     lines              branches
@@ -131,7 +133,7 @@ csr      510/510 (100%)     220/220 (100%)
 dba      908/908 (100%)     384/387 (99.2%)
 dem      384/384 (100%)     130/130 (100%)
 ing      340/340 (100%)     111/112 (99.1%)
-map      291/291 (100%)     93/93 (100%)
+map      296/296 (100%)     95/95 (100%)
 pol      259/259 (100%)     127/127 (100%)
 qm       285/285 (100%)     125/125 (100%)
 ram      31/32 (96.9%)      17/18 (94.4%)
@@ -139,7 +141,7 @@ sch      232/232 (100%)     109/109 (100%)
 stat     240/240 (100%)     84/84 (100%)
 tl       622/622 (100%)     220/221 (99.5%)
 top      25/25 (100%)       none
-total    4493/4494 (99.98%) 1780/1786 (99.7%)
+total    4499/4500 (99.98%) 1782/1788 (99.7%)
 ======== ================== =================
 
 On the tree before hierarchical policing the same target gave 4446/4447 lines

@@ -202,13 +202,13 @@ limits, each listed below with its reason:
 | lint | no warning, every waiver with its reason, RTL formatted with Verible | no warning from Verilator `-Wall` or slang on either build, every waiver in `rtl/lint_waivers.vlt` with its reason, all 71 RTL files as the formatter writes them | `make lint` |
 | elaboration | no latch, combinational loop, undriven or multiply driven net | none at either size | `make elab` |
 | tests | every test passes, backpressure, errors and reset under traffic, random initial state, assertions on | 207 of 207 unit and top-level tests pass, 24 of them for hierarchical policing | `make test` |
-| line and branch coverage | 90% each, every cover point | 99.98% of lines (4,493 of 4,494), 99.7% of branches (1,780 of 1,786), every line and branch of the aggregate lane, its tables and the shared counter bank hit; all 69 cover points hit, counted over every instance; measured by the coverage step of `.ci/run` on this tree with the 26 runs that `make coverage-select` kept on the tree with hierarchical policing before the counter bank was shared, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
+| line and branch coverage | 90% each, every cover point | 99.98% of lines (4,499 of 4,500), 99.7% of branches (1,782 of 1,788), every line and branch of the aggregate lane, its tables, the shared counter bank and the mapper's pass copy of the suppressed bits hit; all 69 cover points hit, counted over every instance; measured by the coverage step of `.ci/run` on this tree with the 26 runs that `make coverage-select` kept on the tree with hierarchical policing before the counter bank was shared, with the constant functions and unreachable arms excluded (see the coverage note) | `make coverage` |
 | mutation table | every row killed, at most two waived | 57 rows: 56 killed, M19 waived as equivalent (M39 left the table when its line left the mapper); the fifth draw added M55 to M64 from the lines of hierarchical policing, and M62 first survived, until a directed test of the aggregate counter rows was added | `make mutants` |
 | cell conservation proof | proved at small size | proved unbounded by 1-induction at 4 cells, frames of up to 2 cells and 2 queues, with the buffer, its reclaim path and the queue manager's frame lists, the return bound included: a released cell is back on a free list within 64 open cycles, those in which the scheduler holds back no row that the reader offers (57 passes and 56 fails on copies), against a scheduler stand-in that may hold rows back for any time and whose other rules `ask_qm_check` and `ask_sch_check` assert on the real scheduler in every top-level test | `make formal` (`formal-cells-prove`, `formal-cells`) |
 | map invariant proof | proved at small size | proved by composition at one port, 2 IDs and 2 terminals, `frames_left` 1, requests up to 7 words, overhead up to 3 words and frames of 10 and 40 words: the cut, the guaranteed sweep, the fill, the round divider and the class steps of the share by k-induction on their own units, the engine's own logic (pass sequencer, request sweep, request store, tally unit) by k-induction against stand-ins that keep only what those proofs guarantee, and placement by k-induction over any number of maps with grants up to 15 words; every assumption of a unit proof is asserted by another proof, except two rules of the share's stand-in in the engine proof (its busy timing and its wait for placement), taken from its RTL (see the formal note); the whole-engine bounded check is undecided within 480 s | `make formal` (`formal-grant-map-cut`, `-sweep`, `-fill`, `-divide`, `-share`, `-engine`, `-place`, `formal-grant-map`) |
 | layout at the layout size, each block whole and the whole layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all 13 blocks and the top meet every criterion on this tree (table below; `map` and the top were laid out on this tree, the 12 other blocks by `make pnr-units` on the tree just before the mapper change, whose RTL of those blocks is the same), the top in its first run: no DRC violation, no unrouted net, WNS and TNS 0 at both corners; worst setup slack at WC +214.4 ps among the blocks (`dem`, on a port budget) and +514.7 ps in the top, worst hold slack at BC +11.7 ps among the blocks (`dba`) and +14.4 ps in the top (inside the buffer's reclaim path); `map` +585.6 ps setup and +34.4 ps hold, in its second layout after its hold repair was given the buffer's uncapped pass | `make pnr-units`, `make pnr-map`, `make pnr-top`, `make pnr-table` |
 | synthesized layout netlist | one top-level test passes, every control output known after reset from X | frames (`random_short`), grants (`grant_report_sweep`) and both together (`modes_random`) pass on the 357,098-cell netlist of this tree, and no control output is unknown in 40,000 cycles after reset; the routed netlists of the 13 blocks and of the top are proved equal to the RTL of this tree (14 of 14) | `make netlist-checks` as one target, the last step of `make pnr` |
-| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 20 minutes 41 s for `.ci/run` held to two cores (`taskset -c 0,1`, in a clean clone with an empty environment), with 238 checks passed and the listed `formal-grant-map` failed; 8 minutes 13 s for `.ci/run` on 8 cores, with the same counts; 1 minute 40 s for `make lint test elab` on 8 cores (204 tests) | `.ci/run` and `make lint test elab` in clean clones with an empty environment |
+| CI run time | ten minutes for `make lint test elab`, half an hour for the six targets | 23 minutes 13 s for `.ci/run` held to two cores (`taskset -c 0,1`, in a clean clone with an empty environment, with `make lint test elab` on the other six), with 241 checks passed and the listed `formal-grant-map` failed by its time-out; 8 minutes 19 s for `.ci/run` on 8 cores, with the same counts; 2 minutes 37 s for `make lint test elab` held to six cores beside that two-core run (207 tests) | `.ci/run` and `make lint test elab` in clean clones with an empty environment |
 
 The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in µm² with the macros, slack in ps, WNS and TNS 0 where every path meets; worst slacks and settings in the synthesis note):
 
