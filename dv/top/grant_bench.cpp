@@ -49,13 +49,13 @@ void print_pass(const PortMap& map, int alloc) {
          map.clipped ? ", map clipped" : "");
 }
 
+}  // namespace
+
 bool same_record(const GrantRecord& a, const GrantRecord& b) {
   return a.alloc == b.alloc && a.start == b.start && a.size == b.size &&
          a.report_req == b.report_req && a.quiet == b.quiet && a.last == b.last &&
          a.fallback == b.fallback;
 }
-
-}  // namespace
 
 GrantBench::GrantBench(Harness& harness)
     : harness_(harness), model_(harness.sizes(), harness.registers()) {

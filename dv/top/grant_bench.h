@@ -17,6 +17,8 @@ class Harness;
 
 // The grant record on a port's outputs in this cycle.
 GrantRecord sample_grant(Vask_top* top, int port, uint64_t cycle);
+// Equal in every field the port drives, the cycle aside.
+bool same_record(const GrantRecord& a, const GrantRecord& b);
 
 // Grant-path checker around the harness: records, strobes, windows, reports and tables.
 class GrantBench {

@@ -840,6 +840,18 @@ int test_event_wrap(Harness& harness) {
 }
 
 // HANDOVER CUT
+// A record offered while ready was low must be offered unchanged in the next cycle.
+void check_held(Harness& harness, int port, uint64_t cycle, bool valid, bool ready,
+                const GrantRecord& record, bool* holding, GrantRecord* held) {
+  if (*holding) {
+    harness.count_check();
+    if (!valid || !same_record(*held, record)) {
+      harness.fail(cycle, "port %d: grant record dropped or changed while ready was low", port);
+    }
+  }
+  *holding = valid && !ready;
+  *held = record;
+}
 
 // Grant records are collected as one stream per port, because a cut map has no last record and
 // its records are offered in the next map's frame.
@@ -898,18 +910,7 @@ class CutBench {
       bool ready = get_bits(top->tl_framer_grant_ready, p, 1);
       GrantRecord record = sample_grant(top, p, cycle);
 
-      if (port.holding) {
-        harness_.count_check();
-        bool same = valid && record.alloc == port.held.alloc && record.start == port.held.start &&
-                    record.size == port.held.size && record.quiet == port.held.quiet &&
-                    record.last == port.held.last && record.fallback == port.held.fallback &&
-                    record.report_req == port.held.report_req;
-        if (!same) {
-          harness_.fail(cycle, "port %d: grant record dropped or changed while ready was low", p);
-        }
-      }
-      port.holding = valid && !ready;
-      port.held = record;
+      check_held(harness_, p, cycle, valid, ready, record, &port.holding, &port.held);
 
       if (valid && ready) {
         if (cycle >= collect_from_ && cycle < collect_until_) port.stream.push_back(record);
@@ -938,12 +939,6 @@ class CutBench {
   uint64_t collect_from_ = ~uint64_t(0);
   uint64_t collect_until_ = ~uint64_t(0);
 };
-
-bool same_record(const GrantRecord& a, const GrantRecord& b) {
-  return a.alloc == b.alloc && a.start == b.start && a.size == b.size &&
-         a.report_req == b.report_req && a.quiet == b.quiet && a.last == b.last &&
-         a.fallback == b.fallback;
-}
 
 void print_record(const char* label, const GrantRecord& record) {
   printf("  %s alloc %d start %u size %u report_req %d quiet %d last %d fallback %d cycle %llu\n",
@@ -1184,16 +1179,7 @@ class StallBench {
         events_.add_irq(irq_handover_cut(p), stream.cuts()[port.cuts_seen].cycle);
       }
 
-      if (port.holding) {
-        harness_.count_check();
-        GrantRecord held = port.held;
-        held.cycle = cycle;
-        if (!valid || !same_record(held, record)) {
-          harness_.fail(cycle, "port %d: grant record dropped or changed while ready was low", p);
-        }
-      }
-      port.holding = valid && !ready;
-      port.held = record;
+      check_held(harness_, p, cycle, valid, ready, record, &port.holding, &port.held);
 
       const HandoverStream::Due* due = stream.next();
       if (valid) {

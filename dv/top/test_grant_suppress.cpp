@@ -90,12 +90,6 @@ uint64_t outcome_offset(const std::vector<int>& served, int terminal, int allocs
   return uint64_t(last) + kReportLag + kRowDelay;
 }
 
-bool same_record(const GrantRecord& a, const GrantRecord& b) {
-  return a.alloc == b.alloc && a.start == b.start && a.size == b.size &&
-         a.report_req == b.report_req && a.quiet == b.quiet && a.last == b.last &&
-         a.fallback == b.fallback;
-}
-
 // The records seen and the model's map must both hold exactly the grants of the served
 // terminals, so a model that follows a wrong design cannot pass.
 void check_served(GrantBench& bench, uint64_t frame, const std::vector<int>& served) {
