@@ -134,8 +134,10 @@ Control
 
 An AXI4-Lite slave with 16-bit byte addresses and 32-bit data on all five
 channels (``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``,
-``s_axil_r*``). ``awprot`` and ``arprot`` are ignored. ``irq`` is a level,
-high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+``s_axil_r*``). ``awprot`` and ``arprot`` are ignored. ``irq`` is a registered
+level. It is high in cycle ``c + 1`` if some bit is set in both ``IRQ_STATUS``
+and ``IRQ_ENABLE`` as a read with its AR handshake in cycle ``c`` would return
+them, and low otherwise.
 
 Write and read timing:
 

@@ -245,5 +245,5 @@ The layout of `make pnr` on this tree, as `make pnr-table` printed it (area in Â
 | CI run time | the tests still run twice, in the simulator for `make test` and under Verilator for `make coverage`, because the simulator counts no coverage (see the tools note, `tools/README.rst`). `make coverage` runs only the 26 tests that `make coverage-select` chose on an earlier tree, so a point that moves to a skipped test shows as a miss until the choice is made again. The proofs run one after another on 2 cores, and the whole-engine map check alone spends its 480 s limit, so they set the end of a 2-core run |
 | Layout (`make pnr`) | every block and the top meet every criterion, but no KLayout DRC or LVS is run on the merged GDS (the RAM macros are empty cells in it), the macros are timed at their one typical corner at both WC and BC, and no signal integrity or on-chip variation is timed. The thinnest hold margins are +11.7 ps (`dba`) and +14.4 ps (top), just above the repair's margin of 10 ps (the top had +2.6 ps on the tree before, from the allocation engine's map write registers to a timeline's bank RAM). `map` met hold only in its second layout, once its hold repair took the buffer's macro margin and uncapped pass: the first stopped at the repair's buffer cap with the profile RAM's data pins 31.4 ps short at BC. `buf` leaves 220 pins above the library's slew limit at its hold buffers, the worst at 883 ps, and the top 61 pins at its rebuffers, the worst at 457 ps (slew is not a layout criterion). On the release tree the top routed clean in the fourth of four runs, after the pin columns of the register files were kept free of M5 and its macro halo raised to 12 um (the third run had left 3 violations at one pin column and the first 50, see the synthesis note); with three more macros for hierarchical policing it routed clean in the first run of each of its layouts with those settings, as it did on this tree |
 | Netlist checks | the netlist tests run in two states without the checkers, on the synthesized netlist rather than the routed one, and the reset run is idle (no frames, one grant record). The equivalence proof is one way (the netlist implements the RTL), and `tl`, `dba`, `qm`, `map`, `sch`, `csr`, `ing` and the top are proved with the RTL's unknown values as don't-care |
-| Interface note figures not measured | the longest time that a table command keeps `STATUS.table_busy` set, the spare cell that each port takes from the free lists and the cells that the egress reader frees ahead of the uplink are stated from the RTL, and no test measures them. The note says `irq` is high while a bit is set in both `IRQ_STATUS` and `IRQ_ENABLE`; the output is registered, so it follows them one cycle later. `top-grant-handover-cut` works out the records of a cut map as those taken plus four, which would be wrong for a map cut before any record was read; none of its cases has one, and `top-grant-handover-stall` checks such cuts against the model |
+| Interface note figures not measured | the longest time that a table command keeps `STATUS.table_busy` set, the spare cell that each port takes from the free lists and the cells that the egress reader frees ahead of the uplink are stated from the RTL, and no test measures them. The tests look at `irq` two or more cycles after each change of `IRQ_STATUS` or `IRQ_ENABLE`, so none of them pins the one cycle that the note gives. The note does not say that an event sets its `IRQ_STATUS` bit even when a write of one clears that bit in the same cycle, nor that `irq` is low while `rst_n` is low, which is what the block does in both cases. `top-grant-handover-cut` works out the records of a cut map as those taken plus four, which would be wrong for a map cut before any record was read; none of its cases has one, and `top-grant-handover-stall` checks such cuts against the model |
 | Hierarchical policing tests | the review case H3 names an existing admission-limit test with a stalled uplink, and no such test ran at the reset value of the reserve, so `top-agg-h3` is a new test of that case and `top-agg-yellow-flood` reruns the existing yellow flood, whose uplink is slow (15% ready) rather than stalled, with every frame in an aggregate. In the H1 case as the review gives it the VLAN with re-mark stays mostly green, because it is debited by the final colour, so `top-agg-h1` adds a second phase with that VLAN alone to drive re-marked frames into the aggregate; H2's aggregates have CIR equal to PIR, so it has no yellow frames. The accuracy test gives both lanes the same rates. The hierarchical policing tests run on the full build, except `top-layout-agg-line-rate`, `top-layout-regs` and `top-layout-commit`. The model does not follow refresh ops and the state checks compare 16 bits of `last`, which holds at the rates used but not at rates below about 20 kb/s over long idle times. `unit-pol-agg-clamp` relies on no aggregate refresh landing in the one maintenance slot between a time jump and the next frame, which holds for its seed (about 1 in 512 a jump otherwise). The policer's checker reads the lanes' internal signals by hierarchical reference from its binding on `ask_pol` |
