@@ -997,13 +997,12 @@ void check_stream(CutBench& bench, Harness& harness, int port, uint64_t first, u
   }
 }
 
-template <typename Bench>
-void check_cut_irq(Bench& bench, Harness& harness) {
+void check_cut_irq(DelimEvents& events, Harness& harness) {
   auto read = harness.axil().post_read(kRegIrqStatus);
   harness.wait_until([&] { return read->done; }, 2000, "an IRQ_STATUS read");
   uint32_t value = 0;
   uint32_t known = 0;
-  bench.events().irq_expected(read->read_cycle, &value, &known);
+  events.irq_expected(read->read_cycle, &value, &known);
   known &= 0x0F000000;
   harness.check((read->data & known) == (value & known),
                 "IRQ_STATUS handover_cut bits 0x%x in cycle %llu, expected 0x%x",
@@ -1071,7 +1070,7 @@ int test_handover_cut(Harness& harness) {
     }
   }
   run_until(harness, cycle_of(cut, handover + 1000));
-  check_cut_irq(bench, harness);
+  check_cut_irq(bench.events(), harness);
   const PortMap* second_map = bench.model().map(0, second);
   if (second_map != nullptr && second_map->records(false).size() > size_t(late.allowance) + 4) {
     bench.events().add_irq(irq_handover_cut(0), cycle_of(second, handover));
@@ -1096,7 +1095,7 @@ int test_handover_cut(Harness& harness) {
     cuts += int(cut_maps.size());
   }
   harness.check(cuts >= 3, "only %d maps were cut, the holds should cut at least three", cuts);
-  check_cut_irq(bench, harness);
+  check_cut_irq(bench.events(), harness);
   return harness.finish("grant_handover_cut", std::to_string(cuts) + " maps cut");
 }
 
@@ -1248,7 +1247,7 @@ bool holds_record(const std::vector<GrantRecord>& records, const GrantRecord& re
 }
 
 void check_stall_irq(StallBench& bench, Harness& harness) {
-  check_cut_irq(bench, harness);
+  check_cut_irq(bench.events(), harness);
   auto write = harness.axil().post_write(kRegIrqStatus, 0x0F000000);
   harness.wait_until([&] { return write->done; }, 2000, "a write response");
   bench.events().irq_cleared(0x0F000000, write->write_cycle);
